@@ -1,0 +1,287 @@
+Beauly-VENC microarchitecture
+=============================
+
+Beauly-VENC codes each 16x16 CTU in a pipeline of five stages: fetch, search, decide, reconstruct
+and code. Every stage spends exactly 448 cycles of the 480 MHz clock on one CTU, and a CTU moves to
+the next stage exactly 448 cycles after it entered the current one, whatever its content and
+whatever mode is programmed. Output timing is therefore a function of input timing and
+configuration alone.
+
+Only reconstruct predicts from reconstructed samples inside the picture row. It is the only stage in
+the CTU-to-CTU dependency loop, and its output is what a decoder must reproduce. Search and decide
+decide from original samples to the left and inside the CTU and from the reconstructed row above,
+and code only codes what reconstruct committed.
+
+The ports, registers and timing rules are in the Interface specification, the coded format in the
+Bitstream specification and the Decoding process, and the decisions the encoder takes in the Encoder
+algorithm and Rate control documents. This document covers the units, their schedules and the
+signals between them.
+
+Block diagram
+-------------
+
+::
+
+   luma, chroma    +-------+   row    +---------------------------------------------------+
+   AXI4-Stream --->| input |--buffer->| fetch -> search -> decide -> reconstruct -> code  |
+                   +-------+          +---+-----------+--------+---------+------------+---+
+                       |                  |   CTU buffer (4)   |  line store       |
+                       | row ready        +--------------------+  (row above)      | slice buffer
+                       v                                                            v
+   APB --> registers --> frame contexts --> sequencer --> rate control     slot scheduler --> AXI4-Stream
+                                                                                            slices
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work on one CTU
+     - reads
+     - writes
+   * - fetch
+     - copy the original 16x16 luma, two 8x8 chroma blocks and the original column to the left into a
+       CTU buffer entry, replicating edge samples past the picture
+     - row buffer
+     - CTU buffer
+   * - search
+     - SATD plus estimated mode bits for every candidate mode at 4x4, 8x8 and 16x16, three candidates
+       per block per level, chroma candidates, CTU complexity for rate control
+     - CTU buffer, line store
+     - candidate buffer
+   * - decide
+     - rebuild every candidate prediction, forward transforms, quantization, cost D + lambda R,
+       choose partition, modes and transforms
+     - CTU buffer, line store, candidate buffer, context snapshot
+     - decision buffer
+   * - reconstruct
+     - closed-loop prediction, transform, quantization, inverse transform and reconstruction in
+       z-order, the fallback beside it, binarization, bound and commit
+     - decision buffer, CTU buffer, line store
+     - line store, coefficient and bin buffers
+   * - code
+     - arithmetic coding of the committed bins, byte packing, exact bit count
+     - bin buffer
+     - slice buffer
+
+The sequencer issues a token to fetch at ``row_start + 448 c`` for CTU ``c`` of a row. Each stage runs
+its own slot counter from 0 to 447, starting in the cycle its token arrives, and hands the token to
+the next stage at count 447. Stage ``k`` (fetch 0 to code 4) therefore holds CTU ``c`` from
+``row_start + 448 (c + k)``. A stage without a token idles. Rows start at least ``max(W, R_MIN)``
+slots apart, so a stage never receives a token while it holds one.
+
+The token (``bly_token_t``) carries the frame context index, row, column, QP, CTU buffer entry and the
+edge and availability flags. Rate control writes the QP of CTU ``k`` into the token at the
+search-to-decide handoff. Every unit reads the frame context entry named by its token, so the tail of
+one frame and the head of the next can be in flight together with different settings.
+
+Buffers
+-------
+
+- The CTU buffer has four entries, one each for fetch, search, decide and reconstruct, held in flops.
+  The entry index travels in the token.
+- The candidate, decision and bin buffers are double-buffered between their writer and reader stage.
+- The coefficient buffer is written by reconstruct one TU row at a time and read by the binarizer in
+  the same slot as TUs complete. Level ``(u, v)`` of a TU at ``(x0, y0)`` sits at ``(x0 + u, y0 + v)``
+  of its component plane.
+- The slice buffer has two halves in single-port macros. Code writes the slice of row ``n`` into half
+  ``n mod 2`` while the slot scheduler reads the other half.
+- The line store holds one reconstructed line per component. It serves the reads of search, decide
+  and reconstruct itself: at count 0 of each of their slots it queues the reads of the words the
+  CTU needs and delivers the row above, from one CTU to the left to one CTU to the right, valid from
+  count ``NBR_READY_COUNT`` (24) to the end of the slot. The write of a CTU's bottom row is held
+  for one slot and drains between reads.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - top-level modules
+   * - 1 input and row buffer
+     - ``bly_input`` (stream sinks, line and frame checks, row buffer, fetch, CTU buffer)
+   * - 2 neighbor store
+     - ``bly_line_store``
+   * - 3 predictor, 4 MIP engine
+     - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, instanced inside the stages
+   * - 5 rough search
+     - ``bly_search_stage``
+   * - 6 transforms, 7 quantizer, 8 RD decision
+     - ``bly_fwd_xform``, ``bly_inv_xform``, ``bly_quant``, ``bly_dequant`` inside the stages, and
+       ``bly_decide_stage``
+   * - 9 reconstruction
+     - ``bly_recon_stage``
+   * - 10 entropy coder
+     - ``bly_ec_front`` (coefficient buffer, binarizer, bound, commit, bin buffer write side),
+       ``bly_ec_ctx_store``, ``bly_ec_coder`` (bin buffer read side, arithmetic coder, packer)
+   * - 11 rate control and slot scheduler
+     - ``bly_rate_ctrl``, ``bly_slot_sched``, ``bly_slice_buffer``
+   * - 12 registers and control
+     - ``bly_reset_sync``, ``bly_reg_file`` (APB, shadow and pending banks, counters, interrupt),
+       ``bly_frame_ctx``, ``bly_seq``
+
+Unit signals
+------------
+
+The signals below connect the units in ``bly_venc_top``. Types are from ``bly_pkg``. Counts are slot
+counts of the named stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - to
+     - type
+     - meaning
+   * - ``core_rst_n``, ``core_rst_warn``
+     - reset synchronizer
+     - core units
+     - logic
+     - video core reset and its one-cycle warning, during which RAM enables and captures are blocked
+   * - ``apb_rst_n``, ``apb_rst_warn``
+     - reset synchronizer
+     - registers
+     - logic
+     - APB and register reset and its warning
+   * - ``ctrl_core_enable``
+     - registers
+     - input, sequencer
+     - logic
+     - encoder enabled
+   * - ``ctrl_all_frame_ctx``
+     - frame contexts
+     - all core units
+     - ``bly_frame_ctx_t [2]``
+     - the two frame contexts
+   * - ``input_ctrl_sof``
+     - input
+     - frame contexts
+     - logic
+     - accepted luma start-of-frame beat
+   * - ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``
+     - frame contexts
+     - input
+     - logic
+     - the frame is taken, in the context entry named, in the same cycle as ``input_ctrl_sof``
+   * - ``input_seq_row_ready``, ``input_seq_row``, ``input_seq_row_ctx``
+     - input
+     - sequencer
+     - logic
+     - a row's luma and chroma lines are complete
+   * - ``input_seq_frame_close``, ``input_seq_frame_ctx``, ``input_seq_frame_rows``
+     - input
+     - sequencer
+     - logic
+     - the input has closed the frame, with the number of rows it made ready
+   * - ``seq_ctrl_ctx_release``
+     - sequencer
+     - frame contexts
+     - ``logic [1:0]``
+     - the frame in that entry is closed and none of its rows or slots is outstanding
+   * - ``seq_fetch_slot`` ... ``seq_code_slot``
+     - sequencer
+     - each stage, line store
+     - ``bly_slot_t``
+     - token, start pulse, busy and count of each stage
+   * - ``ctubuf_search_entry``, ``ctubuf_decide_entry``, ``ctubuf_recon_entry``
+     - input (CTU buffer)
+     - search, decide, reconstruct
+     - ``bly_ctu_samples_t``
+     - the entry named by the stage's token
+   * - ``nbr_search_above``, ``nbr_decide_above``, ``nbr_recon_above``
+     - line store
+     - search, decide, reconstruct
+     - ``bly_above_t``
+     - reconstructed row above, valid from ``NBR_READY_COUNT``
+   * - ``recon_nbr_bottom_valid``, ``recon_nbr_bottom_col``, ``recon_nbr_bottom``
+     - reconstruct
+     - line store
+     - ``bly_bottom_t``
+     - committed bottom row of a CTU, sent after the commit
+   * - ``search_rc_complexity_valid``, ``search_rc_complexity``
+     - search
+     - rate control
+     - ``logic [COMPLEXITY_W-1:0]``
+     - CTU complexity at search count ``SEARCH_COMPLEXITY_COUNT`` (436)
+   * - ``rc_seq_qp``
+     - rate control
+     - sequencer
+     - ``logic [QP_W-1:0]``
+     - QP of the CTU leaving search, valid at search count 447
+   * - ``decide_recon_decision``
+     - decide (decision buffer)
+     - reconstruct, binarizer
+     - ``bly_decision_t``
+     - decision of the CTU in reconstruct, stable through its slot
+   * - ``ec_decide_ctx_states``
+     - context store
+     - decide
+     - ``bly_ctx_states_t``
+     - the states with which the previous CTU of the slice is coded
+   * - ``recon_ec_level_valid``, ``recon_ec_level_row``
+     - reconstruct
+     - coefficient buffer
+     - ``bly_level_row_t``
+     - one TU row of quantized levels
+   * - ``recon_ec_tu_valid``, ``recon_ec_tu``
+     - reconstruct
+     - binarizer
+     - ``bly_tu_desc_t``
+     - every row of that TU is written
+   * - ``recon_ec_fallback_valid``, ``recon_ec_fallback``
+     - reconstruct
+     - binarizer
+     - ``bly_fallback_t``
+     - the CTU's fallback DC offsets
+   * - ``ec_recon_commit_valid``, ``ec_recon_commit``
+     - commit
+     - reconstruct, rate control
+     - ``bly_commit_t``
+     - commit decision at reconstruct count ``COMMIT_COUNT`` (432)
+   * - ``code_rc_bits_valid``, ``code_rc_bits``
+     - code
+     - rate control
+     - ``logic [BITS_W-1:0]``
+     - exact bits of the CTU just coded
+   * - ``code_slice_wr_valid``, ``code_slice_wr_half``, ``code_slice_wr_addr``, ``code_slice_wr_data``
+     - code
+     - slice buffer
+     - 64-bit words
+     - payload words, byte 0 in bits 7:0
+   * - ``code_slot_done``, ``code_slot_payload_bytes``
+     - code
+     - slot scheduler
+     - logic
+     - the slice is terminated and its payload length is final
+   * - ``ctrl_mip_wr_valid``, ``ctrl_mip_wr_addr``, ``ctrl_mip_wr_data``
+     - registers
+     - MIP table copies
+     - 32-bit words
+     - MIP table write while the encoder is idle
+   * - ``core_ctrl_busy``
+     - sequencer
+     - registers
+     - logic
+     - a frame is in flight in any unit
+   * - ``<unit>_ctrl_events``
+     - every unit
+     - registers
+     - ``bly_events_t``
+     - one-cycle event pulses, ORed at the top
+
+Stage schedules
+---------------
+
+Each stage's worst-case schedule is given below and asserted by the stage's checker.
+
+.. include:: arch/input.rst
+.. include:: arch/search_decide.rst
+.. include:: arch/pred_xform.rst
+.. include:: arch/recon.rst
+.. include:: arch/ec.rst
+.. include:: arch/control.rst

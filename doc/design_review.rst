@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and saw only the
+requirements and the plan. They worked concrete cases through it and reported faults they could
+show. A second reading of the plan against the requirements added cases D1 to D5. Each finding
+below was fixed in the plan or the specification. The last column names the test or run that
+covers it, or says that it does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - With MTS on and 12-bit noise, decide's third 16x16 candidate finishes its transforms near
+       cycle 205 to 246, and 256 trellis steps at one coefficient per cycle end past 448.
+     - high
+     - Every trellis engine steps two coefficients per cycle, 16x16 candidates are transformed
+       first, and each stage's schedule is written before its RTL and asserted.
+     - not yet: the trellis is not built
+   * - A2
+     - At 3840 wide with an input line time of 6,730 cycles, rows are ready every P + 160 cycles, so
+       search of row n+1 and reconstruct of row n meet on the single-port line store at drifting
+       counts.
+     - high
+     - The line store queues each stage's reads at count 0 of its slot and delivers them at count
+       24, above the worst arbitration delay, and the delayed write drains between reads.
+     - not yet
+   * - A3
+     - A 4x4 block that picks MIP is reconstructed by the decoder from averaged reconstructed
+       boundaries, but reconstruct had only decide's prediction from original samples, so the
+       reconstruction drifts.
+     - high
+     - Reconstruct has its own MIP instance and table copy inside the 20-cycle 4x4 loop.
+     - not yet: MIP is not built
+   * - A4
+     - Rate terms for a row's first CTU came from whatever state reconstruct held, so they depended
+       on input timing and the model could not follow.
+     - high
+     - Decide of CTU k uses the state with which CTU k-1 of its slice is coded, the initial state
+       for k = 0.
+     - not yet
+   * - A5
+     - In a fully 4x4-split textured CTU at 3 bpp, coefficients switched to bypass at 768 bins and
+       the remaining mode, cbf and last-position bins added about 40 more.
+     - high
+     - The switch happens at 768 less a running reserve for the remaining non-coefficient syntax,
+       and the bin count is part of the commit check.
+     - not yet
+   * - A6
+     - Frame B cuts A while A's row 61 is in flight, and C cuts B four lines later and latches into
+       A's context entry, so row 61 leaves with C's settings.
+     - high
+     - An entry is freed only when its frame is closed and none of its rows or slots is
+       outstanding. A start of frame with no free entry drops the frame and counts it.
+     - not yet
+   * - A7
+     - A 3840-wide frame at 3 bpp followed one line later by a 64x64 frame at its minimum offset
+       opens the new slot 1,100 cycles before the old one ends.
+     - high
+     - A row also waits for the previous row's P and for slot_end(n-1) - OFFSET(n), and counts as
+       late.
+     - not yet
+   * - A8
+     - Search's MIP work of 47,104 MACs at 105 per cycle needs 449 cycles.
+     - high
+     - MIP in search runs at 128 MACs per cycle fed 48 weights per cycle.
+     - not yet: MIP is not built
+   * - A9
+     - Decide's 63 MIP candidates need 6,144 weight reads, 512 cycles at 12 per cycle.
+     - high
+     - Decide's table copy reads 64 weights per cycle.
+     - not yet: MIP is not built
+   * - A10
+     - A start of frame between two APB writes runs the frame at the new width with the old offset.
+     - medium
+     - Shadow registers are committed together by the commit bit.
+     - not yet
+   * - A11
+     - A core reset at beat 1,000 of 2,884 left the serializer with an open packet, and the next
+       slice was appended to it.
+     - medium
+     - The first beat of every slice carries tuser[0], and the receiver discards an open slice at
+       the next marker.
+     - not yet
+   * - A12
+     - A 16x16 TU's levels are final near cycle 180, and binarizing 440 coder cycles of bins at the
+       coder's rate ends near cycle 584.
+     - high
+     - The binarizer runs at twice the coder rate, and prediction information and chroma come
+       before the luma residuals.
+     - not yet
+   * - D1
+     - A frame cut in its first row never has a slot, so its context entry is never freed. After a
+       second such frame every start of frame is dropped until reset.
+     - high
+     - An entry is freed when its frame is closed and nothing of it is outstanding, including frames
+       that produced no slice.
+     - not yet
+   * - D2
+     - A reset asserted just before the edge that latches a frame context, or in mid-access of the
+       MIP table, corrupts state that must survive that reset.
+     - high
+     - Reset assertion is synchronized as well as its release, and RAM enables and cross-domain
+       captures are blocked one cycle before the internal reset asserts.
+     - not yet
+   * - D3
+     - Software commits configuration A and starts writing B before the next start of frame, which
+       then latches B's width with A's height and offset.
+     - high
+     - The commit copies every shadow register into a pending bank in one cycle, and a start of
+       frame latches only that bank.
+     - not yet
+   * - D4
+     - A short frame leaves a chroma line incomplete, and restarting chroma on the luma marker
+       shifts every chroma line of the next frame down by one.
+     - high
+     - Chroma carries its own frame marker in tuser[0], and each stream restarts on its own marker.
+     - not yet
+   * - D5
+     - The serializer stalls the beat that already carries tlast, and a closing beat after it
+       appears as a one-beat packet without a marker.
+     - medium
+     - No closing beat is sent when the stalled beat carries tlast. The stall is counted and
+       raised.
+     - not yet
