@@ -1,0 +1,270 @@
+Control, sequencer and slot scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The control unit turns APB writes into frame contexts, starts rows, hands out tokens and sends every
+slice in its slot. It is built from seven modules:
+
+- ``bly_reset_sync``, one per reset, synchronizes assertion and release;
+- ``bly_reg_file`` holds the APB slave, the shadow, pending and active banks, counters and the
+  interrupt, with two ``bly_cfg_check`` range checkers;
+- ``bly_frame_ctx`` holds the two frame context entries and answers every start of frame;
+- ``bly_seq`` applies the row start rule and runs the five stage slot counters;
+- ``bly_rate_ctrl`` computes the QP of the CTU leaving search;
+- ``bly_slot_sched`` drives ``m_slice`` from a slot queue;
+- ``bly_slice_buffer`` keeps the two halves of the slice buffer.
+
+The shared records are in ``bly_pkg``. The register map, the event numbering, the configuration
+bank and the slot descriptors that only these modules use are in ``bly_ctrl_pkg``.
+
+Resets
+^^^^^^
+
+``bly_reset_sync`` samples its raw reset with two flops and delays the result by one more. None of
+the three flops has an asynchronous reset, so assertion reaches the logic on a clock edge as well
+as release. The module drives three signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - high when
+     - used as
+   * - ``rst_n_out``
+     - out of reset
+     - asynchronous reset of the domain's flops
+   * - ``rst_warn``
+     - in the one cycle before ``rst_n_out`` falls
+     - RAM enable block and capture block
+   * - ``rst_gate``
+     - out of reset and not in the warning cycle
+     - data, wherever another domain's logic must know the state of this one
+
+Assertion takes effect at the third edge after the raw input falls, and the warning covers the
+second. Release takes effect at the third edge after the raw input rises. ``rst_gate`` exists so
+that no reset net is also read as data, which lint reports as a mixed use.
+
+Registers
+^^^^^^^^^
+
+The read mux is registered in every cycle in which ``psel`` is high, so the access phase returns
+the value captured at the end of the cycle before it. ``pready`` is ``rst_gate`` of the register
+domain ANDed with a copy of it delayed by one cycle. The delay makes the first access after a
+register reset wait one extra cycle, so its read data is never captured while the flops are still
+in reset. The decode error is captured with the read data, and ``pslverr`` also rises when a MIP
+table access meets the core reset.
+
+Shadow writes merge by byte lane. A commit copies the whole shadow bank into the pending bank
+and loads a settle counter with ``COMMIT_SETTLE - 1``. A ``bly_cfg_check`` instance checks the
+pending bank in four pipeline stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - field limits, ``W = ceil(width / 16)``
+   * - 2
+     - ``P``, ``OFFSET_MIN`` and the product ``bpp16 x W``
+   * - 3
+     - ``SLOT_BEATS``, ``2 P + 4 x 448`` and the lower offset bound
+   * - 4
+     - the upper offset bound, ``OFFSET + SLOT_BEATS <= 2 P + 4 x 448``
+
+Each multiply by 448 is two shifts and a subtract. The pending bank is offered to a start of frame
+only when the settle counter is zero, which is exactly when the check result belongs to it. A
+second checker on the shadow registers drives ``STATUS.SHADOW_VALID``.
+
+Events from the core pass one register stage, gated by the core's ``rst_gate``, before they reach
+the counters and ``IRQ_STATUS``. A counter write and an event of the same cycle therefore meet at
+that stage. The add of each counter is the only arithmetic between that stage and the counter.
+
+Frame contexts
+^^^^^^^^^^^^^^
+
+``bly_frame_ctx`` answers ``input_ctrl_sof`` in the same cycle from registered state only: the
+``used`` flags, ``ctrl_core_enable`` (``ENABLE`` and the register domain's ``rst_gate``) and the
+validity of the bank on offer. A start of frame in the core's warning cycle is refused as well.
+The grant writes the entry at the edge of the start of frame, with ``time_ns`` and the frame number.
+``ctrl_seq_ctx_open`` tells the sequencer which entry was opened, and ``seq_ctrl_ctx_release``
+clears its ``used`` flag.
+
+Sequencer
+^^^^^^^^^
+
+Ready rows enter a four-entry queue, each entry with its own wait counter. The counter covers
+``D_READY`` less the two-cycle latency of the row-ready pulse and the cycle of the start decision,
+so a row that meets no other term starts exactly ``D_READY`` after the beat that completed it. An
+entry whose wait has run out without a start is marked late.
+
+The other three terms of the row start rule are down-counters, loaded at each row start and
+saturating at zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - loaded with
+     - the head row may start when
+   * - ``period_left_q``
+     - ``P - 1`` of the row just started
+     - it is zero
+   * - ``slot_left_q``
+     - ``OFFSET + SLOT_BEATS - 1`` of the row just started
+     - it is at most the head row's ``OFFSET``
+   * - ``slot_left_prev_q``
+     - the previous value of ``slot_left_q``
+     - it is at most ``4 x 448``
+
+``P``, ``SLOT_BEATS`` and the budget in bytes of each entry are computed in two stages from the
+frame context after it is written. The first row of a frame is ready at least one line later, so
+they are always settled.
+
+A row start loads the fetch slot with column 0, and every fetch handoff loads the next column
+until ``last_col``. Each of the five ``bly_seq_slot`` instances holds its token, counts 0 to 447
+and loads the next stage at count 447. The decide stage takes ``rc_seq_qp`` in place of the token's
+QP. The CTU buffer entry is a two-bit count of fetch loads.
+
+Each entry has an outstanding count, raised by every row-ready pulse and lowered by every slot end
+of that entry, and a closed flag set by ``input_seq_frame_close``. ``seq_ctrl_ctx_release`` is high
+for an open entry that is closed and has nothing outstanding, so a frame with no ready row is
+released in the cycle after its closure.
+
+Rate control
+^^^^^^^^^^^^
+
+Rate control keeps the last bit report of code, with a running sum that restarts at ``first_col``,
+the last bound of the commit and the last complexity of search, each with the token of its stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - search count
+     - action
+   * - 436
+     - complexity ``X(k)`` arrives
+   * - 437
+     - ``lg(X(k))`` and ``lg(A(k))`` registered
+   * - 445
+     - spend ``SE(k - 3) + U(k - 2)``, plan ``(k - 1) x bpp16`` and the log difference registered
+   * - 446
+     - deviation ``D(k)`` and ``dqc(k)`` registered
+   * - 447
+     - ``dqb(k)`` and ``QP(k)`` combinational on ``rc_seq_qp``, ``A(k + 1)`` registered
+
+Slot scheduler and slice buffer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer pushes a slot descriptor at every row start. The scheduler stamps it with a due time
+``now + OFFSET - 2`` on a free-running 24-bit counter, which is the cycle that loads beat 0 into the
+output register. Slots run back to back at the earliest, so one nominal slot counter serves all.
+It counts every slot to its end, whether the slice is sent, cut or dropped, and its end releases
+the read half and counts against the entry's outstanding rows.
+
+Header beats come from the frame context and the slice record of the read half. Payload beats are
+read one cycle ahead from the half, and the last payload beat is masked to the payload length.
+The output register follows five states: idle, send, hold of a stalled beat before a closing beat,
+closing beat, and hold of a stalled last beat. A new slot is sent only if the bus is idle after the
+current edge, which makes the drop rule of the Interface specification exact.
+
+Each half holds 2,880 words of 64 bits and is one ``bly_sram_sp``. The halves follow a running
+slice count. Code picks its half with ``code_slice_wr_half`` and must count slices the same way,
+restarting with the core reset. The row index cannot be used, because a frame with an odd number
+of rows would then put the last slice of one frame and the first of the next into one half. The
+slice record of a half (row, entry, QP of CTU 0 and payload length) is assembled from the code
+token at ``first_col`` and from ``code_slot_done``. Writer and reader never share a half, because
+a half is written only between ``slot_end(n - 2)`` and ``slot_start(n)``, so no write buffer is
+needed.
+
+Signals of the unit
+^^^^^^^^^^^^^^^^^^^
+
+These connections are added to the unit signal table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - to
+     - meaning
+   * - ``core_rst_gate``, ``apb_rst_gate``
+     - reset synchronizers
+     - registers
+     - each domain out of reset and not warning
+   * - ``reg_ctx_bank``, ``reg_ctx_bank_valid``, ``reg_ctx_frame_number``
+     - registers
+     - frame contexts
+     - the bank a start of frame would take now, its check, the next frame number
+   * - ``ctx_reg_sof_numbered``, ``ctx_reg_bank_taken``, ``ctx_reg_used``
+     - frame contexts
+     - registers
+     - a start of frame was numbered, the bank was taken, entries in use
+   * - ``ctrl_seq_ctx_open``
+     - frame contexts
+     - sequencer
+     - the entry opened by a grant
+   * - ``seq_sched_push``, ``seq_sched_slot``
+     - sequencer
+     - slot scheduler
+     - row start with its slot descriptor
+   * - ``sched_seq_slot_end``, ``sched_seq_slot_ctx``
+     - slot scheduler
+     - sequencer
+     - end of a slot and its entry
+   * - ``sched_sbuf_rd_valid``, ``sched_sbuf_rd_addr``, ``sbuf_sched_rd_data``,
+       ``sbuf_sched_info``, ``sched_sbuf_slot_done``
+     - slot scheduler, slice buffer
+     - each other
+     - payload reads, the slice record and the end of the read half
+   * - ``sched_reg_slice_valid``, ``sched_reg_payload_bytes``, ``sched_reg_budget_bytes``,
+       ``sched_reg_row``
+     - slot scheduler
+     - registers
+     - a slot that was sent, for the fill counters and ``LAST_SLICE``
+
+The event struct is driven as follows: ``config_error`` and ``no_free_context`` by the frame
+contexts, ``row_late`` and ``frame_done`` by the sequencer, and ``slice_sent``, ``slice_cut``,
+``slice_dropped`` and ``last_beat_stall`` by the slot scheduler.
+
+Timing that other units must meet
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- ``input_seq_row_ready`` is sampled at the second edge after the edge at which the completing beat
+  is accepted, and ``input_seq_frame_close`` comes no earlier than the pulse of the frame's last
+  row.
+- Search reports the complexity at search count 436, the commit reports the bound at reconstruct
+  count 432, and code reports the bits of its CTU once, by code count 444.
+- Code writes payload words from address 0 of its half and raises ``code_slot_done`` with the
+  payload length no later than ``T_FLUSH - 2`` cycles after its last slot of the row ends.
+
+Verification
+^^^^^^^^^^^^
+
+Two unit tests run under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reference
+     - covers
+   * - ``unit-ctrl``
+     - expected values typed in from the Interface specification
+     - reset values, access errors, strobes, commit of a whole bank, commit in the start-of-frame
+       cycle and in the settle window, range checks at both offset bounds, QP and bit depth
+       limits, frame context exhaustion and release in the start-of-frame cycle, counters with
+       saturation and clear, W1C against an event, the fill counters, the MIP window, reset
+       timing, each reset alone with a start of frame in its warning cycle and an access held
+       across the register reset
+   * - ``unit-sched``
+     - ``bly_sched_ref.py``, written from the Interface specification and Rate control
+     - every transferred beat and its edge, the QP of every CTU, late rows, cut slices, a stalled
+       last beat, a dropped slot, a closing beat taken one edge before a slot and at its first edge, a narrow frame behind a wide one (third and fourth terms), a
+       frame cut in its first row and released, a core reset in mid-slot, and three random runs
+       on fixed seeds
+
+``unit-sched`` also applies a core reset in the middle of a slot and checks that the slice stops
+there, the frame is abandoned and the next frame starts from a clean state. Not covered by these
+tests: the chroma pairing rules, which belong to the input unit, saturation of the fill counters,
+and a register reset while the scheduler is sending.
