@@ -1,0 +1,85 @@
+rtl/bly_pkg.sv
+rtl/ctrl/bly_ctrl_pkg.sv
+rtl/mem/bly_mem_pkg.sv
+rtl/xform/bly_xform_pkg.sv
+rtl/search/bly_search_pkg.sv
+rtl/decide/bly_decide_pkg.sv
+rtl/recon/bly_recon_pkg.sv
+rtl/ec/bly_ec_tables_pkg.sv
+rtl/ec/bly_ec_pkg.sv
+rtl/ec/bly_ec_bin_pkg.sv
+rtl/ctrl/bly_cfg_check.sv
+rtl/ctrl/bly_frame_ctx.sv
+rtl/ctrl/bly_reg_file.sv
+rtl/ctrl/bly_reset_sync.sv
+rtl/decide/bly_cand_buffer.sv
+rtl/decide/bly_decide_rate.sv
+rtl/decide/bly_decide_stage.sv
+rtl/decide/bly_decision_buffer.sv
+rtl/ec/bly_ec_binarizer.sv
+rtl/ec/bly_ec_coder.sv
+rtl/ec/bly_ec_coef_buf.sv
+rtl/ec/bly_ec_commit.sv
+rtl/ec/bly_ec_ctx_store.sv
+rtl/ec/bly_ec_front.sv
+rtl/ec/bly_ec_grouper.sv
+rtl/ec/bly_ec_packer.sv
+rtl/input/bly_ctu_buffer.sv
+rtl/input/bly_fetch.sv
+rtl/input/bly_input.sv
+rtl/input/bly_input_frame.sv
+rtl/input/bly_line_sink.sv
+rtl/input/bly_row_buffer.sv
+rtl/mem/bly_sram_1r1w.sv
+rtl/mem/bly_sram_1r1w_macro.sv
+rtl/mem/bly_sram_sp.sv
+rtl/mem/bly_sram_sp_macro.sv
+rtl/mem/model/bly_macro_rf_model.sv
+rtl/mem/model/bly_macro_sp_model.sv
+rtl/mem/model/fakeram7_128x64.sv
+rtl/mem/model/fakeram7_2048x39.sv
+rtl/mem/model/fakeram7_256x256.sv
+rtl/mem/model/fakeram7_256x32.sv
+rtl/mem/model/fakeram7_64x256.sv
+rtl/mem/model/fakeram_256x128.sv
+rtl/mem/model/fakeram_256x64.sv
+rtl/mem/model/fakeram_512x8.sv
+rtl/mem/model/fakeregfile_128x64.sv
+rtl/mem/model/fakeregfile_32x46.sv
+rtl/mem/model/fakeregfile_64x64.sv
+rtl/nbr/bly_line_store.sv
+rtl/pred/bly_pred.sv
+rtl/pred/bly_ref_gather.sv
+rtl/quant/bly_dequant.sv
+rtl/quant/bly_quant.sv
+rtl/recon/bly_recon_chroma.sv
+rtl/recon/bly_recon_fallback.sv
+rtl/recon/bly_recon_level_rows.sv
+rtl/recon/bly_recon_luma.sv
+rtl/recon/bly_recon_stage.sv
+rtl/recon/bly_recon_tu.sv
+rtl/sched/bly_rate_ctrl.sv
+rtl/sched/bly_seq.sv
+rtl/sched/bly_seq_slot.sv
+rtl/sched/bly_slice_buffer.sv
+rtl/sched/bly_slot_sched.sv
+rtl/search/bly_satd.sv
+rtl/search/bly_search_stage.sv
+rtl/xform/bly_fwd_xform.sv
+rtl/xform/bly_inv_xform.sv
+rtl/xform/bly_xform_cols.sv
+rtl/xform/bly_xform_rows.sv
+rtl/bly_venc_top.sv
+rtl/ctrl/bly_ctrl_checker.sv
+rtl/ctrl/bly_frame_ctx_checker.sv
+rtl/decide/bly_decide_checker.sv
+rtl/input/bly_input_checker.sv
+rtl/nbr/bly_line_store_checker.sv
+rtl/pred/bly_pred_checker.sv
+rtl/recon/bly_recon_checker.sv
+rtl/sched/bly_rate_ctrl_checker.sv
+rtl/sched/bly_seq_checker.sv
+rtl/sched/bly_slice_buffer_checker.sv
+rtl/sched/bly_slot_sched_checker.sv
+rtl/search/bly_search_checker.sv
+rtl/xform/bly_xform_checker.sv
