@@ -1,0 +1,407 @@
+Reconstruct stage
+~~~~~~~~~~~~~~~~~
+
+Reconstruct (``bly_recon_stage``) is the only stage in the CTU-to-CTU dependency loop. It repeats
+the decisions of decide on reconstructed references: it predicts each TU from the samples already
+reconstructed, transforms and quantizes the residual, writes the levels to the coefficient buffer,
+then dequantizes, inverse transforms and adds the prediction back. The result is what a decoder
+rebuilds, so every sample it produces must match the Decoding process bit for bit.
+
+The stage has three lanes that start together and never wait on each other:
+
+- the luma lane walks the CU tree of the decision in z-order,
+- the chroma lane codes the Cb and Cr 8x8 TUs,
+- the fallback lane builds the DC offsets and the flat reconstruction of the fallback coding.
+
+At count 432 the commit chooses one of the two reconstructions. The chosen one becomes the left
+column of the next CTU, its bottom row goes to the line store, and the whole CTU is shown on the
+observation port.
+
+Inputs at slot start
+^^^^^^^^^^^^^^^^^^^^
+
+Everything the stage needs is stable from count 0 except the row above:
+
+- the decision (``decide_recon_decision``) from the decision buffer,
+- the original samples of the CTU buffer entry named by the token (``ctubuf_recon_entry``),
+- the committed right column of the previous CTU, held in the stage,
+- the frame context named by the token and the QP in the token.
+
+The line store delivers the row above (``nbr_recon_above``) from count ``NBR_READY_COUNT`` (24), so
+no prediction starts before count 24. The fallback lane uses counts 0 to 8 to sum the original
+samples of its six 8x8 blocks.
+
+Schedule
+^^^^^^^^
+
+Every TU is issued at a fixed count that depends only on the partition. A TU must have its levels
+and its reconstruction written by the end of its window, which the checker asserts. The table is
+the worst case of the full tool set. The first release replaces the trellis by the scalar quantizer
+and issues at the same counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - luma lane
+     - chroma lane
+     - fallback lane and commit
+   * - 0 to 8
+     - idle
+     - idle
+     - block sums of the original samples
+   * - 24
+     - first TU issued
+     - Cb TU issued
+     - DC predictions from the row above and the left column
+   * - 32
+     -
+     -
+     - fallback offsets to the binarizer
+   * - 84
+     -
+     - Cb final, Cr TU issued
+     -
+   * - 144
+     -
+     - Cr final, chroma lane done
+     -
+   * - 344
+     - last TU final, luma lane done
+     -
+     -
+   * - 432
+     -
+     -
+     - commit decision from the entropy front end
+   * - 433
+     -
+     -
+     - left column kept, bottom row to the line store, observation port valid
+
+Luma lane
+^^^^^^^^^
+
+The luma lane owns a 320-cycle window from count 24 to 344, cut into four quadrant windows of 80
+cycles in z-order. The decision fixes how each window is used:
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition
+     - TUs issued at
+     - window per TU
+   * - one 16x16 CU
+     - 24
+     - 320 cycles
+   * - 8x8 CU in quadrant ``q``
+     - 24 + 80 q
+     - 80 cycles
+   * - 4x4 CU ``j`` of quadrant ``q``
+     - 24 + 80 q + 20 j
+     - 20 cycles
+
+The 4x4 loop is the tight case. Each block predicts from the reconstruction of the blocks before it,
+so the whole chain from reference gathering to the written reconstruction has to close in 20 cycles.
+We budget it as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - reference gathering and substitution
+     - 1
+   * - prediction (DC, planar, angular or MIP)
+     - 2
+   * - residual and forward row pass
+     - 2
+   * - forward column pass
+     - 2
+   * - trellis, two coefficients per cycle
+     - 8
+   * - dequantization and inverse row pass
+     - 2
+   * - inverse column pass
+     - 2
+   * - reconstruction, clipping and write
+     - 1
+   * - total
+     - 20
+
+The 8x8 and 16x16 paths stream 16 samples per cycle through the same transform instances. An 8x8
+TU spends 4 cycles in prediction, 8 in the forward transform, 32 in the trellis and 8 in the inverse
+transform, so it closes well inside 80 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels
+are final by about count 216 and its reconstruction by about count 264, which leaves the binarizer
+more than 160 cycles for its bins before the commit.
+
+A TU moves through the predictor, the transforms and the quantizer in beats of 16 samples in
+raster order. A beat holds four rows of a 4x4 TU, two rows of an 8x8 TU or one row of a 16x16 TU.
+The prediction is parked in the TU's own area of the reconstruction buffer, which no reference of
+the TU reads, and is replaced beat by beat as the inverse transform returns the residual.
+
+Chroma lane
+^^^^^^^^^^^
+
+In 4:2:0 each component has one 8x8 TU with DCT-II. The Cb TU is issued at count 24 and the Cr TU
+at 84, and each must be final 60 cycles after its issue. The chroma lane has its own TU engine, the
+same module as the luma lane, so the two lanes never share a transform. The chroma mode comes from the
+decision. DM takes the luma mode of the CU that covers luma sample (8, 8), as the Bitstream
+specification defines it.
+
+In 4:0:0 the chroma lane issues nothing and announces no TU.
+
+Levels and TU notices
+^^^^^^^^^^^^^^^^^^^^^
+
+Levels go to the coefficient buffer one TU row per cycle on ``recon_ec_level_row``, with lane ``u``
+holding column ``x0 + u``. Each lane has a small queue that splits its level beats into rows. Luma
+rows take the port whenever both lanes have one, so the 4x4 loop never waits, and chroma rows wait
+in their queue. Rows of different TUs can interleave on the port.
+
+After the last row of a TU is written, ``recon_ec_tu`` names the TU. Notices follow the coding order
+of the Bitstream specification: Cb, then Cr, then the luma TUs in z-order. A luma TU that completes
+before the Cr notice waits in an eight-entry queue. In the worst case six 4x4 TUs complete before
+count 144, so the queue never fills.
+
+Fallback lane
+^^^^^^^^^^^^^
+
+The fallback coding replaces the whole CTU by DC prediction of each component and one quantized DC
+offset per 8x8 block. The lane computes, for each of the four luma 8x8 blocks and the two chroma
+blocks, the mean of the original samples minus the DC prediction of its component, and quantizes
+it as the Bitstream specification defines. The DC predictions use the same references as the normal
+coding: the row above from the line store and the committed left column. The six offsets go to the
+binarizer at count 32 on ``recon_ec_fallback``, long before any luma TU completes. In 4:0:0 the two
+chroma offsets are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - fallback lane
+   * - 0 to 7
+     - one row of each of the six blocks summed per cycle
+   * - 24
+     - sums of the row above and of the left column
+   * - 25
+     - DC of each component
+   * - 26
+     - mean minus DC
+   * - 27
+     - offsets quantized
+   * - 28
+     - flat samples clipped to the bit depth
+   * - 32
+     - ``recon_ec_fallback_valid``
+
+The lane computes the DC itself from the sums rather than through the predictor, because it needs
+the 16x16 and both 8x8 values in one cycle.
+
+The flat fallback reconstruction of each 8x8 block is the DC prediction plus the dequantized offset,
+clipped to the bit depth. It needs no buffer of its own. Only the six sample values are kept, and
+the commit reads them in place of the normal reconstruction.
+
+Commit
+^^^^^^
+
+At count ``COMMIT_COUNT`` (432) the entropy front end reports ``ec_recon_commit``. Its ``fallback``
+bit selects the reconstruction for the rest of the pipeline:
+
+- the right column of the chosen reconstruction is kept as the left column of the next CTU,
+- its bottom row is sent to the line store at count 433 with the CTU column,
+- the whole CTU appears on the observation port at count 433.
+
+The line store holds the bottom row for one slot before writing it, because the next CTU of the
+row still has to read the old above-left sample under it. The stage itself keeps nothing past
+count 433 except the left column, so a slot without a token leaves the state unchanged.
+
+Observation port
+^^^^^^^^^^^^^^^^
+
+The committed reconstruction of every CTU is shown for one cycle, at count 433 of its reconstruct
+slot. The testbench monitor binds to these outputs of ``bly_recon_stage`` and compares them with the
+C decoder. Samples are in raster order within the CTU, index ``y x 16 + x`` for luma and
+``y x 8 + x`` for chroma.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``recon_obs_valid``
+     - logic
+     - the other signals hold one committed CTU
+   * - ``recon_obs_token``
+     - ``bly_token_t``
+     - token of the CTU (frame context, row, column, QP)
+   * - ``recon_obs_fallback``
+     - logic
+     - the fallback coding was committed
+   * - ``recon_obs_luma``
+     - ``bly_sample_t [256]``
+     - luma reconstruction
+   * - ``recon_obs_cb``, ``recon_obs_cr``
+     - ``bly_sample_t [64]``
+     - chroma reconstruction, meaningful in 4:2:0 only
+
+Samples of a CTU that lie past the right or bottom picture edge are reconstructed like any other
+and shown too. A monitor compares only the samples inside the picture.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk``
+     - in
+     - logic
+     - 480 MHz clock
+   * - ``rst_n``
+     - in
+     - logic
+     - video core reset, asynchronous assertion
+   * - ``seq_recon_slot``
+     - in
+     - ``bly_slot_t``
+     - token, start, busy and count of the reconstruct slot
+   * - ``ctrl_all_frame_ctx``
+     - in
+     - ``bly_frame_ctx_t [2]``
+     - both frame contexts, the token picks one
+   * - ``ctubuf_recon_entry``
+     - in
+     - ``bly_ctu_samples_t``
+     - original samples of the CTU
+   * - ``nbr_recon_above``
+     - in
+     - ``bly_above_t``
+     - reconstructed row above, valid from count 24
+   * - ``decide_recon_decision``
+     - in
+     - ``bly_decision_t``
+     - partition and modes of the CTU
+   * - ``ec_recon_commit_valid``, ``ec_recon_commit``
+     - in
+     - ``bly_commit_t``
+     - commit decision at count 432
+   * - ``recon_ec_level_valid``, ``recon_ec_level_row``
+     - out
+     - ``bly_level_row_t``
+     - one TU row of quantized levels
+   * - ``recon_ec_tu_valid``, ``recon_ec_tu``
+     - out
+     - ``bly_tu_desc_t``
+     - every row of the TU is written
+   * - ``recon_ec_fallback_valid``, ``recon_ec_fallback``
+     - out
+     - ``bly_fallback_t``
+     - fallback offsets at count 32
+   * - ``recon_nbr_bottom_valid``, ``recon_nbr_bottom_col``, ``recon_nbr_bottom``
+     - out
+     - ``bly_bottom_t``
+     - committed bottom row at count 433
+   * - ``recon_obs_*``
+     - out
+     - see above
+     - observation port
+
+Checker
+^^^^^^^
+
+``bly_recon_checker`` is bound to ``bly_recon_stage`` and asserts:
+
+- a TU is issued only when the previous TU of its lane has written its reconstruction and its level
+  rows, so every TU closes inside its window,
+- the luma lane is done by count 344 and the chroma lane by count 144, with its rows written,
+- the fallback offsets are sent exactly once per slot, at count 32,
+- ``ec_recon_commit_valid`` arrives exactly at count 432 of a slot with a token,
+- the bottom row and the observation port are valid exactly once per slot, at count 433,
+- no level row or TU is sent outside a slot with a token,
+- no transform unit stalls and no queue overflows.
+
+First release
+^^^^^^^^^^^^^
+
+The first release predicts DC only, quantizes with the scalar quantizer and uses DCT-II. The TU
+engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
+transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
+
+- the trellis in each lane (the dequantizer is driven with ``dq_en`` low),
+- the reconstruct copy of the MIP table (MIP blocks read zero weights).
+
+With the present predictor, transform and quantizer units a TU takes the following cycles from its
+issue to its last reconstructed beat. The latencies of those units are 7 cycles for the predictor,
+13 for each transform and 3 each for the quantizer and the dequantizer, and the lane adds 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - cycles
+     - window
+   * - 16x16 luma
+     - 87
+     - 320
+   * - 8x8 luma
+     - 51
+     - 80
+   * - 8x8 chroma
+     - 51
+     - 60
+   * - 4x4 luma
+     - 42
+     - 20
+
+A 4x4 TU therefore overruns its window, and a CTU with any 4x4 CU breaks the schedule. The checker
+stops such a run at the first overrun. The 20-cycle loop needs a 4x4 path in which the predictor
+takes at most 3 cycles, each transform at most 4, and the quantizer and the dequantizer 1 each. With
+the trellis of the full tool set the lane's own residual and reconstruction steps must also fold
+into the first and last transform stages.
+
+Edges and availability
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each lane hands the predictor the raw references of a TU with one availability flag per four
+samples. Substitution and smoothing are done by the predictor, which search and decide share, so
+the three stages follow one rule. The flags are set as follows:
+
+- A sample inside the CTU is available when its 4x4 block precedes the TU in z-order.
+- A sample of the row above the CTU is available when the token has ``above_available``. Columns of
+  the next CTU are available unless the token has ``last_col``.
+- A sample of the left column is available when the token has ``left_available``. Samples below the
+  CTU never are.
+- Samples to the right of the CTU below its first row never are.
+
+A CTU at the left picture edge therefore ignores the held left column, and a CTU in the first row
+of a slice ignores the row above when inter-row prediction is off. The fallback lane applies the
+substitution of the Decoding process to its two DC sums directly: a missing side takes the first
+sample of the other side, and with neither side the DC is half the sample range.
+
+Unit test
+^^^^^^^^^
+
+``make unit-recon`` runs ``bly_recon_stage`` with its checker bound, against a Python reference
+written from the Decoding process and the Bitstream specification (``dv/unit/recon``). The reference
+draws rows of CTUs on fixed seeds and writes their inputs with the expected levels, TU notices,
+fallback offsets and committed reconstruction. The testbench drives slots back to back and checks:
+
+- every level row and every TU notice, in coding order,
+- the fallback offsets at count 32,
+- the observation port and the bottom row at count 433,
+- the left column carried from each committed CTU to the next.
+
+The draws cover the three bit depths, 4:2:0 and 4:0:0, every QP of the bit depth, all partitions
+including a fully split CTU at the left picture edge with no neighbours, rows with and without the
+row above, committed fallbacks, gaps between rows, and a core reset in mid-slot followed by a slot
+in the first cycle after the reset ends. The row above is random until count 24, so a read before
+``NBR_READY_COUNT`` shows up as a mismatch.
+
+The draws with 16x16 and 8x8 CUs pass. The draws with 4x4 CUs stop at the first window overrun, for
+the reason given under First release.

@@ -1,0 +1,29 @@
+# Reconstruct stage against the Python reference, on fixed seeds. The first draws use 16x16 and
+# 8x8 CUs only, the second every partition.
+RECON_UNIT_DIR   := $(BUILD)/unit/recon
+RECON_UNIT_SEEDS := 1 2 3
+RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/recon/bly_recon_pkg.sv \
+                    $(wildcard rtl/pred/*.sv) \
+                    $(filter-out rtl/xform/bly_xform_pkg.sv,$(wildcard rtl/xform/*.sv)) \
+                    $(wildcard rtl/quant/*.sv) \
+                    $(filter-out rtl/recon/bly_recon_pkg.sv,$(wildcard rtl/recon/*.sv))
+RECON_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_recon_tb \
+                    -Mdir $(RECON_UNIT_DIR)/obj -o Vbly_recon_tb -Wno-fatal \
+                    --x-assign unique --x-initial unique
+RECON_UNIT_RUN   := $(RECON_UNIT_DIR)/obj/Vbly_recon_tb +verilator+rand+reset+2
+
+.PHONY: unit-recon
+
+unit-recon:
+	@mkdir -p $(RECON_UNIT_DIR)
+	$(VERILATOR) $(RECON_UNIT_FLAGS) $(RECON_UNIT_RTL) dv/unit/recon/bly_recon_tb.sv
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed --no-split4 \
+	    --out $(RECON_UNIT_DIR)/large_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +vectors=$(RECON_UNIT_DIR)/large_$$seed.txt || exit 1; \
+	done
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed \
+	    --out $(RECON_UNIT_DIR)/all_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +vectors=$(RECON_UNIT_DIR)/all_$$seed.txt || exit 1; \
+	done

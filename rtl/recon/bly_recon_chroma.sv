@@ -1,0 +1,200 @@
+// Chroma lane of reconstruct: one 8x8 TU per component on fixed issue counts.
+module bly_recon_chroma
+  import bly_pkg::*;
+  import bly_xform_pkg::*;
+  import bly_recon_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      top_chroma_busy,
+    input  logic             [      SLOT_COUNT_W-1:0] top_chroma_count,
+    input  bly_token_t                                top_chroma_token,
+    input  bly_depth_e                                top_chroma_depth,
+    input  logic                                      top_chroma_420,
+    input  bly_decision_t                             decide_recon_decision,
+    input  bly_ctu_samples_t                          ctubuf_recon_entry,
+    input  bly_above_t                                nbr_recon_above,
+    input  bly_sample_t      [   CTU_CHROMA_SIZE-1:0] top_chroma_left_cb,
+    input  bly_sample_t      [   CTU_CHROMA_SIZE-1:0] top_chroma_left_cr,
+    input  logic                                      top_chroma_rows_ready,
+    output logic                                      chroma_top_level_valid,
+    output bly_level_row_t                            chroma_top_level_row,
+    output logic                                      chroma_top_tu_valid,
+    output bly_tu_desc_t                              chroma_top_tu,
+    output bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] chroma_top_cb,
+    output bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] chroma_top_cr,
+    output logic                                      chroma_check_issue,
+    output logic                                      chroma_check_engine_busy,
+    output logic                                      chroma_check_rows_pending,
+    output logic                                      chroma_check_stall,
+    output logic                                      chroma_check_overflow
+);
+
+  // ISSUE
+  // DM follows the luma CU that covers sample (8, 8), which is 4x4 block 12 in z-order.
+  localparam int DM_BLOCK = 12;
+
+  logic          issue;
+  logic          issue_cr;
+  bly_recon_tu_t next_tu;
+
+  assign issue_cr = (top_chroma_count == SLOT_COUNT_W'(CR_ISSUE_COUNT));
+  assign issue = top_chroma_busy && top_chroma_420 &&
+      ((top_chroma_count == SLOT_COUNT_W'(CB_ISSUE_COUNT)) || issue_cr);
+
+  always_comb begin
+    next_tu = '0;
+    next_tu.comp = issue_cr ? COMP_CR : COMP_CB;
+    next_tu.log2_size_m2 = SIZE_8;
+    next_tu.luma_mode    = decide_recon_decision.split16 ? decide_recon_decision.luma_mode[DM_BLOCK]
+                                                         : decide_recon_decision.luma_mode[0];
+    next_tu.chroma_mode = decide_recon_decision.chroma_mode;
+  end
+
+  // RAW REFERENCES
+  bly_sample_t    [3*CTU_CHROMA_SIZE-1:0] above_row;
+  bly_sample_t    [  CTU_CHROMA_SIZE-1:0] left_column;
+  bly_ref_t                               next_ref;
+  bly_ref_avail_t                         next_avail;
+
+  assign above_row   = issue_cr ? nbr_recon_above.cr : nbr_recon_above.cb;
+  assign left_column = issue_cr ? top_chroma_left_cr : top_chroma_left_cb;
+
+  always_comb begin
+    logic [REF_SIDE-1:0] above_ok;
+    logic [REF_SIDE-1:0] left_ok;
+    next_ref   = '0;
+    next_avail = '0;
+    above_ok   = '0;
+    left_ok    = '0;
+    for (int i = 0; i < 2 * CTU_CHROMA_SIZE; i++) begin
+      next_ref.above[i] = above_row[CTU_CHROMA_SIZE+i];
+      above_ok[i] = top_chroma_token.above_available &&
+          ((i < CTU_CHROMA_SIZE) || !top_chroma_token.last_col);
+    end
+    for (int i = 0; i < CTU_CHROMA_SIZE; i++) begin
+      next_ref.left[i] = left_column[i];
+      left_ok[i]       = top_chroma_token.left_available;
+    end
+    next_ref.corner   = above_row[CTU_CHROMA_SIZE-1];
+    next_avail.corner = top_chroma_token.above_available && top_chroma_token.left_available;
+    for (int unit = 0; unit < REF_UNITS; unit++) begin
+      next_avail.above[unit] = above_ok[unit*REF_UNIT];
+      next_avail.left[unit]  = left_ok[unit*REF_UNIT];
+    end
+  end
+
+  // TU ENGINE
+  bly_recon_tu_t                                 current_tu;
+  beat_index_t                                   original_beat;
+  bly_sample_t   [BEAT_SAMPLES-1:0]              original;
+  logic                                          pred_valid;
+  beat_index_t                                   pred_beat;
+  bly_sample_t   [BEAT_SAMPLES-1:0]              pred;
+  beat_index_t                                   parked_beat;
+  bly_sample_t   [BEAT_SAMPLES-1:0]              parked;
+  logic                                          recon_valid;
+  beat_index_t                                   recon_beat;
+  bly_sample_t   [BEAT_SAMPLES-1:0]              recon_samples;
+  logic                                          level_valid;
+  logic                                          level_last;
+  beat_index_t                                   level_beat;
+  bly_recon_tu_t                                 level_tu;
+  logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
+  logic                                          engine_done;
+
+  always_ff @(posedge clk) begin
+    if (issue) current_tu <= next_tu;
+  end
+
+  bly_recon_tu u_tu (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lane_tu_issue        (issue),
+      .lane_tu_tu           (next_tu),
+      .lane_tu_ref          (next_ref),
+      .lane_tu_avail        (next_avail),
+      .lane_tu_qp           (top_chroma_token.qp),
+      .lane_tu_depth        (top_chroma_depth),
+      .tu_lane_busy         (chroma_check_engine_busy),
+      .tu_lane_done         (engine_done),
+      .tu_lane_original_beat(original_beat),
+      .lane_tu_original     (original),
+      .tu_lane_pred_valid   (pred_valid),
+      .tu_lane_pred_beat    (pred_beat),
+      .tu_lane_pred         (pred),
+      .tu_lane_parked_beat  (parked_beat),
+      .lane_tu_parked       (parked),
+      .tu_lane_recon_valid  (recon_valid),
+      .tu_lane_recon_beat   (recon_beat),
+      .tu_lane_recon        (recon_samples),
+      .tu_lane_level_valid  (level_valid),
+      .tu_lane_level_last   (level_last),
+      .tu_lane_level_beat   (level_beat),
+      .tu_lane_level_tu     (level_tu),
+      .tu_lane_level        (level),
+      .tu_lane_stall        (chroma_check_stall)
+  );
+
+  // RECONSTRUCTION BUFFERS
+  // An 8x8 beat holds two whole rows, so beat b covers samples 16 b to 16 b + 15 of the plane.
+  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] cb;
+  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] cr;
+
+  assign chroma_top_cb = cb;
+  assign chroma_top_cr = cr;
+
+  always_comb begin
+    for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
+      if (current_tu.comp == COMP_CR) begin
+        original[lane] = ctubuf_recon_entry.cr[int'(original_beat[1:0])*BEAT_SAMPLES+lane];
+        parked[lane]   = cr[int'(parked_beat[1:0])*BEAT_SAMPLES+lane];
+      end else begin
+        original[lane] = ctubuf_recon_entry.cb[int'(original_beat[1:0])*BEAT_SAMPLES+lane];
+        parked[lane]   = cb[int'(parked_beat[1:0])*BEAT_SAMPLES+lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
+      if (pred_valid && current_tu.comp == COMP_CR)
+        cr[int'(pred_beat[1:0])*BEAT_SAMPLES+lane] <= pred[lane];
+      if (pred_valid && current_tu.comp != COMP_CR)
+        cb[int'(pred_beat[1:0])*BEAT_SAMPLES+lane] <= pred[lane];
+      if (recon_valid && current_tu.comp == COMP_CR)
+        cr[int'(recon_beat[1:0])*BEAT_SAMPLES+lane] <= recon_samples[lane];
+      if (recon_valid && current_tu.comp != COMP_CR)
+        cb[int'(recon_beat[1:0])*BEAT_SAMPLES+lane] <= recon_samples[lane];
+    end
+  end
+
+  // LEVEL ROWS
+  bly_recon_level_rows #(
+      .DEPTH(8)
+  ) u_rows (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lane_rows_valid  (level_valid),
+      .lane_rows_last   (level_last),
+      .lane_rows_tu     (level_tu),
+      .lane_rows_beat   (level_beat),
+      .lane_rows_level  (level),
+      .top_rows_ready   (top_chroma_rows_ready),
+      .rows_top_valid   (chroma_top_level_valid),
+      .rows_top_row     (chroma_top_level_row),
+      .rows_top_tu_valid(chroma_top_tu_valid),
+      .rows_top_tu      (chroma_top_tu),
+      .rows_overflow    (chroma_check_overflow)
+  );
+
+  assign chroma_check_issue        = issue;
+  assign chroma_check_rows_pending = chroma_top_level_valid;
+
+  // Only some fields of the shared records are read here.
+  logic unused;
+  assign unused = ^{engine_done, top_chroma_token, decide_recon_decision, ctubuf_recon_entry,
+                    nbr_recon_above, current_tu, original_beat, pred_beat, parked_beat,
+                    recon_beat};
+
+endmodule

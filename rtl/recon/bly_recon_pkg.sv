@@ -1,0 +1,88 @@
+// Schedule, TU records and beat layout of the reconstruct stage.
+package bly_recon_pkg;
+
+  import bly_pkg::*;
+
+  // SCHEDULE
+  localparam int LUMA_START_COUNT = NBR_READY_COUNT;
+  localparam int BLOCK4_CYCLES = 20;
+  localparam int CB_ISSUE_COUNT = NBR_READY_COUNT;
+  localparam int CHROMA_TU_CYCLES = 60;
+  localparam int CR_ISSUE_COUNT = CB_ISSUE_COUNT + CHROMA_TU_CYCLES;
+  localparam int FALLBACK_COUNT = 32;
+
+  // BEATS
+  // A TU moves through the transform units in beats of 16 samples in raster order, so a beat holds
+  // four rows of a 4x4 TU, two rows of an 8x8 TU or one row of a 16x16 TU.
+  localparam int BEAT_SAMPLES = 16;
+  localparam int BEAT_INDEX_W = 4;
+  localparam int BLOCK4_INDEX_W = 4;
+
+  typedef logic [BEAT_INDEX_W-1:0] beat_index_t;
+
+  // one TU of a lane, as issued
+  typedef struct packed {
+    bly_comp_e        comp;
+    logic [3:0]       x0;
+    logic [3:0]       y0;
+    logic [1:0]       log2_size_m2;
+    bly_luma_mode_t   luma_mode;
+    bly_chroma_mode_e chroma_mode;
+    bly_mts_t         mts;
+  } bly_recon_tu_t;
+
+  // raw references of one TU before substitution, with availability per sample
+  typedef struct packed {
+    bly_sample_t                  corner;
+    logic                         corner_available;
+    bly_sample_t [2*CTU_SIZE-1:0] above;
+    logic [2*CTU_SIZE-1:0]        above_available;
+    bly_sample_t [2*CTU_SIZE-1:0] left;
+    logic [2*CTU_SIZE-1:0]        left_available;
+  } bly_recon_refs_t;
+
+  function automatic int unsigned tu_size(input logic [1:0] log2_size_m2);
+    return 4 << log2_size_m2;
+  endfunction
+
+  function automatic beat_index_t last_beat(input logic [1:0] log2_size_m2);
+    case (log2_size_m2)
+      2'd1: return beat_index_t'(3);
+      2'd2: return beat_index_t'(15);
+      default: return beat_index_t'(0);
+    endcase
+  endfunction
+
+  // Row of a TU that lane `lane` of beat `beat` carries.
+  function automatic logic [3:0] beat_row(input logic [1:0] log2_size_m2, input beat_index_t beat,
+                                          input int lane);
+    case (log2_size_m2)
+      2'd1: return 4'(2 * beat + lane / 8);
+      2'd2: return 4'(beat);
+      default: return 4'(lane / 4);
+    endcase
+  endfunction
+
+  function automatic logic [3:0] beat_column(input logic [1:0] log2_size_m2, input int lane);
+    case (log2_size_m2)
+      2'd1: return 4'(lane % 8);
+      2'd2: return 4'(lane);
+      default: return 4'(lane % 4);
+    endcase
+  endfunction
+
+  // Z-order index of the 4x4 block in column block_x and row block_y of a CTU.
+  function automatic logic [BLOCK4_INDEX_W-1:0] block4_z(input logic [1:0] block_x,
+                                                         input logic [1:0] block_y);
+    return {block_y[1], block_x[1], block_y[0], block_x[0]};
+  endfunction
+
+  function automatic bly_sample_t depth_max(input bly_depth_e depth);
+    case (depth)
+      DEPTH_10: return bly_sample_t'(1023);
+      DEPTH_12: return bly_sample_t'(4095);
+      default:  return bly_sample_t'(255);
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,339 @@
+// TU engine of a reconstruct lane: predict, transform, quantize and rebuild one TU at a time.
+module bly_recon_tu
+  import bly_pkg::*;
+  import bly_xform_pkg::*;
+  import bly_recon_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // issue
+    input  logic                      lane_tu_issue,
+    input  bly_recon_tu_t             lane_tu_tu,
+    input  bly_ref_t                  lane_tu_ref,
+    input  bly_ref_avail_t            lane_tu_avail,
+    input  logic           [QP_W-1:0] lane_tu_qp,
+    input  bly_depth_e                lane_tu_depth,
+    output logic                      tu_lane_busy,
+    output logic                      tu_lane_done,
+
+    // original samples of the beat named
+    output beat_index_t                    tu_lane_original_beat,
+    input  bly_sample_t [BEAT_SAMPLES-1:0] lane_tu_original,
+
+    // prediction parked in the lane buffer until the residual returns
+    output logic                           tu_lane_pred_valid,
+    output beat_index_t                    tu_lane_pred_beat,
+    output bly_sample_t [BEAT_SAMPLES-1:0] tu_lane_pred,
+    output beat_index_t                    tu_lane_parked_beat,
+    input  bly_sample_t [BEAT_SAMPLES-1:0] lane_tu_parked,
+
+    // reconstruction
+    output logic                           tu_lane_recon_valid,
+    output beat_index_t                    tu_lane_recon_beat,
+    output bly_sample_t [BEAT_SAMPLES-1:0] tu_lane_recon,
+
+    // levels
+    output logic                                          tu_lane_level_valid,
+    output logic                                          tu_lane_level_last,
+    output beat_index_t                                   tu_lane_level_beat,
+    output bly_recon_tu_t                                 tu_lane_level_tu,
+    output logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] tu_lane_level,
+
+    // stall of a unit that should never stall inside the schedule
+    output logic tu_lane_stall
+);
+
+  localparam int MIP_WEIGHTS = 64;
+
+  // ISSUED TU
+  bly_recon_tu_t             tu_s0;
+  bly_ref_t                  ref_s0;
+  bly_ref_avail_t            avail_s0;
+  logic           [QP_W-1:0] qp_s0;
+  bly_depth_e                depth_s0;
+  logic                      request_s0;
+
+  always_ff @(posedge clk) begin
+    if (lane_tu_issue) begin
+      tu_s0    <= lane_tu_tu;
+      ref_s0   <= lane_tu_ref;
+      avail_s0 <= lane_tu_avail;
+      qp_s0    <= lane_tu_qp;
+      depth_s0 <= lane_tu_depth;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_s0   <= 1'b0;
+      tu_lane_busy <= 1'b0;
+    end else begin
+      request_s0 <= lane_tu_issue;
+      if (lane_tu_issue) tu_lane_busy <= 1'b1;
+      else if (tu_lane_done) tu_lane_busy <= 1'b0;
+    end
+  end
+
+  // REQUEST RECORDS
+  bly_pred_req_t pred_request;
+  bly_xform_tu_t xform_tu;
+  bly_quant_tu_t quant_tu;
+
+  always_comb begin
+    pred_request              = '0;
+    pred_request.log2_size_m2 = tu_s0.log2_size_m2;
+    pred_request.depth        = depth_s0;
+    pred_request.chroma       = (tu_s0.comp != COMP_Y);
+    pred_request.mode         = tu_s0.luma_mode;
+    if (tu_s0.comp != COMP_Y) begin
+      pred_request.mode.mip       = 1'b0;
+      pred_request.mode.transpose = 1'b0;
+      case (tu_s0.chroma_mode)
+        CHROMA_PLANAR: pred_request.mode.index = MODE_PLANAR;
+        CHROMA_HOR: pred_request.mode.index = MODE_HOR;
+        CHROMA_VER: pred_request.mode.index = MODE_VER;
+        CHROMA_DM:
+        pred_request.mode.index = tu_s0.luma_mode.mip ? MODE_PLANAR : tu_s0.luma_mode.index;
+        default: pred_request.mode.index = MODE_DC;
+      endcase
+    end
+  end
+
+  always_comb begin
+    xform_tu              = '0;
+    xform_tu.log2_size_m2 = tu_s0.log2_size_m2;
+    xform_tu.hor          = (tu_s0.comp == COMP_Y) ? mts_hor(tu_s0.mts) : KERNEL_DCT2;
+    xform_tu.ver          = (tu_s0.comp == COMP_Y) ? mts_ver(tu_s0.mts) : KERNEL_DCT2;
+    xform_tu.depth        = depth_s0;
+    quant_tu              = '0;
+    quant_tu.log2_size_m2 = tu_s0.log2_size_m2;
+    quant_tu.qp           = qp_s0;
+    quant_tu.depth        = depth_s0;
+  end
+
+  // PREDICTION
+  logic                                               pred_ready;
+  logic                                               pred_valid;
+  logic                                               pred_first;
+  logic                                               pred_last;
+  bly_sample_t [  BEAT_SAMPLES-1:0]                   pred_samples;
+  logic                                               table_read;
+  logic        [MIP_ROW_ADDR_W-1:0]                   table_row;
+  logic        [   MIP_WEIGHTS-1:0][MIP_WEIGHT_W-1:0] table_weights;
+  beat_index_t                                        pred_beat_count;
+  beat_index_t                                        pred_beat;
+
+  // The reconstruct copy of the MIP table is not built yet, so MIP blocks read zero weights.
+  assign table_weights = '0;
+
+  bly_pred #(
+      .SAMPLES_PER_CYCLE    (BEAT_SAMPLES),
+      .MIP_WEIGHTS_PER_CYCLE(MIP_WEIGHTS)
+  ) u_pred (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_pred_valid  (request_s0),
+      .stage_pred_req    (pred_request),
+      .stage_pred_ref    (ref_s0),
+      .stage_pred_avail  (avail_s0),
+      .pred_stage_ready  (pred_ready),
+      .pred_table_read   (table_read),
+      .pred_table_row    (table_row),
+      .table_pred_weights(table_weights),
+      .pred_stage_valid  (pred_valid),
+      .pred_stage_first  (pred_first),
+      .pred_stage_last   (pred_last),
+      .pred_stage_samples(pred_samples)
+  );
+
+  assign pred_beat = pred_first ? '0 : pred_beat_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pred_beat_count <= '0;
+    else if (pred_valid) pred_beat_count <= pred_beat + 1'b1;
+  end
+
+  assign tu_lane_pred_valid    = pred_valid;
+  assign tu_lane_pred_beat     = pred_beat;
+  assign tu_lane_pred          = pred_samples;
+  assign tu_lane_original_beat = pred_beat;
+
+  // RESIDUAL
+  logic                                        residual_valid_s1;
+  logic                                        residual_first_s1;
+  logic signed [BEAT_SAMPLES-1:0][RESID_W-1:0] residual_s1;
+  logic                                        fwd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residual_valid_s1 <= 1'b0;
+      residual_first_s1 <= 1'b0;
+    end else begin
+      residual_valid_s1 <= pred_valid;
+      residual_first_s1 <= pred_valid && pred_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pred_valid) begin
+      for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
+        residual_s1[lane] <=
+            RESID_W'($signed({1'b0, lane_tu_original[lane]}) - $signed({1'b0, pred_samples[lane]}));
+      end
+    end
+  end
+
+  // FORWARD TRANSFORM
+  logic                                         coef_valid;
+  logic                                         coef_first;
+  logic                                         coef_last;
+  bly_xform_tu_t                                coef_tu;
+  logic signed   [BEAT_SAMPLES-1:0][COEF_W-1:0] coef;
+
+  bly_fwd_xform #(
+      .SAMPLES_PER_CYCLE(BEAT_SAMPLES)
+  ) u_fwd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_fwd_valid   (residual_valid_s1),
+      .stage_fwd_first   (residual_first_s1),
+      .stage_fwd_tu      (xform_tu),
+      .stage_fwd_residual(residual_s1),
+      .fwd_stage_ready   (fwd_ready),
+      .fwd_stage_valid   (coef_valid),
+      .fwd_stage_first   (coef_first),
+      .fwd_stage_last    (coef_last),
+      .fwd_stage_tu      (coef_tu),
+      .fwd_stage_coef    (coef)
+  );
+
+  // QUANTIZER
+  logic                                        level_valid;
+  logic                                        level_first;
+  logic                                        level_last;
+  logic signed [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
+  beat_index_t                                 level_beat_count;
+  beat_index_t                                 level_beat;
+
+  bly_quant #(
+      .SAMPLES_PER_CYCLE(BEAT_SAMPLES)
+  ) u_quant (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stage_quant_valid(coef_valid),
+      .stage_quant_first(coef_first),
+      .stage_quant_last (coef_last),
+      .stage_quant_tu   (quant_tu),
+      .stage_quant_coef (coef),
+      .quant_stage_valid(level_valid),
+      .quant_stage_first(level_first),
+      .quant_stage_last (level_last),
+      .quant_stage_level(level)
+  );
+
+  assign level_beat = level_first ? '0 : level_beat_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_beat_count <= '0;
+    else if (level_valid) level_beat_count <= level_beat + 1'b1;
+  end
+
+  assign tu_lane_level_valid = level_valid;
+  assign tu_lane_level_last  = level_last;
+  assign tu_lane_level_beat  = level_beat;
+  assign tu_lane_level_tu    = tu_s0;
+  assign tu_lane_level       = level;
+
+  // DEQUANTIZER
+  logic                                       dequant_valid;
+  logic                                       dequant_first;
+  logic                                       dequant_last;
+  logic signed [BEAT_SAMPLES-1:0][COEF_W-1:0] dequant_coef;
+
+  bly_dequant #(
+      .SAMPLES_PER_CYCLE(BEAT_SAMPLES)
+  ) u_dequant (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .stage_dequant_valid(level_valid),
+      .stage_dequant_first(level_first),
+      .stage_dequant_last (level_last),
+      .stage_dequant_tu   (quant_tu),
+      .stage_dequant_dq_en(1'b0),
+      .stage_dequant_q1   ('0),
+      .stage_dequant_level(level),
+      .dequant_stage_valid(dequant_valid),
+      .dequant_stage_first(dequant_first),
+      .dequant_stage_last (dequant_last),
+      .dequant_stage_coef (dequant_coef)
+  );
+
+  // INVERSE TRANSFORM
+  logic                                          inv_ready;
+  logic                                          inv_valid;
+  logic                                          inv_first;
+  logic                                          inv_last;
+  bly_xform_tu_t                                 inv_tu;
+  logic signed   [BEAT_SAMPLES-1:0][RESID_W-1:0] inv_residual;
+  beat_index_t                                   inv_beat_count;
+  beat_index_t                                   inv_beat;
+
+  bly_inv_xform #(
+      .SAMPLES_PER_CYCLE(BEAT_SAMPLES)
+  ) u_inv (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_inv_valid   (dequant_valid),
+      .stage_inv_first   (dequant_first),
+      .stage_inv_tu      (xform_tu),
+      .stage_inv_coef    (dequant_coef),
+      .inv_stage_ready   (inv_ready),
+      .inv_stage_valid   (inv_valid),
+      .inv_stage_first   (inv_first),
+      .inv_stage_last    (inv_last),
+      .inv_stage_tu      (inv_tu),
+      .inv_stage_residual(inv_residual)
+  );
+
+  assign inv_beat = inv_first ? '0 : inv_beat_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inv_beat_count <= '0;
+    else if (inv_valid) inv_beat_count <= inv_beat + 1'b1;
+  end
+
+  // RECONSTRUCTION
+  assign tu_lane_parked_beat = inv_beat;
+
+  always_ff @(posedge clk) begin
+    if (inv_valid) begin
+      for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
+        logic signed [RESID_W+1:0] sum;
+        sum = $signed({3'b0, lane_tu_parked[lane]}) + (RESID_W + 2)'($signed(inv_residual[lane]));
+        if (sum < 0) tu_lane_recon[lane] <= '0;
+        else if (sum > $signed({3'b0, depth_max(depth_s0)}))
+          tu_lane_recon[lane] <= depth_max(depth_s0);
+        else tu_lane_recon[lane] <= bly_sample_t'(sum);
+      end
+      tu_lane_recon_beat <= inv_beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu_lane_recon_valid <= 1'b0;
+      tu_lane_done        <= 1'b0;
+    end else begin
+      tu_lane_recon_valid <= inv_valid;
+      tu_lane_done        <= inv_valid && inv_last;
+    end
+  end
+
+  assign tu_lane_stall = (request_s0 && !pred_ready) || (residual_valid_s1 && !fwd_ready) ||
+      (dequant_valid && !inv_ready);
+
+  logic unused;
+  assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, pred_last};
+
+endmodule
