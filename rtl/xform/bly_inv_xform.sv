@@ -1,0 +1,110 @@
+// Two-dimensional inverse transform of one TU, coefficient rows in and residual rows out.
+module bly_inv_xform
+  import bly_pkg::*;
+  import bly_xform_pkg::*;
+#(
+    parameter int SAMPLES_PER_CYCLE = LANES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // coefficient rows
+    input  logic                                              stage_inv_valid,
+    input  logic                                              stage_inv_first,
+    input  bly_xform_tu_t                                     stage_inv_tu,
+    input  logic signed   [SAMPLES_PER_CYCLE-1:0][COEF_W-1:0] stage_inv_coef,
+    output logic                                              inv_stage_ready,
+
+    // residual rows
+    output logic                                               inv_stage_valid,
+    output logic                                               inv_stage_first,
+    output logic                                               inv_stage_last,
+    output bly_xform_tu_t                                      inv_stage_tu,
+    output logic signed   [SAMPLES_PER_CYCLE-1:0][RESID_W-1:0] inv_stage_residual
+);
+
+  if (SAMPLES_PER_CYCLE != LANES) begin : g_lanes_check
+    $error("bly_inv_xform is built for %0d samples per cycle", LANES);
+  end
+
+  // BEAT FRAMING
+  bly_xform_beat_t       in_beat;
+  logic            [4:0] in_count;
+  logic            [4:0] in_index;
+  logic            [4:0] hold_beats;
+
+  assign in_index = stage_inv_first ? 5'd0 : in_count;
+  assign in_beat.first = stage_inv_first;
+  assign in_beat.last = (in_index + 5'd1 == xform_beats(stage_inv_tu.log2_size_m2));
+  assign in_beat.tu = stage_inv_tu;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count <= '0;
+    end else if (stage_inv_valid) begin
+      in_count <= in_beat.last ? 5'd0 : in_index + 5'd1;
+    end
+  end
+
+  // The vertical pass comes first here, so the hold array rule applies at the input directly.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_beats <= '0;
+    end else if (stage_inv_valid && in_beat.last) begin
+      hold_beats <= xform_beats(stage_inv_tu.log2_size_m2);
+    end else if (hold_beats != 5'd0) begin
+      hold_beats <= hold_beats - 5'd1;
+    end
+  end
+
+  assign inv_stage_ready = (hold_beats <= xform_beats(stage_inv_tu.log2_size_m2));
+
+  // VERTICAL PASS
+  logic                                    cols_rows_valid;
+  bly_xform_beat_t                         cols_rows_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] cols_rows_data;
+
+  bly_xform_cols #(
+      .INVERSE(1'b1),
+      .IN_W   (COEF_W),
+      .OUT_W  (COEF_W)
+  ) u_cols (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pass_cols_valid (stage_inv_valid),
+      .pass_cols_beat  (in_beat),
+      .pass_cols_kernel(stage_inv_tu.ver),
+      .pass_cols_shift (INV_SHIFT_FIRST),
+      .pass_cols_data  (stage_inv_coef),
+      .cols_pass_valid (cols_rows_valid),
+      .cols_pass_beat  (cols_rows_beat),
+      .cols_pass_data  (cols_rows_data)
+  );
+
+  // HORIZONTAL PASS
+  // The second stage is narrowed to the residual width with saturation. Reconstruction clips
+  // to the sample range afterwards, so the narrowing never changes a reconstructed sample.
+  bly_xform_beat_t rows_out_beat;
+
+  bly_xform_rows #(
+      .INVERSE(1'b1),
+      .IN_W   (COEF_W),
+      .OUT_W  (RESID_W)
+  ) u_rows (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pass_rows_valid (cols_rows_valid),
+      .pass_rows_beat  (cols_rows_beat),
+      .pass_rows_kernel(cols_rows_beat.tu.hor),
+      .pass_rows_shift (inv_shift_second(cols_rows_beat.tu.depth)),
+      .pass_rows_data  (cols_rows_data),
+      .rows_pass_valid (inv_stage_valid),
+      .rows_pass_beat  (rows_out_beat),
+      .rows_pass_data  (inv_stage_residual)
+  );
+
+  assign inv_stage_first = rows_out_beat.first;
+  assign inv_stage_last  = rows_out_beat.last;
+  assign inv_stage_tu    = rows_out_beat.tu;
+
+endmodule
