@@ -13,6 +13,7 @@ rtl/ctrl/bly_frame_ctx.sv
 rtl/ctrl/bly_reg_file.sv
 rtl/ctrl/bly_reset_sync.sv
 rtl/decide/bly_cand_buffer.sv
+rtl/decide/bly_decide_fifo.sv
 rtl/decide/bly_decide_rate.sv
 rtl/decide/bly_decide_stage.sv
 rtl/decide/bly_decision_buffer.sv
@@ -22,6 +23,7 @@ rtl/ec/bly_ec_coef_buf.sv
 rtl/ec/bly_ec_commit.sv
 rtl/ec/bly_ec_ctx_store.sv
 rtl/ec/bly_ec_front.sv
+rtl/ec/bly_ec_group_prep.sv
 rtl/ec/bly_ec_grouper.sv
 rtl/ec/bly_ec_packer.sv
 rtl/input/bly_ctu_buffer.sv
@@ -48,13 +50,18 @@ rtl/mem/model/fakeregfile_128x64.sv
 rtl/mem/model/fakeregfile_32x46.sv
 rtl/mem/model/fakeregfile_64x64.sv
 rtl/nbr/bly_line_store.sv
+rtl/pred/bly_mip.sv
+rtl/pred/bly_mip_table.sv
 rtl/pred/bly_pred.sv
 rtl/pred/bly_ref_gather.sv
 rtl/quant/bly_dequant.sv
 rtl/quant/bly_quant.sv
 rtl/recon/bly_recon_chroma.sv
 rtl/recon/bly_recon_fallback.sv
+rtl/recon/bly_recon_fdct4.sv
+rtl/recon/bly_recon_idct4.sv
 rtl/recon/bly_recon_level_rows.sv
+rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_luma.sv
 rtl/recon/bly_recon_stage.sv
 rtl/recon/bly_recon_tu.sv
@@ -73,8 +80,12 @@ rtl/bly_venc_top.sv
 rtl/ctrl/bly_ctrl_checker.sv
 rtl/ctrl/bly_frame_ctx_checker.sv
 rtl/decide/bly_decide_checker.sv
+rtl/ec/bly_ec_coder_checker.sv
+rtl/ec/bly_ec_front_checker.sv
+rtl/ec/bly_ec_packer_checker.sv
 rtl/input/bly_input_checker.sv
 rtl/nbr/bly_line_store_checker.sv
+rtl/pred/bly_mip_table_checker.sv
 rtl/pred/bly_pred_checker.sv
 rtl/recon/bly_recon_checker.sv
 rtl/sched/bly_rate_ctrl_checker.sv

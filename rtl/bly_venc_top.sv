@@ -431,7 +431,7 @@ module bly_venc_top
   bly_ctx_states_t store_code_states;
   logic front_code_wr_valid;
   logic [bly_ec_pkg::BIN_BUF_ADDR_W-1:0] front_code_wr_addr;
-  bly_ec_pkg::ec_group_pair_t front_code_wr_pair;
+  bly_ec_pkg::ec_group_word_t front_code_wr_word;
   bly_ec_pkg::ec_handoff_t front_code_handoff;
   logic front_store_commit_valid;
   logic front_store_fallback;
@@ -459,7 +459,7 @@ module bly_venc_top
       .ec_recon_commit         (ec_recon_commit),
       .front_code_wr_valid     (front_code_wr_valid),
       .front_code_wr_addr      (front_code_wr_addr),
-      .front_code_wr_pair      (front_code_wr_pair),
+      .front_code_wr_word      (front_code_wr_word),
       .front_code_handoff      (front_code_handoff),
       .front_store_commit_valid(front_store_commit_valid),
       .front_store_fallback    (front_store_fallback),
@@ -492,7 +492,7 @@ module bly_venc_top
       .front_code_handoff     (front_code_handoff),
       .front_code_wr_valid    (front_code_wr_valid),
       .front_code_wr_addr     (front_code_wr_addr),
-      .front_code_wr_pair     (front_code_wr_pair),
+      .front_code_wr_word     (front_code_wr_word),
       .store_code_states      (store_code_states),
       .code_rc_bits_valid     (code_rc_bits_valid),
       .code_rc_bits           (code_rc_bits),
@@ -501,10 +501,9 @@ module bly_venc_top
       .code_slice_wr_addr     (code_slice_wr_addr),
       .code_slice_wr_data     (code_slice_wr_data),
       .code_slot_done         (code_slot_done),
-      .code_slot_payload_bytes(code_slot_payload_bytes[bly_ec_pkg::PAYLOAD_BYTES_W-1:0])
+      .code_slot_payload_bytes(code_slot_payload_bytes)
   );
 
-  assign code_slot_payload_bytes[PAYLOAD_BYTES_W-1:bly_ec_pkg::PAYLOAD_BYTES_W] = '0;
 
   // EVENTS
   always_comb begin

@@ -1,0 +1,159 @@
+Entropy coder
+~~~~~~~~~~~~~
+
+The entropy coder is split across two slots. In the reconstruct slot the front end
+(``bly_ec_front``) binarizes CTU ``k`` as its levels arrive, forms the coder's group records,
+sums the bound ``U(k)`` and decides the commit at count 432. In the next slot the code stage
+(``bly_ec_coder``) arithmetic-codes those records and packs the bits into the slice buffer. The
+context store (``bly_ec_ctx_store``) sits between them and holds the frozen states of both CTUs.
+Everything the two slots exchange is named by the CTU, so neither stage ever waits on the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``bly_ec_coef_buf``
+     - level planes of the CTU in reconstruct (16x16 luma, 8x8 Cb and Cr) and a nonzero flag per 4x4 group
+   * - ``bly_ec_binarizer``
+     - CTU syntax to bins, the 768-bin switch and the exact context-bin count
+   * - ``bly_ec_group_prep``
+     - one 4x4 group in one cycle: templates, quantizer states, context selection and bypass codes
+   * - ``bly_ec_grouper``
+     - group records, bound sums and bin counts; writes four records per bin buffer word
+   * - ``bly_ec_commit``
+     - budget margin, commit, fallback records, E and the handoff to the code slot
+   * - ``bly_ec_ctx_store``
+     - states of the CTUs in reconstruct and in code, the lagged update and the decide snapshot
+   * - ``bly_ec_coder``
+     - bin buffer (``bly_sram_1r1w``, 256 words of four records), arithmetic coder, exact bit count
+   * - ``bly_ec_packer``
+     - carry resolution and 64-bit payload words to the slice buffer
+
+Front end in the reconstruct slot
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The binarizer emits, every cycle, up to eight context-coded bins followed by up to 16 bypass bins,
+in bin order. Bypass codes (QP delta, mode codes, last position suffixes, remainders, levels and
+signs) are pushed into a 128-bit accumulator, two codes per cycle, and leave it 16 bits per cycle.
+Bits in the accumulator always follow every context-coded bin already sent, so a context-coded bin
+waits until the accumulator is empty. The one exception is a list of context-coded bins (a TU head
+or a coded group): its own bypass codes are pushed while the list is sent, and the last unit of the
+list carries the first 16 of them.
+
+Prediction information is binarized first, from the decision record, which is stable from count 0.
+Chroma and luma TUs follow in syntax order, each as soon as reconstruct announces it on
+``recon_ec_tu``. A TU costs two cycles of setup (group flags, then the last position from the
+window of its last group) and one cycle per eight bins of its cbf, MTS index and last prefixes.
+Each group then takes:
+
+- one cycle of preparation, in which every position gets its partial and full template sums,
+  quantizer state, context ids and bypass code value, and the group gets its flag or bypass mode
+  from the running context-bin count and the reserve of the TUs still to come,
+- one cycle per eight context-coded bins of its list (the group flag and the flag-mode bins),
+- the rest of its bypass codes at two per cycle. The preparation of the next group overlaps their
+  drain.
+
+The grouper splits each unit into six parts of at most two context-coded or eight bypass bins and
+closes at most one record per part. Closed records wait in a 16-entry queue and leave four per bin
+buffer word, one word per cycle; the last word of the CTU may hold fewer. The bound sums (eight
+table lookups per cycle) and the bin counts for the store are taken from the same units.
+
+We run the binarizer at four times the coder's context-coded rate rather than the twice named in
+the architecture. At twice the rate a single 16x16 CU with about 420 records, whose levels reach
+the binarizer at count 232, was still binarizing at the commit in the unit test. At four times the
+rate the worst CTUs of the unit test are done by count 393.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - front end
+   * - 0
+     - slot start: half toggles, E takes the report of CTU ``k - 2``, binarizer starts
+   * - 1 to 3
+     - margin ``B - T_BITS - (W - 1 - k) F - U(k - 1) - E``, one multiply per cycle
+   * - 32
+     - fallback offsets latched
+   * - until 430
+     - binarization; the binarizer stops at count 431 whatever its state
+   * - 431
+     - commit check against the registered bound, record count and context-bin count
+   * - 432
+     - ``ec_recon_commit`` valid for one cycle
+   * - 432 and 433
+     - fallback records, when the CTU falls back, overwrite the first two words of its half
+   * - 447
+     - handoff of the half and the record count; the store moves its banks
+
+A CTU whose binarization is not finished at count 431 falls back, and so does one whose record
+count reaches 432. The fallback is the specification's, so the slice stays decodable, but the
+encoder model does not predict a fallback caused by time. The unit test counts every such CTU
+among those the model keeps as an error.
+
+Context store
+^^^^^^^^^^^^^
+
+The store holds three banks of 128 seven-bit states and two sets of bin counts:
+
+- ``current`` is ``S(k)`` of the CTU in reconstruct. The grouper reads it for the bound, and
+  decide reads it as its snapshot (the initial states when decide holds the first CTU of a row).
+- ``coding`` is ``S(k - 1)`` of the CTU in code, read by the coder.
+- ``next`` receives ``update(S(k), counts of CTU k - 1)`` one context per cycle from count 0, with
+  the 10-by-7-bit product in its own stage, and is complete by count 130.
+
+At count 447 ``coding`` takes ``current``, ``current`` takes ``next`` (or the initial states after
+the last CTU of a row) and the counts of the CTU just committed are frozen for the next update, as
+zero when it fell back.
+
+Code stage
+^^^^^^^^^^
+
+The coder reads one record per cycle from count 1, each word in four successive cycles, and runs a
+five-stage pipeline: bin buffer read,
+state lookup with the ``rLPS`` row of each bin, the range recurrence for both context-coded bins,
+the bypass product ``range x value``, and the low recurrence. Only the nine bits of ``low`` below the
+output point are kept; each cycle hands the packer up to 24 new bits and a carry into bits already
+handed over. The exact bits of the CTU are the sum of the cycle's shifts and are reported on
+``code_rc_bits`` five cycles after the last read, by count 437 at the latest.
+
+After the last CTU of a row the coder adds 255 to ``low`` and hands over the carry, one bit and the
+end mark. The packer pads to a byte boundary and writes its last one or two words. Slices alternate
+between the two halves of the slice buffer from half 0 after reset, as the slice buffer does.
+
+The packer holds the pending bits in a 96-bit register. A word leaves as soon as a zero bit follows
+it, because no later carry can reach it. A word followed only by ones is held back; further all-ones
+words are counted rather than stored, and a later carry turns them into zero words. Every write goes
+through an eight-entry queue of (word, repeat count) entries, one word per cycle. The queue is not
+cleared when a slice starts, so the last words of one slice may still be written while the next
+slice codes its first CTU. The writer keeps its own address and half and moves on after the entry
+marked as the slice's last, and ``code_slot_done`` follows that entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - code stage
+   * - 0
+     - handoff latched, first read
+   * - 1 to 432
+     - one record per cycle, at most 432
+   * - 436
+     - last record leaves the low recurrence
+   * - 437
+     - ``code_rc_bits`` of the CTU
+   * - 437 to about 445
+     - last CTU of a row: termination, padding and the final words, then ``code_slot_done``
+
+Known limits
+^^^^^^^^^^^^
+
+- That every CTU the commit keeps is binarized by count 431 is shown only for the CTUs of the unit
+  test, not in general. A CTU that misses it falls back in the RTL and not in the model.
+- The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
+  front end checker asserts that it never overflows.
+- The group preparation, the 128-bit carry add of the packer and the two chained context-coded bins
+  of the range recurrence are long paths for 480 MHz that synthesis has not yet checked.
+- The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
+  done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
+  up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.
