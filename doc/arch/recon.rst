@@ -102,43 +102,99 @@ cycles in z-order. The decision fixes how each window is used:
      - 20 cycles
 
 The 4x4 loop is the tight case. Each block predicts from the reconstruction of the blocks before it,
-so the whole chain from reference gathering to the written reconstruction has to close in 20 cycles.
-We budget it as follows:
+so the whole chain from reference gathering to the written reconstruction has to close before the
+next window opens. The lane therefore sends 4x4 CUs to a dedicated loop (``bly_recon_loop4``) and
+only 8x8 and 16x16 TUs to the TU engine. The loop is described in its own section below.
+
+The 8x8 and 16x16 paths stream 16 samples per cycle through the TU engine. An 8x8 TU spends 4
+cycles in prediction, 8 in the forward transform, 32 in the trellis and 8 in the inverse transform,
+so it closes well inside 80 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels are final
+by about count 216 and its reconstruction by about count 264, which leaves the binarizer more than
+160 cycles for its bins before the commit.
+
+In the TU engine a TU moves through the predictor, the transforms and the quantizer in beats of 16
+samples in raster order. A beat holds two rows of an 8x8 TU or one row of a 16x16 TU. The prediction
+is parked in the TU's own area of the reconstruction buffer, which no reference of the TU reads, and
+is replaced beat by beat as the inverse transform returns the residual.
+
+4x4 loop
+^^^^^^^^
+
+The loop takes one 4x4 block from its issue to its rebuilt samples in 18 cycles. All 16 samples move
+together, and every 1-D pass of the transforms works on the four rows or the four columns at once
+(``bly_recon_fdct4`` and ``bly_recon_idct4``, two cycles each). The loop closes before the next
+window opens, so only one block is ever in flight. Its TU record and the values derived from the
+QP and the bit depth are held once, from the issue to the write of the reconstruction.
+
+The table gives the work of each cycle, counted from the issue at count 24 + 20 b of block ``b``.
+The work of every cycle ends in a register, and cycles 2 and 17 write the reconstruction buffer.
 
 .. list-table::
    :header-rows: 1
 
-   * - step
-     - cycles
-   * - reference gathering and substitution
-     - 1
-   * - prediction (DC, planar, angular or MIP)
-     - 2
-   * - residual and forward row pass
-     - 2
-   * - forward column pass
-     - 2
-   * - trellis, two coefficients per cycle
-     - 8
-   * - dequantization and inverse row pass
-     - 2
-   * - inverse column pass
-     - 2
-   * - reconstruction, clipping and write
-     - 1
-   * - total
-     - 20
+   * - cycle
+     - work
+   * - 0
+     - issue, gather of the raw references with one availability flag per run of four, QP scales
+       and shifts of the block
+   * - 1
+     - substitution, DC sum
+   * - 2
+     - DC value and boundary filter, residual, prediction parked in the block's own area
+   * - 3
+     - forward row pass, butterflies and constant products
+   * - 4
+     - forward row pass, sums, shift by ``bd - 7`` and clip to 16 bits
+   * - 5
+     - forward column pass, butterflies and constant products
+   * - 6
+     - forward column pass, sums, shift by 8 and clip
+   * - 7
+     - magnitude and sign of each coefficient
+   * - 8
+     - magnitude times the quantizer scale
+   * - 9
+     - rounding offset added
+   * - 10
+     - shift, limit to 32767 and sign, giving the level beat
+   * - 11
+     - level beat into the row queue, level times the dequantizer scale
+   * - 12
+     - dequantizer rounding, shift and clip
+   * - 13
+     - inverse column pass, even sums with rounding and odd products
+   * - 14
+     - inverse column pass, output sums, shift by 7 and clip
+   * - 15
+     - inverse row pass, even sums with rounding and odd products
+   * - 16
+     - inverse row pass, output sums and shift by ``20 - bd``
+   * - 17
+     - parked prediction plus residual, clipped to the bit depth and written
+   * - 18, 19
+     - idle
+   * - 20
+     - next block issued, gathering its references from the buffer
 
-The 8x8 and 16x16 paths stream 16 samples per cycle through the same transform instances. An 8x8
-TU spends 4 cycles in prediction, 8 in the forward transform, 32 in the trellis and 8 in the inverse
-transform, so it closes well inside 80 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels
-are final by about count 216 and its reconstruction by about count 264, which leaves the binarizer
-more than 160 cycles for its bins before the commit.
+The level rows of the block reach the coefficient buffer on cycles 13 to 16, and its TU notice
+follows at cycle 18 at the earliest.
 
-A TU moves through the predictor, the transforms and the quantizer in beats of 16 samples in
-raster order. A beat holds four rows of a 4x4 TU, two rows of an 8x8 TU or one row of a 16x16 TU.
-The prediction is parked in the TU's own area of the reconstruction buffer, which no reference of
-the TU reads, and is replaced beat by beat as the inverse transform returns the residual.
+The arithmetic follows the Transforms and Quantization sections of the Decoding process. We keep
+every add of more than 24 bits in a stage of its own, and multiply by the kernel constants 83 and 36
+with shift-add. Two points are less obvious:
+
+- The quantizer sum of cycle 9 is 32 bits wide, so it has a cycle to itself.
+- The dequantizer skips the wide rounding add. When ``QP' div 6`` is at least the shift
+  ``t = bd - 7``, the rounding offset cannot carry into the result, and the scaled level is shifted
+  left by the difference. Otherwise both are shifted right by the difference after a rounding add of
+  24 bits. Both give exactly the value of the Scalar dequantization formula.
+
+The inverse row pass has no clip, as the Decoding process defines it. Its output still fits 16 bits,
+because 247 x 32768 is shifted right by at least 8.
+
+The loop gathers only what DC needs: the first four samples of the row above and of the left column,
+the corner, and the first sample of each far run for the substitution. Planar, angular and MIP will
+need the full runs of eight. The luma mode reaches the loop in the TU record but is not decoded yet.
 
 Chroma lane
 ^^^^^^^^^^^
@@ -324,7 +380,10 @@ Checker
 - ``ec_recon_commit_valid`` arrives exactly at count 432 of a slot with a token,
 - the bottom row and the observation port are valid exactly once per slot, at count 433,
 - no level row or TU is sent outside a slot with a token,
-- no transform unit stalls and no queue overflows.
+- no transform unit stalls and no queue overflows,
+- the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (18) cycles after its issue, counting
+  both, and this fits the 20-cycle window (checked at elaboration),
+- every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
 
 First release
 ^^^^^^^^^^^^^
@@ -336,8 +395,9 @@ transforms, so planar, angular and MTS need no change in the lanes. The followin
 - the trellis in each lane (the dequantizer is driven with ``dq_en`` low),
 - the reconstruct copy of the MIP table (MIP blocks read zero weights).
 
-With the present predictor, transform and quantizer units a TU takes the following cycles from its
-issue to its last reconstructed beat. The latencies of those units are 7 cycles for the predictor,
+The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
+stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
+its issue to its last reconstructed beat. The latencies of its units are 7 cycles for the predictor,
 13 for each transform and 3 each for the quantizer and the dequantizer, and the lane adds 3.
 
 .. list-table::
@@ -355,22 +415,22 @@ issue to its last reconstructed beat. The latencies of those units are 7 cycles 
    * - 8x8 chroma
      - 51
      - 60
-   * - 4x4 luma
-     - 42
+   * - 4x4 luma, in the loop
+     - 18
      - 20
 
-A 4x4 TU therefore overruns its window, and a CTU with any 4x4 CU breaks the schedule. The checker
-stops such a run at the first overrun. The 20-cycle loop needs a 4x4 path in which the predictor
-takes at most 3 cycles, each transform at most 4, and the quantizer and the dequantizer 1 each. With
-the trellis of the full tool set the lane's own residual and reconstruction steps must also fold
-into the first and last transform stages.
+The trellis of the full tool set spends eight cycles where the scalar quantizer spends four (cycles
+7 to 10), which would make the loop 22 cycles. It will need two cycles back from the other steps,
+for example by folding the magnitude into the last forward stage and the dequantizer into the first
+inverse stage.
 
 Edges and availability
 ^^^^^^^^^^^^^^^^^^^^^^
 
 Each lane hands the predictor the raw references of a TU with one availability flag per four
 samples. Substitution and smoothing are done by the predictor, which search and decide share, so
-the three stages follow one rule. The flags are set as follows:
+the three stages follow one rule. The 4x4 loop has no time for the predictor's latency and
+substitutes its own references in cycle 1, by the same rule. The flags are set as follows:
 
 - A sample inside the CTU is available when its 4x4 block precedes the TU in z-order.
 - A sample of the row above the CTU is available when the token has ``above_available``. Columns of
@@ -403,5 +463,26 @@ row above, committed fallbacks, gaps between rows, and a core reset in mid-slot 
 in the first cycle after the reset ends. The row above is random until count 24, so a read before
 ``NBR_READY_COUNT`` shows up as a mismatch.
 
-The draws with 16x16 and 8x8 CUs pass. The draws with 4x4 CUs stop at the first window overrun, for
-the reason given under First release.
+The testbench also measures every 4x4 block from its issue to the write of its reconstruction and
+fails the run if a block takes more than 20 cycles. The make target runs three seeds with 16x16 and
+8x8 CUs only and three seeds with every partition, with the checker bound and
+``+verilator+rand+reset+2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CTUs
+     - 4x4 blocks
+     - longest 4x4 loop
+     - result
+   * - seeds 1 to 3, 16x16 and 8x8 CUs
+     - 72
+     - 0
+     - none
+     - pass
+   * - seeds 1 to 3, every partition
+     - 72
+     - 622
+     - 18 cycles
+     - pass

@@ -3,28 +3,32 @@ module bly_recon_checker
   import bly_pkg::*;
   import bly_recon_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    start,
-    input logic                    busy,
-    input logic [SLOT_COUNT_W-1:0] count,
-    input logic                    ec_recon_commit_valid,
-    input logic                    recon_ec_fallback_valid,
-    input logic                    recon_ec_level_valid,
-    input logic                    recon_ec_tu_valid,
-    input logic                    recon_nbr_bottom_valid,
-    input logic                    recon_obs_valid,
-    input logic                    luma_check_issue,
-    input logic                    luma_check_engine_busy,
-    input logic                    luma_check_rows_pending,
-    input logic                    luma_check_stall,
-    input logic                    luma_check_overflow,
-    input logic                    chroma_check_issue,
-    input logic                    chroma_check_engine_busy,
-    input logic                    chroma_check_rows_pending,
-    input logic                    chroma_check_stall,
-    input logic                    chroma_check_overflow,
-    input logic                    notice_overflow
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              start,
+    input logic                              busy,
+    input logic           [SLOT_COUNT_W-1:0] count,
+    input logic                              ec_recon_commit_valid,
+    input logic                              recon_ec_fallback_valid,
+    input logic                              recon_ec_level_valid,
+    input logic                              recon_ec_tu_valid,
+    input logic                              recon_nbr_bottom_valid,
+    input logic                              recon_obs_valid,
+    input logic                              luma_check_issue,
+    input logic                              luma_check_engine_busy,
+    input logic                              luma_check_rows_pending,
+    input logic                              luma_check_stall,
+    input logic                              luma_check_overflow,
+    input logic                              luma_check_loop_issue,
+    input logic                              luma_check_loop_done,
+    input bly_luma_mode_t                    luma_check_loop_mode,
+    input bly_mts_t                          luma_check_loop_mts,
+    input logic                              chroma_check_issue,
+    input logic                              chroma_check_engine_busy,
+    input logic                              chroma_check_rows_pending,
+    input logic                              chroma_check_stall,
+    input logic                              chroma_check_overflow,
+    input logic                              notice_overflow
 );
 
   localparam int LUMA_DONE_COUNT = LUMA_START_COUNT + 16 * BLOCK4_CYCLES;
@@ -71,6 +75,37 @@ module bly_recon_checker
     busy && (count == SLOT_COUNT_W'(LUMA_DONE_COUNT)) |->
         !luma_check_engine_busy && !luma_check_rows_pending);
 
+  // 4X4 LOOP
+  // The next block gathers its references from this one at the start of its window.
+  if (LOOP4_CYCLES > BLOCK4_CYCLES) begin : g_loop4_budget
+    $error(
+        "4x4 loop of %0d cycles exceeds the %0d-cycle block window", LOOP4_CYCLES, BLOCK4_CYCLES
+    );
+  end
+
+  // Age of the block in the loop, 1 in the cycle after its issue.
+  localparam int AGE_W = $clog2(BLOCK4_CYCLES);
+  localparam bly_luma_mode_t LOOP4_MODE = '{mip: 1'b0, transpose: 1'b0, index: MODE_DC};
+
+  logic [AGE_W-1:0] loop_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loop_age <= '0;
+    else if (luma_check_loop_issue) loop_age <= AGE_W'(1);
+    else if (loop_age != '0 && loop_age < AGE_W'(BLOCK4_CYCLES - 1)) loop_age <= loop_age + 1'b1;
+    else loop_age <= '0;
+  end
+
+  a_loop4_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    luma_check_loop_done == (loop_age == AGE_W'(LOOP4_CYCLES - 1)));
+
+  // The loop predicts DC and transforms with DCT-II only, so any other mode or MTS pair on a 4x4
+  // CU would leave the reconstruction out of step with a decoder.
+  a_loop4_dc_dct2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    luma_check_loop_issue |-> (luma_check_loop_mode == LOOP4_MODE) && (luma_check_loop_mts == '0));
+
   // CHROMA WINDOWS
   a_chroma_window_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,6 +143,10 @@ bind bly_recon_stage bly_recon_checker u_recon_checker (
     .luma_check_rows_pending  (luma_check_rows_pending),
     .luma_check_stall         (luma_check_stall),
     .luma_check_overflow      (luma_check_overflow),
+    .luma_check_loop_issue    (luma_check_loop_issue),
+    .luma_check_loop_done     (luma_check_loop_done),
+    .luma_check_loop_mode     (luma_check_loop_mode),
+    .luma_check_loop_mts      (luma_check_loop_mts),
     .chroma_check_issue       (chroma_check_issue),
     .chroma_check_engine_busy (chroma_check_engine_busy),
     .chroma_check_rows_pending(chroma_check_rows_pending),

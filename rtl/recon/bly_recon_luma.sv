@@ -25,7 +25,11 @@ module bly_recon_luma
     output logic                                    luma_check_engine_busy,
     output logic                                    luma_check_rows_pending,
     output logic                                    luma_check_stall,
-    output logic                                    luma_check_overflow
+    output logic                                    luma_check_overflow,
+    output logic                                    luma_check_loop_issue,
+    output logic                                    luma_check_loop_done,
+    output bly_luma_mode_t                          luma_check_loop_mode,
+    output bly_mts_t                                luma_check_loop_mts
 );
 
   // BLOCK TIMER
@@ -90,6 +94,13 @@ module bly_recon_luma
     next_tu.mts       = top_luma_mts_en ? decide_recon_decision.mts[cu_block] : '0;
     issue             = issue && running && (tick == '0);
   end
+
+  // 4x4 CUs go to the dedicated loop, larger TUs to the TU engine.
+  logic engine_issue;
+  logic loop_issue;
+
+  assign engine_issue = issue && (next_tu.log2_size_m2 != SIZE_4);
+  assign loop_issue   = issue && (next_tu.log2_size_m2 == SIZE_4);
 
   // RECONSTRUCTION BUFFER
   bly_sample_t [CTU_LUMA_SAMPLES-1:0] recon;
@@ -186,20 +197,22 @@ module bly_recon_luma
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
   logic                                          engine_done;
 
+  logic                                          engine_busy;
+
   always_ff @(posedge clk) begin
-    if (issue) current_tu <= next_tu;
+    if (engine_issue) current_tu <= next_tu;
   end
 
   bly_recon_tu u_tu (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .lane_tu_issue        (issue),
+      .lane_tu_issue        (engine_issue),
       .lane_tu_tu           (next_tu),
       .lane_tu_ref          (next_ref),
       .lane_tu_avail        (next_avail),
       .lane_tu_qp           (top_luma_token.qp),
       .lane_tu_depth        (top_luma_depth),
-      .tu_lane_busy         (luma_check_engine_busy),
+      .tu_lane_busy         (engine_busy),
       .tu_lane_done         (engine_done),
       .tu_lane_original_beat(original_beat),
       .lane_tu_original     (original),
@@ -218,6 +231,39 @@ module bly_recon_luma
       .tu_lane_level        (level),
       .tu_lane_stall        (luma_check_stall)
   );
+
+  // 4X4 LOOP
+  logic                                            loop_busy;
+  bly_recon_tu_t                                   loop_tu;
+  logic                                            loop_write_valid;
+  bly_sample_t   [BLOCK4_SAMPLES-1:0]              loop_write_samples;
+  logic                                            loop_level_valid;
+  logic          [BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] loop_level;
+
+  bly_recon_loop4 u_loop4 (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .luma_loop_issue        (loop_issue),
+      .luma_loop_tu           (next_tu),
+      .luma_loop_token        (top_luma_token),
+      .luma_loop_depth        (top_luma_depth),
+      .luma_loop_original     (ctubuf_recon_entry.luma),
+      .luma_loop_above        (nbr_recon_above.luma),
+      .luma_loop_left         (top_luma_left),
+      .luma_loop_recon        (recon),
+      .loop_luma_busy         (loop_busy),
+      .loop_luma_tu           (loop_tu),
+      .loop_luma_write_valid  (loop_write_valid),
+      .loop_luma_write_samples(loop_write_samples),
+      .loop_luma_level_valid  (loop_level_valid),
+      .loop_luma_level        (loop_level),
+      .loop_luma_done         (luma_check_loop_done)
+  );
+
+  assign luma_check_engine_busy = engine_busy || loop_busy;
+  assign luma_check_loop_issue  = loop_issue;
+  assign luma_check_loop_mode   = next_tu.luma_mode;
+  assign luma_check_loop_mts    = next_tu.mts;
 
   // BEAT ACCESS
   function automatic int unsigned sample_index(input logic [3:0] x0, input logic [3:0] y0,
@@ -265,7 +311,10 @@ module bly_recon_luma
   always_ff @(posedge clk) begin
     for (int y = 0; y < CTU_SIZE; y++) begin
       for (int x = 0; x < CTU_SIZE; x++) begin
-        if (recon_valid && tu_beat_covers(
+        if (loop_write_valid && (x / BLOCK4_SIZE == int'(loop_tu.x0[3:2])) &&
+            (y / BLOCK4_SIZE == int'(loop_tu.y0[3:2]))) begin
+          recon[y*CTU_SIZE+x] <= loop_write_samples[(y%BLOCK4_SIZE)*BLOCK4_SIZE+x%BLOCK4_SIZE];
+        end else if (recon_valid && tu_beat_covers(
                 current_tu.x0, current_tu.y0, current_tu.log2_size_m2, recon_beat, x, y
             )) begin
           recon[y*CTU_SIZE+x] <= recon_samples[beat_lane(current_tu.log2_size_m2, x, y)];
@@ -279,16 +328,38 @@ module bly_recon_luma
   end
 
   // LEVEL ROWS
+  // The loop and the TU engine never hold levels in the same cycle, because their windows do not
+  // overlap.
+  logic                                          rows_valid;
+  logic                                          rows_last;
+  bly_recon_tu_t                                 rows_tu;
+  beat_index_t                                   rows_beat;
+  logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] rows_level;
+
+  always_comb begin
+    rows_valid = level_valid || loop_level_valid;
+    rows_last  = level_last;
+    rows_tu    = level_tu;
+    rows_beat  = level_beat;
+    rows_level = level;
+    if (loop_level_valid) begin
+      rows_last  = 1'b1;
+      rows_tu    = loop_tu;
+      rows_beat  = '0;
+      rows_level = loop_level;
+    end
+  end
+
   bly_recon_level_rows #(
       .DEPTH(4)
   ) u_rows (
       .clk              (clk),
       .rst_n            (rst_n),
-      .lane_rows_valid  (level_valid),
-      .lane_rows_last   (level_last),
-      .lane_rows_tu     (level_tu),
-      .lane_rows_beat   (level_beat),
-      .lane_rows_level  (level),
+      .lane_rows_valid  (rows_valid),
+      .lane_rows_last   (rows_last),
+      .lane_rows_tu     (rows_tu),
+      .lane_rows_beat   (rows_beat),
+      .lane_rows_level  (rows_level),
       .top_rows_ready   (top_luma_rows_ready),
       .rows_top_valid   (luma_top_level_valid),
       .rows_top_row     (luma_top_level_row),

@@ -6,6 +6,7 @@ package bly_recon_pkg;
   // SCHEDULE
   localparam int LUMA_START_COUNT = NBR_READY_COUNT;
   localparam int BLOCK4_CYCLES = 20;
+  localparam int LOOP4_CYCLES = 18;  // 4x4 loop issue to rebuilt block, both cycles counted
   localparam int CB_ISSUE_COUNT = NBR_READY_COUNT;
   localparam int CHROMA_TU_CYCLES = 60;
   localparam int CR_ISSUE_COUNT = CB_ISSUE_COUNT + CHROMA_TU_CYCLES;
@@ -17,6 +18,8 @@ package bly_recon_pkg;
   localparam int BEAT_SAMPLES = 16;
   localparam int BEAT_INDEX_W = 4;
   localparam int BLOCK4_INDEX_W = 4;
+  localparam int BLOCK4_SIZE = 4;
+  localparam int BLOCK4_SAMPLES = BLOCK4_SIZE * BLOCK4_SIZE;
 
   typedef logic [BEAT_INDEX_W-1:0] beat_index_t;
 

@@ -68,6 +68,10 @@ module bly_recon_stage
   logic                                    luma_check_rows_pending;
   logic                                    luma_check_stall;
   logic                                    luma_check_overflow;
+  logic                                    luma_check_loop_issue;
+  logic                                    luma_check_loop_done;
+  bly_luma_mode_t                          luma_check_loop_mode;
+  bly_mts_t                                luma_check_loop_mts;
   logic                                    chroma_check_issue;
   logic                                    chroma_check_engine_busy;
   logic                                    chroma_check_rows_pending;
@@ -96,7 +100,11 @@ module bly_recon_stage
       .luma_check_engine_busy (luma_check_engine_busy),
       .luma_check_rows_pending(luma_check_rows_pending),
       .luma_check_stall       (luma_check_stall),
-      .luma_check_overflow    (luma_check_overflow)
+      .luma_check_overflow    (luma_check_overflow),
+      .luma_check_loop_issue  (luma_check_loop_issue),
+      .luma_check_loop_done   (luma_check_loop_done),
+      .luma_check_loop_mode   (luma_check_loop_mode),
+      .luma_check_loop_mts    (luma_check_loop_mts)
   );
 
   bly_recon_chroma u_chroma (
@@ -278,6 +286,8 @@ module bly_recon_stage
   logic unused;
   assign unused = ^{ec_recon_commit, frame_ctx, luma_check_issue, luma_check_engine_busy,
                     luma_check_rows_pending, luma_check_stall, luma_check_overflow,
+                    luma_check_loop_issue, luma_check_loop_done, luma_check_loop_mode,
+                    luma_check_loop_mts,
                     chroma_check_issue, chroma_check_engine_busy, chroma_check_rows_pending,
                     chroma_check_stall, chroma_check_overflow, notice_overflow,
                     ec_recon_commit_valid};

@@ -1,5 +1,6 @@
 module bly_recon_tb;
   import bly_pkg::*;
+  import bly_recon_pkg::BLOCK4_CYCLES;
 
   localparam int ABOVE_SAMPLES = 3 * CTU_SIZE + 6 * CTU_CHROMA_SIZE;
   localparam int RECON_SAMPLES = CTU_LUMA_SAMPLES + 2 * CTU_CHROMA_SAMPLES;
@@ -318,6 +319,27 @@ module bly_recon_tb;
     else failed++;
   endtask
 
+  // 4X4 LOOP CYCLES
+  // Measured from the issue of a 4x4 block to the write of its reconstruction, both cycles
+  // counted. Issues queue up, so a block that overruns its window is still measured in full.
+  int loop_issues[$];
+  int loop_blocks = 0;
+  int loop_cycles_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loop_issues.delete();
+    end else begin
+      if (dut.u_luma.luma_check_loop_issue) loop_issues.push_back(cycle);
+      if (dut.u_luma.luma_check_loop_done && loop_issues.size() != 0) begin
+        int cycles;
+        cycles = cycle - loop_issues.pop_front() + 1;
+        loop_blocks++;
+        if (cycles > loop_cycles_max) loop_cycles_max = cycles;
+      end
+    end
+  end
+
   // SEQUENCE
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -348,6 +370,9 @@ module bly_recon_tb;
       run_ctu();
     end
     idle_slots(1);
+    $display("4x4 loop: %0d blocks, at most %0d cycles from issue to reconstruction, window %0d",
+             loop_blocks, loop_cycles_max, BLOCK4_CYCLES);
+    if (loop_cycles_max > BLOCK4_CYCLES || loop_issues.size() != 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "reconstruct unit test failed");
     $finish;
