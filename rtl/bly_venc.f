@@ -61,9 +61,6 @@ rtl/recon/bly_recon_fallback.sv
 rtl/recon/bly_recon_fdct4.sv
 rtl/recon/bly_recon_idct4.sv
 rtl/recon/bly_recon_level_rows.sv
-rtl/recon/bly_recon_fdct4.sv
-rtl/recon/bly_recon_idct4.sv
-rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_luma.sv
 rtl/recon/bly_recon_stage.sv
