@@ -2,12 +2,12 @@ rtl/bly_pkg.sv
 rtl/ctrl/bly_ctrl_pkg.sv
 rtl/mem/bly_mem_pkg.sv
 rtl/xform/bly_xform_pkg.sv
-rtl/search/bly_search_pkg.sv
-rtl/decide/bly_decide_pkg.sv
-rtl/recon/bly_recon_pkg.sv
 rtl/ec/bly_ec_tables_pkg.sv
 rtl/ec/bly_ec_pkg.sv
 rtl/ec/bly_ec_bin_pkg.sv
+rtl/search/bly_search_pkg.sv
+rtl/decide/bly_decide_pkg.sv
+rtl/recon/bly_recon_pkg.sv
 rtl/ctrl/bly_cfg_check.sv
 rtl/ctrl/bly_frame_ctx.sv
 rtl/ctrl/bly_reg_file.sv

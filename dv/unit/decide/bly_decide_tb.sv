@@ -1,0 +1,331 @@
+// Search and decide stages back to back against the Python reference vectors.
+module bly_decide_tb;
+
+  import bly_pkg::*;
+
+  // VECTOR LAYOUT, one record of 32-bit words per CTU
+  localparam int RECORD_WORDS = 544;
+  localparam int MAX_CTUS = 64;
+  localparam int WORD_DEPTH = 0;
+  localparam int WORD_QP = 1;
+  localparam int WORD_BASE_QP = 2;
+  localparam int WORD_FLAGS = 3;
+  localparam int WORD_LUMA = 4;
+  localparam int WORD_LEFT = 260;
+  localparam int WORD_ABOVE = 276;
+  localparam int WORD_STATES = 324;
+  localparam int WORD_COMPLEXITY = 452;
+  localparam int WORD_CAND_COST = 453;
+  localparam int WORD_SPLIT16 = 474;
+  localparam int WORD_SPLIT8 = 475;
+  localparam int WORD_DISTORTION = 476;
+  localparam int WORD_RATE = 497;
+  localparam int WORD_CTUS = 0;  // word 0 of the file header record
+  localparam int WATCHDOG_CYCLES = 448 * (MAX_CTUS + 4);
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // STIMULUS
+  logic [31:0] vectors[(MAX_CTUS+1)*RECORD_WORDS];
+  int ctus;
+  string vector_file;
+
+  bly_slot_t search_slot;
+  bly_slot_t decide_slot;
+  bly_frame_ctx_t [1:0] frame_ctx;
+  bly_ctu_samples_t search_entry;
+  bly_ctu_samples_t decide_entry;
+  bly_above_t search_above;
+  bly_above_t decide_above;
+  bly_ctx_states_t decide_states;
+
+  logic cand_valid;
+  bly_cand_set_t cand;
+  logic complexity_valid;
+  logic [COMPLEXITY_W-1:0] complexity;
+  bly_decision_t decision;
+
+  bly_search_stage u_search (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .seq_search_slot           (search_slot),
+      .ctrl_all_frame_ctx        (frame_ctx),
+      .ctubuf_search_entry       (search_entry),
+      .nbr_search_above          (search_above),
+      .search_decide_cand_valid  (cand_valid),
+      .search_decide_cand        (cand),
+      .search_rc_complexity_valid(complexity_valid),
+      .search_rc_complexity      (complexity)
+  );
+
+  bly_decide_stage u_decide (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .seq_decide_slot         (decide_slot),
+      .ctrl_all_frame_ctx      (frame_ctx),
+      .ctubuf_decide_entry     (decide_entry),
+      .nbr_decide_above        (decide_above),
+      .ec_decide_ctx_states    (decide_states),
+      .search_decide_cand_valid(cand_valid),
+      .search_decide_cand      (cand),
+      .decide_recon_decision   (decision)
+  );
+
+  function automatic int word(input int ctu, input int index);
+    return int'(vectors[(ctu+1)*RECORD_WORDS+index]);
+  endfunction
+
+  function automatic bly_token_t make_token(input int ctu);
+    bly_token_t token;
+    int flags;
+    flags = word(ctu, WORD_FLAGS);
+    token = '0;
+    token.ctx = 1'(ctu % 2);
+    token.col = CTU_COL_W'(ctu);
+    token.qp = QP_W'(word(ctu, WORD_QP));
+    token.ctu_buf = 2'(ctu);
+    token.above_available = flags[0];
+    token.left_available = flags[1];
+    token.last_col = flags[2];
+    token.first_col = !flags[1];
+    return token;
+  endfunction
+
+  function automatic bly_ctu_samples_t make_entry(input int ctu);
+    bly_ctu_samples_t entry;
+    entry = '0;
+    for (int index = 0; index < CTU_LUMA_SAMPLES; index++) begin
+      entry.luma[index] = SAMPLE_W'(word(ctu, WORD_LUMA + index));
+    end
+    for (int index = 0; index < CTU_SIZE; index++) begin
+      entry.left_luma[index] = SAMPLE_W'(word(ctu, WORD_LEFT + index));
+    end
+    return entry;
+  endfunction
+
+  function automatic bly_above_t make_above(input int ctu);
+    bly_above_t above;
+    above = '0;
+    for (int index = 0; index < 3 * CTU_SIZE; index++) begin
+      above.luma[index] = SAMPLE_W'(word(ctu, WORD_ABOVE + index));
+    end
+    return above;
+  endfunction
+
+  function automatic bly_frame_ctx_t make_frame_ctx(input int ctu);
+    bly_frame_ctx_t context_entry;
+    context_entry = '0;
+    context_entry.depth = bly_depth_e'(word(ctu, WORD_DEPTH));
+    context_entry.base_qp = QP_W'(word(ctu, WORD_BASE_QP));
+    context_entry.chroma_420 = 1'b1;
+    return context_entry;
+  endfunction
+
+  // SLOTS
+  // Search holds CTU k in slot t(k) and decide in slot t(k) + 1. With +gap=j one slot without a
+  // token follows the search of CTU j, so a bubble runs through both stages. Frame context entry
+  // k mod 2 holds the settings of CTU k.
+  int slot;
+  int cycle;
+  int errors;
+  int gap_after;
+
+  function automatic int search_slot_of(input int ctu);
+    return ctu + ((gap_after >= 0 && ctu > gap_after) ? 1 : 0);
+  endfunction
+
+  function automatic int ctu_in_search(input int slot_index);
+    for (int ctu = 0; ctu < ctus; ctu++) begin
+      if (search_slot_of(ctu) == slot_index) return ctu;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_slot(input int slot_index, input int count_value);
+    int search_ctu;
+    int decide_ctu;
+    search_ctu  = ctu_in_search(slot_index);
+    decide_ctu  = ctu_in_search(slot_index - 1);
+    search_slot = '0;
+    decide_slot = '0;
+    if (search_ctu >= 0) begin
+      search_slot.busy = 1'b1;
+      search_slot.start = count_value == 0;
+      search_slot.count = SLOT_COUNT_W'(count_value);
+      search_slot.token = make_token(search_ctu);
+      search_entry = make_entry(search_ctu);
+      search_above = count_value >= NBR_READY_COUNT ? make_above(search_ctu) : '1;
+      frame_ctx[search_ctu%2] = make_frame_ctx(search_ctu);
+    end
+    if (decide_ctu >= 0) begin
+      decide_slot.busy = 1'b1;
+      decide_slot.start = count_value == 0;
+      decide_slot.count = SLOT_COUNT_W'(count_value);
+      decide_slot.token = make_token(decide_ctu);
+      decide_entry = make_entry(decide_ctu);
+      decide_above = count_value >= NBR_READY_COUNT ? make_above(decide_ctu) : '1;
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        decide_states[context_id] = CTX_STATE_W'(word(decide_ctu, WORD_STATES + context_id));
+      end
+      frame_ctx[decide_ctu%2] = make_frame_ctx(decide_ctu);
+    end
+  endtask
+
+  // CHECKS
+  always @(posedge clk) begin
+    if (rst_n && complexity_valid) begin
+      if (int'(complexity) != word(ctu_in_search(slot), WORD_COMPLEXITY)) begin
+        $display("BLY_TB ERROR ctu %0d complexity %0d expected %0d", ctu_in_search(slot),
+                 complexity, word(ctu_in_search(slot), WORD_COMPLEXITY));
+        errors++;
+      end
+    end
+    if (rst_n && cand_valid) begin
+      for (int block = 0; block < NUM_BLOCKS; block++) begin
+        if (int'(cand.luma[block][0].cost) != word(
+                ctu_in_search(slot), WORD_CAND_COST + block
+            ) || cand.luma[block][0].mode.index != MODE_DC || cand.luma[block][1].cost != '1 ||
+                cand.luma[block][2].cost != '1) begin
+          $display("BLY_TB ERROR ctu %0d block %0d candidate cost %0d expected %0d", ctu_in_search(
+                   slot), block, cand.luma[block][0].cost, word(ctu_in_search(slot),
+                                                                WORD_CAND_COST + block));
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Block distortions and rates are compared inside decide before the costs are formed, so a
+  // wrong decision can be traced to its block.
+  localparam int BLOCK_ORDER[NUM_BLOCKS] = '{
+      20,
+      16,
+      17,
+      18,
+      19,
+      0,
+      1,
+      2,
+      3,
+      4,
+      5,
+      6,
+      7,
+      8,
+      9,
+      10,
+      11,
+      12,
+      13,
+      14,
+      15
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && decide_slot.busy && decide_slot.count == SLOT_COUNT_W'(300)) begin
+      for (int order = 0; order < NUM_BLOCKS; order++) begin
+        int block;
+        int ctu;
+        block = BLOCK_ORDER[order];
+        ctu   = ctu_in_search(slot - 1);
+        if (32'(u_decide.distortion_by_order[order]) != 32'(word(
+                ctu, WORD_DISTORTION + block
+            )) || int'(u_decide.rate_by_order[order]) != word(
+                ctu, WORD_RATE + block
+            )) begin
+          $display("BLY_TB ERROR ctu %0d block %0d distortion %0d rate %0d expected %0d %0d", ctu,
+                   block, u_decide.distortion_by_order[order], u_decide.rate_by_order[order], word(
+                   ctu, WORD_DISTORTION + block), word(ctu, WORD_RATE + block));
+          errors++;
+        end
+      end
+    end
+  end
+
+  // The decision of CTU k is in the decision buffer from count 0 of the slot after its decide.
+  task automatic check_decision(input int ctu);
+    logic [3:0] expected_split8;
+    expected_split8 = 4'(word(ctu, WORD_SPLIT8));
+    if (decision.split16 != 1'(word(ctu, WORD_SPLIT16)) || decision.split8 != expected_split8) begin
+      $display("BLY_TB ERROR ctu %0d split16 %0d split8 %b expected %0d %b", ctu, decision.split16,
+               decision.split8, word(ctu, WORD_SPLIT16), expected_split8);
+      errors++;
+    end
+    if (decision.qp != QP_W'(word(ctu, WORD_QP)) || decision.chroma_mode != CHROMA_DC) begin
+      $display("BLY_TB ERROR ctu %0d qp %0d chroma mode %0d", ctu, decision.qp,
+               decision.chroma_mode);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vector_file)) begin
+      $display("BLY_TB FAIL no +vectors file");
+      $finish;
+    end
+    $readmemh(vector_file, vectors);
+    ctus = int'(vectors[WORD_CTUS]);
+    if (ctus < 1 || ctus > MAX_CTUS) begin
+      $display("BLY_TB FAIL vector file holds %0d CTUs", ctus);
+      $finish;
+    end
+    if (!$value$plusargs("gap=%d", gap_after)) gap_after = -1;
+    errors = 0;
+    search_slot = '0;
+    decide_slot = '0;
+    frame_ctx = '0;
+    search_entry = '0;
+    decide_entry = '0;
+    search_above = '0;
+    decide_above = '0;
+    decide_states = '0;
+    // The reset is raised first so that its assertion is an edge for every asynchronous flop.
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+
+    // In the slots after a bubble the decision buffer must still hold the last decision.
+    for (slot = 0; slot <= search_slot_of(ctus - 1) + 1; slot++) begin
+      for (int count_value = 0; count_value < SLOT_CYCLES; count_value++) begin
+        drive_slot(slot, count_value);
+        if (count_value == 1 && ctu_in_search(slot - 2) >= 0) begin
+          check_decision(ctu_in_search(slot - 2));
+        end else if (count_value == 1 && ctu_in_search(slot - 3) >= 0) begin
+          check_decision(ctu_in_search(slot - 3));
+        end
+        @(posedge clk);
+        #1;
+      end
+    end
+    search_slot = '0;
+    decide_slot = '0;
+    repeat (2) @(posedge clk);
+    check_decision(ctus - 1);
+
+    if (errors == 0) $display("BLY_TB PASS %0d CTUs", ctus);
+    else $display("BLY_TB FAIL %0d errors", errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("BLY_TB FAIL watchdog after %0d cycles", cycle);
+        $finish;
+      end
+    end
+  end
+
+endmodule

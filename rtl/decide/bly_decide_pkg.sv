@@ -1,0 +1,198 @@
+// Scan, position classes, rate-term helpers and lambda of the decide stage.
+package bly_decide_pkg;
+
+  import bly_pkg::*;
+  import bly_xform_pkg::*;
+
+  // WIDTHS
+  localparam int RATE_W = 20;  // sixteenths of a bit
+  localparam int BIN_COST_W = 8;
+  localparam int RHO_W = 10;
+  localparam int DIST_W = 34;
+  localparam int LAMBDA_W = 29;
+  localparam int LAMBDA_FRAC = 8;
+  localparam int BLOCK_COST_W = 64;
+  localparam int SCAN_W = 8;
+
+  // POSITION CLASSES
+  localparam int LUMA_CLASSES = 3;
+
+  // Level classes of rho0: 0, 1, 2, 3, then 4 or more by parity.
+  localparam int LEVEL_CLASSES = 6;
+
+  function automatic logic [1:0] luma_position_class(input int x, input int y);
+    if (x + y < 2) return 2'd0;
+    if (x + y < 5) return 2'd1;
+    return 2'd2;
+  endfunction
+
+  // UP-RIGHT DIAGONAL SCAN
+  // Position on diagonal d of an n x n grid, taken in increasing x.
+  function automatic int diagonal_index(input int side, input int x, input int y);
+    int index;
+    index = 0;
+    for (int diagonal = 0; diagonal < 2 * side - 1; diagonal++) begin
+      for (int column = 0; column < side; column++) begin
+        if (diagonal - column >= 0 && diagonal - column < side) begin
+          if (column == x && diagonal - column == y) return index;
+          index++;
+        end
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic int scan_position(input int groups, input int x, input int y);
+    return 16 * diagonal_index(groups, x / 4, y / 4) + diagonal_index(4, x % 4, y % 4);
+  endfunction
+
+  typedef logic [2:0][15:0][15:0][SCAN_W-1:0] bly_scan_table_t;
+
+  function automatic bly_scan_table_t build_scan_table();
+    bly_scan_table_t entries;
+    int side;
+    entries = '0;
+    for (int size_code = 0; size_code < 3; size_code++) begin
+      side = 1 << size_code;
+      for (int y = 0; y < (4 << size_code); y++) begin
+        for (int x = 0; x < (4 << size_code); x++) begin
+          entries[size_code][y][x] = SCAN_W'(scan_position(side, x, y));
+        end
+      end
+    end
+    return entries;
+  endfunction
+
+  localparam bly_scan_table_t SCAN_INDEX = build_scan_table();
+
+  // Number of luma positions of each class that lie after scan index last. Class 0 holds scan
+  // indices 0..2 and class 1 holds 3..12 of the first group plus (0, 4) at 16 and (4, 0) at 32.
+  function automatic logic [LUMA_CLASSES-1:0][SCAN_W:0] tail_counts(input logic [1:0] size_code,
+                                                                    input logic [SCAN_W-1:0] last);
+    logic [LUMA_CLASSES-1:0][SCAN_W:0] counts;
+    logic [SCAN_W:0] after;
+    after = (SCAN_W + 1)'((16 << (2 * size_code)) - 1) - (SCAN_W + 1)'(last);
+    counts[0] = last < SCAN_W'(2) ? (SCAN_W + 1)'(2 - last) : '0;
+    if (last < SCAN_W'(3)) counts[1] = (SCAN_W + 1)'(10);
+    else if (last < SCAN_W'(12)) counts[1] = (SCAN_W + 1)'(12 - last);
+    else counts[1] = '0;
+    if (size_code != SIZE_4) begin
+      counts[1] = counts[1] + (SCAN_W + 1)'(last < SCAN_W'(16)) + (SCAN_W + 1)'(last < SCAN_W'(32));
+    end
+    counts[2] = after - counts[0] - counts[1];
+    return counts;
+  endfunction
+
+  // BIN COST
+  function automatic logic [BIN_COST_W-1:0] bin_cost(input logic [CTX_STATE_W-1:0] state,
+                                                     input logic bin);
+    logic mps;
+    logic [5:0] lps_index;
+    mps = state >= CTX_STATE_W'(64);
+    lps_index = mps ? 6'(7'd127 - state) : 6'(state);
+    return BIN_COST_W'(bly_ec_tables_pkg::BOUND16[lps_index][bin!=mps]);
+  endfunction
+
+  // Bins of the remainder (l - 4) >> 1 at Rice parameter 0 for a level of 4 or more.
+  function automatic logic [5:0] remainder_bins(input logic [LEVEL_W-2:0] magnitude);
+    logic [LEVEL_W-2:0] value;
+    logic [LEVEL_W-2:0] shifted;
+    int top;
+    value = (magnitude - (LEVEL_W - 1)'(4)) >> 1;
+    if (value < (LEVEL_W - 1)'(4)) return 6'(value) + 6'd1;
+    shifted = value - (LEVEL_W - 1)'(2);
+    top = 0;
+    for (int bit_index = 0; bit_index < LEVEL_W - 1; bit_index++) begin
+      if (shifted[bit_index]) top = bit_index;
+    end
+    return 6'(4 + 2 * top);
+  endfunction
+
+  // LAMBDA
+  // Lambda with 8 fractional bits by QP', as the Decoding process tabulates it.
+  localparam int LAMBDA_TABLE_SIZE = 76;
+  localparam logic [28:0] LAMBDA_TABLE[LAMBDA_TABLE_SIZE] = '{
+      29'd9,
+      29'd11,
+      29'd14,
+      29'd18,
+      29'd23,
+      29'd29,
+      29'd36,
+      29'd46,
+      29'd58,
+      29'd73,
+      29'd92,
+      29'd116,
+      29'd146,
+      29'd184,
+      29'd232,
+      29'd292,
+      29'd368,
+      29'd463,
+      29'd584,
+      29'd735,
+      29'd927,
+      29'd1167,
+      29'd1471,
+      29'd1853,
+      29'd2335,
+      29'd2942,
+      29'd3706,
+      29'd4669,
+      29'd5883,
+      29'd7412,
+      29'd9339,
+      29'd11766,
+      29'd14825,
+      29'd18678,
+      29'd23533,
+      29'd29649,
+      29'd37356,
+      29'd47065,
+      29'd59298,
+      29'd74711,
+      29'd94130,
+      29'd118596,
+      29'd149422,
+      29'd188260,
+      29'd237193,
+      29'd298844,
+      29'd376520,
+      29'd474386,
+      29'd597688,
+      29'd753040,
+      29'd948771,
+      29'd1195377,
+      29'd1506080,
+      29'd1897542,
+      29'd2390753,
+      29'd3012160,
+      29'd3795084,
+      29'd4781507,
+      29'd6024321,
+      29'd7590169,
+      29'd9563013,
+      29'd12048642,
+      29'd15180337,
+      29'd19126026,
+      29'd24097283,
+      29'd30360674,
+      29'd38252052,
+      29'd48194566,
+      29'd60721348,
+      29'd76504105,
+      29'd96389132,
+      29'd121442697,
+      29'd153008210,
+      29'd192778264,
+      29'd242885393,
+      29'd306016420
+  };
+
+  function automatic logic [LAMBDA_W-1:0] decide_lambda(input logic [QP_W-1:0] qp);
+    if (qp >= QP_W'(LAMBDA_TABLE_SIZE)) return LAMBDA_W'(LAMBDA_TABLE[LAMBDA_TABLE_SIZE-1]);
+    return LAMBDA_W'(LAMBDA_TABLE[qp]);
+  endfunction
+
+endpackage
