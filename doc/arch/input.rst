@@ -1,0 +1,233 @@
+Input, fetch and line store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input unit (``bly_input``) takes the two pixel streams, checks every line and frame against the
+frame context, and writes complete CTU rows into a ping-pong row buffer. Fetch copies one CTU per
+slot out of the row buffer into the CTU buffer, and the line store keeps the reconstructed row above
+for search, decide and reconstruct. Neither port ever stalls the ISP. ``s_luma_tready`` and
+``s_chroma_tready`` are low during the core reset and in its warning cycle, rise one cycle after
+the reset is released, and stay high from then on.
+
+Streams and line checks
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A luma beat carries two samples and a chroma beat one Cb/Cr pair, so a line of width ``w`` needs
+``ceil(w / 2)`` beats on either stream. Samples are taken from bits 11:0 of each lane and clipped to
+the largest value of the frame's bit depth. Each line is stored as received, with its length and its
+last stored sample, and fetch replicates that sample over the rest of the padded width. The same
+mechanism therefore pads widths that are not a multiple of 16 and repairs short lines.
+
+- A line that ends with fewer beats than ``ceil(w / 2)`` is a short line. It is kept and counted
+  (``line_short``).
+- Beats after the last one the width needs are dropped until ``tlast``, and the line is counted once
+  (``line_long``).
+- Luma lines beyond the frame height, and chroma lines beyond ``ceil(h / 2)``, are dropped until the
+  next start of frame and counted once per line (``frame_long_line``).
+- Lines that arrive with no open frame are dropped and counted once per line at their ``tlast``
+  (``beat_without_sof``). This covers the time after reset, after a frame that was refused and after
+  an overrun.
+
+Lines are not counted while ``ctrl_core_enable`` is low. Each event is a one-cycle pulse in
+``input_ctrl_events``. When both streams raise the same event in one cycle, the second pulse
+follows in a later cycle, so the counters see every event. Up to three events of one kind can
+wait, which only lines of one or two beats on both streams can exceed.
+
+Frames and pairing
+^^^^^^^^^^^^^^^^^^
+
+A luma beat with ``tuser[0]`` while ``ctrl_core_enable`` is high raises ``input_ctrl_sof`` in the
+cycle it is accepted, so the frame contexts sample ``time_ns`` with the beat itself. They answer in
+the same cycle with ``ctrl_input_sof_grant`` and the entry index. A start of frame always closes the
+frame that is still open. Rows of the old frame that are not yet ready are dropped, and the new
+frame starts in the half that this frees. A refused start of frame opens nothing, so the following
+lines are dropped as lines without a start of frame.
+
+Chroma restarts its own line counter on its own ``tuser[0]``. We pair a chroma frame with the luma
+frame that was granted last and has no chroma yet, provided the luma has not completed its first
+row. The chroma marker may also precede the luma marker by at most ``CHROMA_LEAD`` (4) cycles, in
+which case it pairs with the grant that follows.
+A chroma marker that finds no luma frame to pair with opens nothing, and its lines are dropped and
+counted as above. Beats inside the lead window are clipped to 12 bits and clipped again to the
+frame's bit depth when the pairing is made. While the last granted frame is 4:0:0, every chroma
+beat is accepted and discarded without a count.
+
+A row is ready when both its luma lines and its chroma lines of the same frame are complete. The
+luma part ends with the ``tlast`` of line ``16n + 15`` or of the frame's last line, and the chroma
+part with line ``8n + 7`` or line ``ceil(h / 2) - 1``. Because the chroma of a row arrives alongside
+its even luma lines, chroma normally completes first. The frame is closed when its last row is
+ready, or earlier by a start of frame or an overrun, and ``input_seq_frame_close`` then reports the
+number of rows that were made ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - value
+   * - row-ready pulse after the accepted beat that completes the row
+     - exactly 2 cycles
+   * - frame close
+     - in the cycle of its last row-ready pulse or later, one close per cycle
+   * - largest lead of the chroma marker over the luma marker
+     - ``CHROMA_LEAD`` = 4 cycles
+   * - latest chroma marker
+     - before the luma frame completes its first row
+   * - chroma frame still open at the next luma start of frame
+     - its unready rows are dropped with the luma frame
+
+Row buffer
+^^^^^^^^^^
+
+The row buffer has two halves, each holding 16 luma lines and 8 chroma lines. Rows alternate
+between the halves and continue alternating across frames, so a frame's first row goes into the
+half after the last row of the frame before it. Each half is in one of three states:
+
+- free, when fetch has released it,
+- filling, from the first write of a row until both components of the row are complete,
+- ready, until fetch has read the row's last CTU.
+
+A write into a half that holds a different row which is filling or ready is an overrun. It is
+counted (``overrun``), the frame is closed as short, and both streams drop their lines until the
+next start of frame. At 4K30 the input delivers a row every 107,520 cycles, exactly ``P``. When
+row ``n`` starts ``D_READY`` cycles after it is ready, fetch releases its half about 400 cycles
+before the first line of row ``n + 2`` arrives.
+
+We pack eight beats into one 192-bit word: 16 luma samples, or 8 Cb/Cr pairs with Cb in the low
+12 bits of each pair. A word covers the columns of exactly one CTU. The sink writes a word when it is
+full or at ``tlast``, so each port writes at most once every eight cycles except at the end of a
+line. Word ``(line, column)`` sits at address ``line x 256 + column`` in luma and chroma alike (the
+stride is 128 at ``MAX_WIDTH`` 1280), so the address needs no multiplier.
+
+Fetch
+^^^^^
+
+Fetch (``bly_fetch``) reads the half named by the token's frame context and row parity. Rows past
+the picture's last line read that line again, and columns at or beyond a line's stored length take
+its last stored sample. The left column comes from the previous CTU of the row, which fetch keeps.
+In the first column it copies the CTU's own column 0, so that the entry never holds stale data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fetch count
+     - action
+   * - 0
+     - token arrives, half and line limits computed
+   * - 1 to 16
+     - luma line reads, one per cycle, lines clamped to the picture
+   * - 1 to 8
+     - chroma line reads in parallel
+   * - 2 to 17
+     - read data registered
+   * - 3 to 18
+     - lines replicated past their length and written into the CTU buffer entry (asserted)
+   * - 19
+     - entry complete
+   * - 20
+     - half released when the token has ``last_col``
+
+The CTU buffer keeps its four entries in flops and drives ``ctubuf_search_entry``,
+``ctubuf_decide_entry`` and ``ctubuf_recon_entry`` from the entries named by those stages' tokens.
+Fetch must never write an entry that another stage holds, which the checker asserts.
+
+Line store
+^^^^^^^^^^
+
+The line store (``bly_line_store``) holds one reconstructed line of each component in one
+single-port array of 384-bit words. Word ``c`` contains the 16 luma, 8 Cb and 8 Cr samples of CTU
+column ``c``. At count 0 of a search, decide or reconstruct slot whose token has
+``above_available``, the line store queues reads of words ``c - 1``, ``c`` and ``c + 1``, skipping
+those outside the row, and delivers them as ``bly_above_t``. Words it skips are delivered as zero.
+Reads are served one per cycle, reconstruct first and search last, and the delayed write of a
+bottom row uses a cycle only when no read is waiting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - count of the requesting stage
+   * - output register cleared, read request queued
+     - 0
+   * - last read issued, with the six reads of the other stages ahead of it
+     - 9 at the latest
+   * - data stable in the output register
+     - 11 at the latest
+   * - ``NBR_READY_COUNT``, data used
+     - 24 to 447
+
+The slack of 13 cycles covers the worst case of three stages starting in the same cycle, which
+happens whenever their slots are in phase. A write never delays a read, because it only takes a
+cycle in which no read is waiting. The checker asserts that every read has returned before
+``NBR_READY_COUNT``.
+
+Reconstruct sends the bottom row of CTU ``c`` after its commit. The line store keeps it in a
+two-entry buffer until the next reconstruct slot has issued its reads, because that slot still needs
+word ``c`` of the row above as its above-left sample. A bottom row with ``last_col`` is not held.
+Search of row ``n + 1`` reads word ``c`` no earlier than ``R_MIN`` slots after reconstruct of row
+``n`` held CTU ``c``, so the write has always drained by then. The checker keeps the row that last
+wrote each word and asserts that a stage with ``above_available`` reads only words written by the
+row above its own.
+
+Memories
+^^^^^^^^
+
+Every RAM sits behind ``bly_sram_sp`` (single port) or ``bly_sram_1r1w``. An array of at most 4,096
+bits is built from flops. A larger one is tiled from the ASAP7 macro shape that needs the fewest
+macros, and of those the least area, with the word split across macros side by side and the depth
+split by address. Read data is valid in the cycle after the read and undefined otherwise, because
+the fakeram macros do not hold their output. Every enable is forced low while the reset warning
+(``rst_warn``) is high, so no macro sees an access in the cycle its clock domain enters reset.
+The register files are used with both clocks tied to ``clk`` and the write mask tied high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - macros at ``MAX_WIDTH`` 3840
+     - macros at 1280
+   * - luma row buffer, each half
+     - 4,096 x 192 (2,048 x 192 at 1280)
+     - 10 x fakeram7_2048x39
+     - 5 x fakeram7_2048x39
+   * - chroma row buffer, each half
+     - 2,048 x 192 (1,024 x 192 at 1280)
+     - 5 x fakeram7_2048x39
+     - 4 x fakeram7_256x256
+   * - line store
+     - 240 x 384 (80 x 384 at 1280)
+     - 2 x fakeram7_256x256
+     - 2 x fakeram7_256x256
+
+The row buffer address strides are powers of two (256 words per line at 3840, 128 at 1280), so a
+frame wider than ``MAX_WIDTH`` would overwrite other lines. The configuration check must refuse
+such a width at start of frame.
+
+Unit tests
+^^^^^^^^^^
+
+Both tests are self-checking Verilator testbenches with the bound checkers enabled, started from
+random initial state. Each runs at ``MAX_WIDTH`` 3840 and again at 1280 (the input test with
+seed 1 only), so both macro tilings of the row buffer are exercised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - stimulus
+     - checked against
+   * - ``unit-input``
+     - twelve frames per seed (seeds 1 to 4): widths 64 to 100 that are mostly not multiples of 16,
+       heights 16 to 48, every bit depth, short and long lines, out-of-range samples, a 4:0:0
+       frame with chroma sent, chroma markers 2, 4 and 6 cycles ahead of luma, a short frame, a long
+       frame, a refused frame, lines before the first start of frame, an overrun, and a core reset
+       between two lines and another inside a line
+     - a Python reference written from the rules above, for every CTU buffer entry, the order of
+       row-ready and close reports and every event count
+   * - ``unit-nbr``
+     - five frames of 4 to 240 CTU columns, row periods of ``P`` plus 0, 1, 160, 311 and 447
+       cycles, inter-row prediction on and off, and random accesses to both RAM wrappers at flop
+       and tiled shapes with random reset warnings
+     - the row above rebuilt by the testbench at counts 24 and 447, and plain arrays for the
+       wrappers
+
+The tests do not cover the saturation of waiting events or the encoder disabled during traffic.

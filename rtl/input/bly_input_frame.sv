@@ -1,0 +1,522 @@
+// Frame, line and row-buffer half tracking of the two input streams.
+module bly_input_frame
+  import bly_pkg::*;
+#(
+    parameter int CHROMA_LEAD = 4  // cycles the chroma marker may precede the luma marker
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // FRAME CONTEXTS
+    input  logic                 ctrl_core_enable,
+    input  bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
+    input  logic                 luma_port_first_accept,
+    output logic                 input_ctrl_sof,
+    input  logic                 ctrl_input_sof_grant,
+    input  logic                 ctrl_input_sof_ctx,
+
+    // BEATS IN STAGE S1
+    input logic luma_valid_s1,
+    input logic luma_first_s1,
+    input logic luma_last_s1,
+    input logic chroma_valid_s1,
+    input logic chroma_first_s1,
+    input logic chroma_last_s1,
+
+    // LINE CONTROL TO THE SINKS
+    output logic                     luma_accept_s2,
+    output logic                     luma_half_s2,
+    output logic       [        3:0] luma_line_s2,
+    output logic                     chroma_accept_s2,
+    output logic                     chroma_half_s2,
+    output logic       [        2:0] chroma_line_s2,
+    output logic       [PIXEL_W-1:0] luma_width_s2,
+    output bly_depth_e               luma_depth_s2,
+    output logic       [PIXEL_W-1:0] chroma_width_s2,
+    output bly_depth_e               chroma_depth_s2,
+    output logic                     chroma_reclip_s2,
+
+    // FETCH
+    input  logic       fetch_input_release,
+    input  logic       fetch_input_release_half,
+    output logic [1:0] input_fetch_base_half,     // first half of the frame in each context
+    output logic [1:0] input_half_ready,
+
+    // SEQUENCER
+    output logic                 input_seq_row_ready,
+    output logic [CTU_ROW_W-1:0] input_seq_row,
+    output logic                 input_seq_row_ctx,
+    output logic                 input_seq_frame_close,
+    output logic                 input_seq_frame_ctx,
+    output logic [CTU_ROW_W-1:0] input_seq_frame_rows,
+
+    output bly_events_t frame_events,
+    output bly_events_t frame_chroma_events
+);
+
+  typedef enum logic [1:0] {
+    STREAM_IDLE,
+    STREAM_PENDING,
+    STREAM_ACTIVE,
+    STREAM_TAIL
+  } stream_state_e;
+
+  typedef enum logic [1:0] {
+    HALF_FREE,
+    HALF_FILLING,
+    HALF_READY
+  } half_state_e;
+
+  typedef struct packed {
+    half_state_e          state;
+    logic                 frame_tag;
+    logic [CTU_ROW_W-1:0] row;
+    logic                 luma_done;
+    logic                 chroma_done;
+  } half_t;
+
+  typedef struct packed {
+    logic                 ctx;
+    logic [CTU_ROW_W-1:0] rows;
+  } close_t;
+
+  localparam int LEAD_W = $clog2(CHROMA_LEAD + 1);
+
+  // START OF FRAME HANDSHAKE
+  logic sof_grant_s1;
+  logic sof_ctx_s1;
+
+  assign input_ctrl_sof = luma_port_first_accept & ctrl_core_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_grant_s1 <= 1'b0;
+      sof_ctx_s1   <= 1'b0;
+    end else if (luma_port_first_accept) begin
+      sof_grant_s1 <= input_ctrl_sof & ctrl_input_sof_grant;
+      sof_ctx_s1   <= ctrl_input_sof_ctx;
+    end
+  end
+
+  // STATE
+  stream_state_e                  luma_state_q;
+  stream_state_e                  chroma_state_q;
+  logic                           frame_open_q;
+  logic                           frame_ctx_q;
+  logic                           frame_tag_q;
+  logic                           base_half_q;
+  logic                           next_half_q;
+  logic           [  PIXEL_W-1:0] luma_line_q;
+  logic           [  PIXEL_W-1:0] chroma_line_q;
+  logic           [CTU_ROW_W-1:0] rows_ready_q;
+  logic                           chroma_want_q;
+  logic           [   LEAD_W-1:0] lead_timer_q;
+  half_t          [          1:0] half_q;
+  logic           [          1:0] base_half_ctx_q;
+  logic                           mono_q;  // last granted frame is 4:0:0
+
+  stream_state_e                  luma_state_n;
+  stream_state_e                  chroma_state_n;
+  logic                           frame_open_n;
+  logic                           frame_ctx_n;
+  logic                           frame_tag_n;
+  logic                           base_half_n;
+  logic                           next_half_n;
+  logic           [  PIXEL_W-1:0] luma_line_n;
+  logic           [  PIXEL_W-1:0] chroma_line_n;
+  logic           [CTU_ROW_W-1:0] rows_ready_n;
+  logic                           chroma_want_n;
+  logic           [   LEAD_W-1:0] lead_timer_n;
+  half_t          [          1:0] half_n;
+  logic           [          1:0] base_half_ctx_n;
+  logic                           mono_n;
+
+  // Only the geometry fields of the frame context are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bly_frame_ctx_t                 frame_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [CTU_ROW_W-1:0] luma_row;
+  logic           [CTU_ROW_W-1:0] chroma_row;
+  logic           [  PIXEL_W-1:0] chroma_last_line;
+  logic                           chroma_discard;
+  logic                           row_ready;
+  logic                           row_ready_ctx;
+  logic           [CTU_ROW_W-1:0] row_ready_index;
+  logic           [          1:0] close_count;
+  close_t         [          1:0] close_record;
+  bly_events_t                    events;
+  bly_events_t                    chroma_events;
+
+  // Claims the half of a row for a write, or reports an overrun when it holds another row.
+  function automatic logic claim_half(input half_t half, input logic frame_tag,
+                                      input logic [CTU_ROW_W-1:0] row, input logic chroma_420,
+                                      output half_t claimed);
+    claimed = half;
+    if (half.state == HALF_FREE) begin
+      claimed.state       = HALF_FILLING;
+      claimed.frame_tag   = frame_tag;
+      claimed.row         = row;
+      claimed.luma_done   = 1'b0;
+      claimed.chroma_done = ~chroma_420;
+      return 1'b1;
+    end
+    return (half.state == HALF_FILLING) && (half.frame_tag == frame_tag) && (half.row == row);
+  endfunction
+
+  // SINK CONTROL IN S1
+  logic                     luma_accept_s1;
+  logic                     luma_half_s1;
+  logic       [        3:0] luma_line_s1;
+  logic                     chroma_accept_s1;
+  logic                     chroma_half_s1;
+  logic       [        2:0] chroma_line_s1;
+  logic       [PIXEL_W-1:0] frame_width_s1;
+  bly_depth_e               frame_depth_s1;
+  logic       [PIXEL_W-1:0] chroma_width_s1;
+  bly_depth_e               chroma_depth_s1;
+  logic                     chroma_reclip_s1;
+
+  half_t                    claimed_half;
+  logic                     claim_ok;
+
+  always_comb begin
+    luma_state_n     = luma_state_q;
+    chroma_state_n   = chroma_state_q;
+    frame_open_n     = frame_open_q;
+    frame_ctx_n      = frame_ctx_q;
+    frame_tag_n      = frame_tag_q;
+    base_half_n      = base_half_q;
+    next_half_n      = next_half_q;
+    luma_line_n      = luma_line_q;
+    chroma_line_n    = chroma_line_q;
+    rows_ready_n     = rows_ready_q;
+    chroma_want_n    = chroma_want_q;
+    lead_timer_n     = lead_timer_q;
+    half_n           = half_q;
+    base_half_ctx_n  = base_half_ctx_q;
+    mono_n           = mono_q;
+    events           = '0;
+    chroma_events    = '0;
+    close_count      = '0;
+    close_record     = '0;
+    luma_accept_s1   = 1'b0;
+    chroma_accept_s1 = 1'b0;
+    chroma_reclip_s1 = 1'b0;
+    row_ready        = 1'b0;
+    row_ready_ctx    = frame_ctx_q;
+    row_ready_index  = '0;
+
+    // HALF RELEASE BY FETCH
+    if (fetch_input_release) half_n[fetch_input_release_half].state = HALF_FREE;
+
+    // CHROMA LEAD WINDOW
+    if (chroma_state_n == STREAM_PENDING) begin
+      if (lead_timer_n == '0) chroma_state_n = STREAM_IDLE;
+      else lead_timer_n = lead_timer_n - LEAD_W'(1);
+    end
+
+    // LUMA START OF FRAME
+    if (luma_valid_s1 && luma_first_s1) begin
+      if (frame_open_n) begin
+        events.frame_short = 1'b1;
+        close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
+        close_count = close_count + 2'd1;
+        for (int half = 0; half < 2; half++) begin
+          if (half_n[half].state == HALF_FILLING) half_n[half].state = HALF_FREE;
+        end
+        frame_open_n = 1'b0;
+      end
+      if (chroma_state_n != STREAM_PENDING) chroma_state_n = STREAM_IDLE;
+      chroma_want_n = 1'b0;
+      luma_state_n  = STREAM_IDLE;
+      if (sof_grant_s1) begin
+        frame_open_n                = 1'b1;
+        frame_ctx_n                 = sof_ctx_s1;
+        frame_tag_n                 = ~frame_tag_q;
+        base_half_n                 = next_half_n;
+        base_half_ctx_n[sof_ctx_s1] = next_half_n;
+        luma_state_n                = STREAM_ACTIVE;
+        luma_line_n                 = '0;
+        chroma_line_n               = '0;
+        rows_ready_n                = '0;
+        mono_n                      = ~ctrl_all_frame_ctx[sof_ctx_s1].chroma_420;
+        if (!ctrl_all_frame_ctx[sof_ctx_s1].chroma_420) begin
+          chroma_state_n = STREAM_IDLE;
+        end else if (chroma_state_n == STREAM_PENDING) begin
+          chroma_state_n   = STREAM_ACTIVE;
+          chroma_reclip_s1 = 1'b1;
+        end else begin
+          chroma_want_n = 1'b1;
+        end
+      end
+    end
+
+    frame_cfg        = ctrl_all_frame_ctx[frame_ctx_n];
+    chroma_last_line = (frame_cfg.height - PIXEL_W'(1)) >> 1;
+
+    // LUMA BEAT
+    luma_row         = luma_line_n[PIXEL_W-1:4];
+    luma_half_s1     = base_half_n ^ luma_row[0];
+    luma_line_s1     = luma_line_n[3:0];
+    claimed_half     = half_n[luma_half_s1];
+    claim_ok         = 1'b0;
+    if (luma_valid_s1 && luma_state_n == STREAM_ACTIVE) begin
+      claim_ok = claim_half(half_n[luma_half_s1], frame_tag_n, luma_row, frame_cfg.chroma_420,
+                            claimed_half);
+      if (claim_ok) begin
+        half_n[luma_half_s1] = claimed_half;
+        luma_accept_s1 = 1'b1;
+      end else begin
+        events.overrun = 1'b1;
+        close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
+        close_count = close_count + 2'd1;
+        for (int half = 0; half < 2; half++) begin
+          if (half_n[half].state == HALF_FILLING) half_n[half].state = HALF_FREE;
+        end
+        frame_open_n  = 1'b0;
+        luma_state_n  = STREAM_IDLE;
+        chroma_want_n = 1'b0;
+        if (chroma_state_n != STREAM_PENDING) chroma_state_n = STREAM_IDLE;
+      end
+    end
+
+    // LUMA LINE END
+    if (luma_valid_s1 && luma_last_s1) begin
+      if (luma_accept_s1) begin
+        if (luma_line_n[3:0] == 4'(CTU_SIZE - 1) || luma_line_n == frame_cfg.height - PIXEL_W'(1)) begin
+          half_n[luma_half_s1].luma_done = 1'b1;
+
+          // A chroma marker after the first luma row belongs to the next frame.
+          chroma_want_n = 1'b0;
+        end
+        if (luma_line_n == frame_cfg.height - PIXEL_W'(1)) luma_state_n = STREAM_TAIL;
+        luma_line_n = luma_line_n + PIXEL_W'(1);
+      end else if (luma_state_n == STREAM_TAIL) begin
+        events.frame_long_line = 1'b1;
+      end else begin
+        events.beat_without_sof = 1'b1;
+      end
+    end
+
+    // CHROMA START OF FRAME
+    if (chroma_valid_s1 && chroma_first_s1) begin
+      if (chroma_want_n) begin
+        chroma_state_n = STREAM_ACTIVE;
+        chroma_line_n  = '0;
+        chroma_want_n  = 1'b0;
+      end else begin
+        chroma_state_n = STREAM_PENDING;
+        lead_timer_n   = LEAD_W'(CHROMA_LEAD);
+      end
+    end
+
+    // CHROMA BEAT
+    // Beats inside the lead window are packed but never end a word, so the half they belong
+    // to is only claimed once the pairing is known.
+    chroma_row     = chroma_line_n[CTU_ROW_W+2:3];
+    chroma_half_s1 = base_half_n ^ chroma_row[0];
+    chroma_line_s1 = chroma_line_n[2:0];
+    chroma_discard = mono_n;
+    if (chroma_valid_s1 && chroma_state_n == STREAM_PENDING) begin
+      if (chroma_last_s1) begin
+        chroma_state_n = STREAM_IDLE;
+        chroma_events.beat_without_sof = ~chroma_discard;
+      end else begin
+        chroma_accept_s1 = 1'b1;
+      end
+    end else begin
+      if (chroma_valid_s1 && chroma_state_n == STREAM_ACTIVE) begin
+        claim_ok = claim_half(half_n[chroma_half_s1], frame_tag_n, chroma_row, 1'b1, claimed_half);
+        if (claim_ok) begin
+          half_n[chroma_half_s1] = claimed_half;
+          chroma_accept_s1 = 1'b1;
+        end else begin
+          chroma_events.overrun = 1'b1;
+          close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
+          close_count = close_count + 2'd1;
+          for (int half = 0; half < 2; half++) begin
+            if (half_n[half].state == HALF_FILLING) half_n[half].state = HALF_FREE;
+          end
+          frame_open_n   = 1'b0;
+          luma_state_n   = STREAM_IDLE;
+          chroma_state_n = STREAM_IDLE;
+        end
+      end
+
+      // CHROMA LINE END
+      if (chroma_valid_s1 && chroma_last_s1) begin
+        if (chroma_accept_s1) begin
+          if (chroma_line_n[2:0] == 3'(CTU_CHROMA_SIZE - 1) || chroma_line_n == chroma_last_line) begin
+            half_n[chroma_half_s1].chroma_done = 1'b1;
+          end
+          if (chroma_line_n == chroma_last_line) chroma_state_n = STREAM_TAIL;
+          chroma_line_n = chroma_line_n + PIXEL_W'(1);
+        end else if (chroma_state_n == STREAM_TAIL) begin
+          chroma_events.frame_long_line = 1'b1;
+        end else if (!chroma_discard) begin
+          chroma_events.beat_without_sof = 1'b1;
+        end
+      end
+    end
+
+    // ROW COMPLETION
+    // Rows complete in order and at most one per cycle, because each stream ends one line per
+    // cycle and a row needs its luma lines, which come after those of the row before.
+    for (int half = 0; half < 2; half++) begin
+      if (half_n[half].state == HALF_FILLING && half_n[half].luma_done &&
+          half_n[half].chroma_done) begin
+        half_n[half].state = HALF_READY;
+        row_ready          = 1'b1;
+        row_ready_ctx      = frame_ctx_n;
+        row_ready_index    = half_n[half].row;
+        next_half_n        = ~1'(half);
+        rows_ready_n       = rows_ready_n + CTU_ROW_W'(1);
+      end
+    end
+
+    if (row_ready && rows_ready_n == frame_cfg.ctu_rows) begin
+      frame_open_n = 1'b0;
+      close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
+      close_count = close_count + 2'd1;
+    end
+
+    // Lines are not counted while the encoder is disabled, when no frame is expected.
+    events.beat_without_sof        = events.beat_without_sof & ctrl_core_enable;
+    chroma_events.beat_without_sof = chroma_events.beat_without_sof & ctrl_core_enable;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      luma_state_q    <= STREAM_IDLE;
+      chroma_state_q  <= STREAM_IDLE;
+      frame_open_q    <= 1'b0;
+      frame_ctx_q     <= 1'b0;
+      frame_tag_q     <= 1'b0;
+      base_half_q     <= 1'b0;
+      next_half_q     <= 1'b0;
+      luma_line_q     <= '0;
+      chroma_line_q   <= '0;
+      rows_ready_q    <= '0;
+      chroma_want_q   <= 1'b0;
+      lead_timer_q    <= '0;
+      half_q          <= '0;
+      base_half_ctx_q <= '0;
+      mono_q          <= 1'b0;
+    end else begin
+      luma_state_q    <= luma_state_n;
+      chroma_state_q  <= chroma_state_n;
+      frame_open_q    <= frame_open_n;
+      frame_ctx_q     <= frame_ctx_n;
+      frame_tag_q     <= frame_tag_n;
+      base_half_q     <= base_half_n;
+      next_half_q     <= next_half_n;
+      luma_line_q     <= luma_line_n;
+      chroma_line_q   <= chroma_line_n;
+      rows_ready_q    <= rows_ready_n;
+      chroma_want_q   <= chroma_want_n;
+      lead_timer_q    <= lead_timer_n;
+      half_q          <= half_n;
+      base_half_ctx_q <= base_half_ctx_n;
+      mono_q          <= mono_n;
+    end
+  end
+
+  // SINK CONTROL
+  assign frame_width_s1 = frame_cfg.width;
+  assign frame_depth_s1 = frame_cfg.depth;
+
+  // Inside the lead window the chroma frame is not known yet, so its beats are all kept.
+  assign chroma_width_s1 = (chroma_state_n == STREAM_PENDING) ? PIXEL_W'(MAX_WIDTH_LIMIT) :
+                                                               frame_cfg.width;
+  assign chroma_depth_s1 = (chroma_state_n == STREAM_PENDING) ? DEPTH_12 : frame_cfg.depth;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      luma_accept_s2   <= 1'b0;
+      chroma_accept_s2 <= 1'b0;
+      chroma_reclip_s2 <= 1'b0;
+    end else begin
+      luma_accept_s2   <= luma_accept_s1;
+      chroma_accept_s2 <= chroma_accept_s1;
+      chroma_reclip_s2 <= chroma_reclip_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    luma_half_s2    <= luma_half_s1;
+    luma_line_s2    <= luma_line_s1;
+    luma_width_s2   <= frame_width_s1;
+    luma_depth_s2   <= frame_depth_s1;
+    chroma_half_s2  <= chroma_half_s1;
+    chroma_line_s2  <= chroma_line_s1;
+    chroma_width_s2 <= chroma_width_s1;
+    chroma_depth_s2 <= chroma_depth_s1;
+  end
+
+  // FETCH VIEW
+  assign input_fetch_base_half = base_half_ctx_q;
+  for (genvar half = 0; half < 2; half++) begin : g_half_ready
+    assign input_half_ready[half] = (half_q[half].state == HALF_READY);
+  end
+
+  // ROW READY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_seq_row_ready <= 1'b0;
+      input_seq_row       <= '0;
+      input_seq_row_ctx   <= 1'b0;
+      frame_events        <= '0;
+      frame_chroma_events <= '0;
+    end else begin
+      input_seq_row_ready <= row_ready;
+      input_seq_row       <= row_ready_index;
+      input_seq_row_ctx   <= row_ready_ctx;
+      frame_events        <= events;
+      frame_chroma_events <= chroma_events;
+    end
+  end
+
+  // FRAME CLOSE QUEUE
+  // Two closes can meet in one cycle when a cut frame is followed by a granted frame whose
+  // first beat overruns. Every record belongs to a granted frame and the two contexts are not
+  // reused before their close is seen, so two entries never overflow.
+  close_t [1:0] close_queue_q;
+  logic   [1:0] close_valid_q;
+  close_t [1:0] close_queue_n;
+  logic   [1:0] close_valid_n;
+
+  always_comb begin
+    close_queue_n = close_queue_q;
+    close_valid_n = close_valid_q;
+    if (close_valid_n[0]) begin
+      close_queue_n[0] = close_queue_n[1];
+      close_valid_n    = {1'b0, close_valid_n[1]};
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (index < int'(close_count)) begin
+        if (!close_valid_n[0]) begin
+          close_queue_n[0] = close_record[index];
+          close_valid_n[0] = 1'b1;
+        end else begin
+          close_queue_n[1] = close_record[index];
+          close_valid_n[1] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_queue_q <= '0;
+      close_valid_q <= '0;
+    end else begin
+      close_queue_q <= close_queue_n;
+      close_valid_q <= close_valid_n;
+    end
+  end
+
+  assign input_seq_frame_close = close_valid_q[0];
+  assign input_seq_frame_ctx   = close_queue_q[0].ctx;
+  assign input_seq_frame_rows  = close_queue_q[0].rows;
+
+endmodule

@@ -1,0 +1,254 @@
+// AXI4-Stream pixel sink that checks line length and packs beats into row buffer words.
+module bly_line_sink
+  import bly_pkg::*;
+#(
+    parameter  int MAX_WIDTH   = 3840,
+    parameter  bit CHROMA      = 1'b0,
+    localparam int WORD_BEATS  = 8,
+    localparam int WORD_W      = WORD_BEATS * 2 * SAMPLE_W,
+    localparam int WORD_ADDR_W = $clog2(MAX_WIDTH / CTU_SIZE),
+    localparam int LINE_W      = CHROMA ? 3 : 4,
+    localparam int ADDR_W      = LINE_W + WORD_ADDR_W,
+    localparam int BEAT_W      = PIXEL_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rst_warn,
+
+    // STREAM PORT
+    input  logic                   s_tvalid,
+    output logic                   s_tready,
+    input  logic [2*IN_LANE_W-1:0] s_tdata,
+    input  logic                   s_tlast,
+    input  logic                   s_tuser,
+    output logic                   port_first_accept, // marked beat accepted this cycle
+
+    // BEAT IN STAGE S1
+    output logic beat_valid_s1,
+    output logic beat_first_s1,
+    output logic beat_last_s1,
+
+    // LINE CONTROL FOR THE BEAT IN S2
+    input logic                     line_accept_s2,
+    input logic                     line_half_s2,
+    input logic       [ LINE_W-1:0] line_index_s2,
+    input logic       [PIXEL_W-1:0] line_width_s2,
+    input bly_depth_e               line_depth_s2,
+    input logic                     line_reclip_s2,  // clip the held beats to the new depth
+
+    // ROW BUFFER WRITE
+    output logic              sink_rowbuf_write_valid_s3,
+    output logic              sink_rowbuf_write_half_s3,
+    output logic [ADDR_W-1:0] sink_rowbuf_write_address_s3,
+    output logic [WORD_W-1:0] sink_rowbuf_write_data_s3,
+
+    // LINE END
+    output logic                  sink_rowbuf_line_end_s3,
+    output logic                  sink_rowbuf_line_half_s3,
+    output logic [    LINE_W-1:0] sink_rowbuf_line_index_s3,
+    output logic [   PIXEL_W-1:0] sink_rowbuf_line_length_s3,
+    output logic [2*SAMPLE_W-1:0] sink_rowbuf_line_last_s3,
+    output logic                  sink_ctrl_line_short_s3,
+    output logic                  sink_ctrl_line_long_s3
+);
+
+  // PORT CAPTURE
+  logic                   port_ready_q;
+  logic                   port_accept;
+  logic [2*IN_LANE_W-1:0] beat_data_s1;
+
+  assign s_tready          = port_ready_q & ~rst_warn;
+  assign port_accept       = s_tvalid & s_tready;
+  assign port_first_accept = port_accept & s_tuser;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ready_q  <= 1'b0;
+      beat_valid_s1 <= 1'b0;
+      beat_first_s1 <= 1'b0;
+      beat_last_s1  <= 1'b0;
+    end else begin
+      port_ready_q  <= ~rst_warn;
+      beat_valid_s1 <= port_accept;
+      beat_first_s1 <= port_accept & s_tuser;
+      beat_last_s1  <= port_accept & s_tlast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_accept) beat_data_s1 <= s_tdata;
+  end
+
+  // The frame decision for a beat is taken in s1 and registered, so the beat is packed in s2.
+  logic                   beat_valid_s2;
+  logic                   beat_first_s2;
+  logic                   beat_last_s2;
+  logic [2*IN_LANE_W-1:0] beat_data_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_s2 <= 1'b0;
+      beat_first_s2 <= 1'b0;
+      beat_last_s2  <= 1'b0;
+    end else begin
+      beat_valid_s2 <= beat_valid_s1;
+      beat_first_s2 <= beat_first_s1;
+      beat_last_s2  <= beat_last_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid_s1) beat_data_s2 <= beat_data_s1;
+  end
+
+  // SAMPLE CLIPPING
+  logic [SAMPLE_W-1:0] sample_max;
+  logic [1:0][SAMPLE_W-1:0] beat_samples;
+
+  always_comb begin
+    unique case (line_depth_s2)
+      DEPTH_8:  sample_max = SAMPLE_W'((1 << 8) - 1);
+      DEPTH_10: sample_max = SAMPLE_W'((1 << 10) - 1);
+      default:  sample_max = SAMPLE_W'((1 << SAMPLE_W) - 1);
+    endcase
+    for (int lane = 0; lane < 2; lane++) begin
+      if (beat_data_s2[lane*IN_LANE_W+:IN_LANE_W] > IN_LANE_W'(sample_max)) begin
+        beat_samples[lane] = sample_max;
+      end else begin
+        beat_samples[lane] = beat_data_s2[lane*IN_LANE_W+:SAMPLE_W];
+      end
+    end
+  end
+
+  // LINE COUNTING
+  // A marked beat starts a new line even when the previous one had no tlast, so its index
+  // restarts from zero before the beat is stored.
+  logic [BEAT_W-1:0] beat_count_q;
+  logic [BEAT_W-1:0] beats_needed;
+  logic              beat_in_line;
+  logic              line_long_q;
+  logic [BEAT_W-1:0] beat_index;
+  logic              beat_index_stored;
+  logic [BEAT_W-1:0] index_stored_beats;
+
+  assign beats_needed       = (line_width_s2 + PIXEL_W'(1)) >> 1;
+  assign beat_in_line       = beat_valid_s2 & line_accept_s2;
+  assign beat_index         = beat_first_s2 ? '0 : beat_count_q;
+  assign beat_index_stored  = beat_in_line & (beat_index < beats_needed);
+  assign index_stored_beats = beat_index_stored ? beat_index + BEAT_W'(1) : beat_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q <= '0;
+      line_long_q  <= 1'b0;
+    end else if (beat_valid_s2) begin
+      if (!line_accept_s2 || beat_last_s2) begin
+        beat_count_q <= '0;
+        line_long_q  <= 1'b0;
+      end else begin
+        beat_count_q <= index_stored_beats;
+        line_long_q  <= (line_long_q & ~beat_first_s2) | ~beat_index_stored;
+      end
+    end
+  end
+
+  // WORD PACKING
+  // Beats taken before their frame is known are clipped to 12 bits, and clipped again once the
+  // frame's bit depth is known. Clipping twice gives the same result as clipping once.
+  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_held;
+  logic [2*SAMPLE_W-1:0]                 last_held;
+  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_q;
+  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_next;
+  logic [2*SAMPLE_W-1:0]                 last_stored_q;
+  logic [2*SAMPLE_W-1:0]                 last_stored_next;
+  logic                                  word_write;
+
+  // A long line ends its last word on the last beat the width needs, not on tlast.
+  assign word_write = beat_index_stored & ((beat_index[2:0] == 3'(WORD_BEATS - 1)) | beat_last_s2 |
+                                           (index_stored_beats == beats_needed));
+
+  always_comb begin
+    word_held = word_q;
+    last_held = last_stored_q;
+    if (line_reclip_s2) begin
+      for (int slot = 0; slot < 2 * WORD_BEATS; slot++) begin
+        if (word_held[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] > sample_max) begin
+          word_held[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] = sample_max;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (last_held[lane*SAMPLE_W+:SAMPLE_W] > sample_max) begin
+          last_held[lane*SAMPLE_W+:SAMPLE_W] = sample_max;
+        end
+      end
+    end
+    word_next = word_held;
+    word_next[beat_index[2:0]] = {beat_samples[1], beat_samples[0]};
+    last_stored_next = last_held;
+    if (beat_index_stored) begin
+      if (CHROMA) begin
+        last_stored_next = {beat_samples[1], beat_samples[0]};
+      end else if ({beat_index, 1'b1} < {1'b0, line_width_s2}) begin
+        last_stored_next = {SAMPLE_W'(0), beat_samples[1]};
+      end else begin
+        last_stored_next = {SAMPLE_W'(0), beat_samples[0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_index_stored) begin
+      word_q        <= word_next;
+      last_stored_q <= last_stored_next;
+    end else if (line_reclip_s2) begin
+      word_q        <= word_held;
+      last_stored_q <= last_held;
+    end
+  end
+
+  // WRITE AND LINE END
+  logic [PIXEL_W-1:0] line_length;
+  logic [PIXEL_W-1:0] luma_samples;
+
+  assign luma_samples = {index_stored_beats[PIXEL_W-2:0], 1'b0};
+
+  always_comb begin
+    if (CHROMA) begin
+      line_length = index_stored_beats;
+    end else if (luma_samples > line_width_s2) begin
+      line_length = line_width_s2;
+    end else begin
+      line_length = luma_samples;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_rowbuf_write_valid_s3 <= 1'b0;
+      sink_rowbuf_line_end_s3    <= 1'b0;
+      sink_ctrl_line_short_s3    <= 1'b0;
+      sink_ctrl_line_long_s3     <= 1'b0;
+    end else begin
+      sink_rowbuf_write_valid_s3 <= word_write;
+      sink_rowbuf_line_end_s3 <= beat_in_line & beat_last_s2;
+      sink_ctrl_line_short_s3 <= beat_in_line & beat_last_s2 & (index_stored_beats < beats_needed);
+      sink_ctrl_line_long_s3     <= beat_in_line & beat_last_s2 &
+                                    ((line_long_q & ~beat_first_s2) | ~beat_index_stored);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_write) begin
+      sink_rowbuf_write_half_s3    <= line_half_s2;
+      sink_rowbuf_write_address_s3 <= {line_index_s2, beat_index[WORD_ADDR_W+2:3]};
+      sink_rowbuf_write_data_s3    <= word_next;
+    end
+    if (beat_in_line && beat_last_s2) begin
+      sink_rowbuf_line_half_s3   <= line_half_s2;
+      sink_rowbuf_line_index_s3  <= line_index_s2;
+      sink_rowbuf_line_length_s3 <= line_length;
+      sink_rowbuf_line_last_s3   <= last_stored_next;
+    end
+  end
+
+endmodule

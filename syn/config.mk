@@ -1,0 +1,39 @@
+export PLATFORM         = asap7
+export DESIGN_NAME      = bly_venc_top
+export DESIGN_NICKNAME  = beauly_venc
+
+BLY_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+BLY_ROOT    ?= $(abspath $(BLY_SYN_DIR)/..)
+BLY_LIST    ?= $(BLY_ROOT)/rtl/bly_venc.f
+
+# SOURCES
+# The flow takes the shipped list without the macro simulation models and the bound checkers.
+export VERILOG_FILES     := $(addprefix $(BLY_ROOT)/,$(shell grep -E '^[^#+-].*\.sv$$' $(BLY_LIST) | \
+                              grep -v -e '/model/' -e '_checker\.sv$$'))
+export VERILOG_TOP_PARAMS = MAX_WIDTH 1280
+export SDC_FILE           = $(BLY_ROOT)/syn/constraints.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# MACROS
+BLY_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+             fakeram7_256x32 fakeram7_128x64 fakeram_512x8 fakeregfile_128x64 \
+             fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(BLY_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(BLY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# An empty map keeps adders as generic cells, which the flow then maps with the rest of the logic.
+export ADDER_MAP_FILE :=
+
+# FLOORPLAN
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
