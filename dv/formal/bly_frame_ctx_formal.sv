@@ -1,0 +1,239 @@
+module bly_frame_ctx_formal
+  import bly_pkg::*;
+  import bly_ctrl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n_in,
+
+    input logic                               ctrl_core_enable,
+    input bly_cfg_bank_t                      reg_ctx_bank,
+    input logic                               reg_ctx_bank_valid,
+    input logic          [FRAME_NUMBER_W-1:0] reg_ctx_frame_number,
+    input logic                               input_ctrl_sof,
+    input logic          [        TIME_W-1:0] time_ns,
+
+    input logic                 input_seq_row_ready,
+    input logic [CTU_ROW_W-1:0] input_seq_row,
+    input logic                 input_seq_row_ctx,
+    input logic                 input_seq_frame_close,
+    input logic                 input_seq_frame_ctx,
+    input logic [CTU_ROW_W-1:0] input_seq_frame_rows,
+    input logic                 sched_seq_slot_end,
+    input logic                 sched_seq_slot_ctx,
+    input logic [     QP_W-1:0] rc_seq_qp
+);
+
+  localparam int ROWS_W = 4;
+  localparam logic [ROWS_W-1:0] ROWS_LIMIT = 4'd7;  // rows a frame can have in flight
+
+  // RESET
+  logic core_rst_n;
+  logic core_rst_warn;
+  logic core_rst_gate;
+  logic init_q = 1'b1;
+
+  bly_reset_sync u_core_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(core_rst_n),
+      .rst_warn (core_rst_warn),
+      .rst_gate (core_rst_gate)
+  );
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+  always_comb assume (!init_q || !core_rst_n);
+
+  // UNITS
+  logic                 ctx_reg_sof_numbered;
+  logic                 ctx_reg_bank_taken;
+  logic           [1:0] ctx_reg_used;
+  logic                 ctrl_input_sof_grant;
+  logic                 ctrl_input_sof_ctx;
+  logic           [1:0] seq_ctrl_ctx_release;
+  logic           [1:0] ctrl_seq_ctx_open;
+  bly_frame_ctx_t [1:0] ctrl_all_frame_ctx;
+  logic                 core_ctrl_busy;
+  logic                 ctx_ctrl_config_error;
+  logic                 ctx_ctrl_no_free_context;
+  bly_slot_t            seq_fetch_slot;
+  bly_slot_t            seq_search_slot;
+  bly_slot_t            seq_decide_slot;
+  bly_slot_t            seq_recon_slot;
+  bly_slot_t            seq_code_slot;
+  logic                 seq_sched_push;
+  bly_slot_desc_t       seq_sched_slot;
+  logic                 seq_ctrl_row_late;
+  logic                 seq_ctrl_frame_done;
+
+  bly_frame_ctx u_frame_ctx (
+      .clk                     (clk),
+      .core_rst_n              (core_rst_n),
+      .core_rst_warn           (core_rst_warn),
+      .ctrl_core_enable        (ctrl_core_enable),
+      .reg_ctx_bank            (reg_ctx_bank),
+      .reg_ctx_bank_valid      (reg_ctx_bank_valid),
+      .reg_ctx_frame_number    (reg_ctx_frame_number),
+      .ctx_reg_sof_numbered    (ctx_reg_sof_numbered),
+      .ctx_reg_bank_taken      (ctx_reg_bank_taken),
+      .ctx_reg_used            (ctx_reg_used),
+      .input_ctrl_sof          (input_ctrl_sof),
+      .time_ns                 (time_ns),
+      .ctrl_input_sof_grant    (ctrl_input_sof_grant),
+      .ctrl_input_sof_ctx      (ctrl_input_sof_ctx),
+      .seq_ctrl_ctx_release    (seq_ctrl_ctx_release),
+      .ctrl_seq_ctx_open       (ctrl_seq_ctx_open),
+      .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
+      .core_ctrl_busy          (core_ctrl_busy),
+      .ctx_ctrl_config_error   (ctx_ctrl_config_error),
+      .ctx_ctrl_no_free_context(ctx_ctrl_no_free_context)
+  );
+
+  bly_seq u_seq (
+      .clk                  (clk),
+      .core_rst_n           (core_rst_n),
+      .ctrl_all_frame_ctx   (ctrl_all_frame_ctx),
+      .ctrl_seq_ctx_open    (ctrl_seq_ctx_open),
+      .input_seq_row_ready  (input_seq_row_ready),
+      .input_seq_row        (input_seq_row),
+      .input_seq_row_ctx    (input_seq_row_ctx),
+      .input_seq_frame_close(input_seq_frame_close),
+      .input_seq_frame_ctx  (input_seq_frame_ctx),
+      .input_seq_frame_rows (input_seq_frame_rows),
+      .sched_seq_slot_end   (sched_seq_slot_end),
+      .sched_seq_slot_ctx   (sched_seq_slot_ctx),
+      .rc_seq_qp            (rc_seq_qp),
+      .seq_fetch_slot       (seq_fetch_slot),
+      .seq_search_slot      (seq_search_slot),
+      .seq_decide_slot      (seq_decide_slot),
+      .seq_recon_slot       (seq_recon_slot),
+      .seq_code_slot        (seq_code_slot),
+      .seq_sched_push       (seq_sched_push),
+      .seq_sched_slot       (seq_sched_slot),
+      .seq_ctrl_ctx_release (seq_ctrl_ctx_release),
+      .seq_ctrl_row_late    (seq_ctrl_row_late),
+      .seq_ctrl_frame_done  (seq_ctrl_frame_done)
+  );
+
+  // REFERENCE OF ENTRY OWNERSHIP
+  // An entry is in use from its grant until its frame is closed and every row made ready has
+  // reached its slot end, as the Interface specification states under Frame contexts.
+  logic [1:0] model_used_q;
+  logic [1:0] model_closed_q;
+  logic [1:0][ROWS_W-1:0] model_rows_q;
+  logic sof_taken;
+  logic expect_grant;
+  logic expect_index;
+  logic [1:0] expect_open;
+  logic [1:0] expect_release;
+
+  assign sof_taken = input_ctrl_sof && ctrl_core_enable && !core_rst_warn;
+  assign expect_grant = sof_taken && reg_ctx_bank_valid && (model_used_q != 2'b11);
+  assign expect_index = model_used_q[0];
+  assign expect_open = expect_grant ? (expect_index ? 2'b10 : 2'b01) : 2'b00;
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_model
+    logic row_in;
+    logic slot_out;
+
+    assign row_in = input_seq_row_ready && (input_seq_row_ctx == 1'(entry));
+    assign slot_out = sched_seq_slot_end && (sched_seq_slot_ctx == 1'(entry));
+    assign expect_release[entry] = model_used_q[entry] && model_closed_q[entry]
+        && (model_rows_q[entry] == '0);
+
+    always_ff @(posedge clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        model_used_q[entry]   <= 1'b0;
+        model_closed_q[entry] <= 1'b0;
+        model_rows_q[entry]   <= '0;
+      end else if (expect_open[entry]) begin
+        model_used_q[entry]   <= 1'b1;
+        model_closed_q[entry] <= 1'b0;
+        model_rows_q[entry]   <= '0;
+      end else begin
+        if (expect_release[entry]) model_used_q[entry] <= 1'b0;
+        if (input_seq_frame_close && (input_seq_frame_ctx == 1'(entry))) begin
+          model_closed_q[entry] <= 1'b1;
+        end
+        model_rows_q[entry] <= model_rows_q[entry] + ROWS_W'(row_in) - ROWS_W'(slot_out);
+      end
+    end
+  end
+
+  // INPUT RULES
+  // Rows and closures come only for an open frame, and a slot ends only for a row made ready.
+  always_comb begin
+    assume (!input_seq_row_ready || (model_used_q[input_seq_row_ctx]
+        && !model_closed_q[input_seq_row_ctx] && (model_rows_q[input_seq_row_ctx] < ROWS_LIMIT)));
+    assume (!input_seq_frame_close || (model_used_q[input_seq_frame_ctx]
+        && !model_closed_q[input_seq_frame_ctx]));
+    assume (!sched_seq_slot_end || (model_rows_q[sched_seq_slot_ctx] != '0));
+  end
+
+  // CONTENTS LATCHED AT A GRANT
+  bly_frame_ctx_t latched;
+
+  always_comb begin
+    latched              = '0;
+    latched.width        = reg_ctx_bank.width;
+    latched.height       = reg_ctx_bank.height;
+    latched.ctu_cols     = CTU_COL_W'(((PIXEL_W + 1)'(reg_ctx_bank.width) + 13'd15) >> 4);
+    latched.ctu_rows     = CTU_ROW_W'(((PIXEL_W + 1)'(reg_ctx_bank.height) + 13'd15) >> 4);
+    latched.depth        = reg_ctx_bank.depth;
+    latched.chroma_420   = reg_ctx_bank.chroma_420;
+    latched.bpp16        = reg_ctx_bank.bpp16;
+    latched.slot_offset  = reg_ctx_bank.slot_offset;
+    latched.mip_en       = reg_ctx_bank.mip_en;
+    latched.mts_en       = reg_ctx_bank.mts_en;
+    latched.dq_en        = reg_ctx_bank.dq_en;
+    latched.inter_row_en = reg_ctx_bank.inter_row_en;
+    latched.base_qp      = reg_ctx_bank.base_qp;
+    latched.frame_number = reg_ctx_frame_number;
+    latched.capture_time = time_ns;
+  end
+
+  // HISTORY
+  logic                 core_rst_n_q;
+  logic           [1:0] used_q;
+  logic           [1:0] release_q;
+  logic           [1:0] open_q;
+  bly_frame_ctx_t [1:0] entry_q;
+  bly_frame_ctx_t       latched_q;
+
+  always_ff @(posedge clk) begin
+    core_rst_n_q <= core_rst_n && !init_q;
+    used_q       <= ctx_reg_used;
+    release_q    <= seq_ctrl_ctx_release;
+    open_q       <= ctrl_seq_ctx_open;
+    entry_q      <= ctrl_all_frame_ctx;
+    latched_q    <= latched;
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (core_rst_n) begin
+      assert (ctx_reg_used == model_used_q);
+      assert (seq_ctrl_ctx_release == expect_release);
+      assert (ctrl_input_sof_grant == expect_grant);
+      assert (!expect_grant || (ctrl_input_sof_ctx == expect_index));
+      assert (ctrl_seq_ctx_open == expect_open);
+      assert ((ctrl_seq_ctx_open & ctx_reg_used) == 2'b00);
+      assert (ctrl_seq_ctx_open != 2'b11);
+      assert (ctx_reg_sof_numbered == sof_taken);
+      assert (!sof_taken || (2'(ctrl_input_sof_grant) + 2'(ctx_ctrl_config_error)
+          + 2'(ctx_ctrl_no_free_context) == 2'd1));
+      assert (sof_taken || !(ctrl_input_sof_grant || ctx_ctrl_config_error
+          || ctx_ctrl_no_free_context));
+      assert (core_ctrl_busy == (ctx_reg_used != 2'b00));
+      assert (seq_ctrl_frame_done == (seq_ctrl_ctx_release != 2'b00));
+    end
+    if (core_rst_n && core_rst_n_q) begin
+      for (int entry = 0; entry < 2; entry++) begin
+        assert (!(used_q[entry] && !ctx_reg_used[entry]) || release_q[entry]);
+        assert (!used_q[entry] || (ctrl_all_frame_ctx[entry] == entry_q[entry]));
+        assert (!open_q[entry] || (ctrl_all_frame_ctx[entry] == latched_q));
+      end
+    end
+  end
+
+endmodule
