@@ -22,6 +22,8 @@ Conventions
 - ``(x, y)`` is a position inside a block, ``x`` the column. Positions outside the block hold
   level 0.
 - A CTU is numbered ``k = 0 .. W - 1`` inside its slice.
+- A slice that breaks a rule called malformed below cannot come from the encoder, and a decoder
+  reports it as an error.
 
 Payload layout
 --------------
@@ -87,6 +89,16 @@ number (that is ``V >> 8``), followed by zero bits to the byte boundary. The eig
 The termination therefore adds at most ``T_BITS = 8`` bits beyond ``t``: one bit, plus at most
 seven bits of alignment.
 
+A decoder checks that the payload was terminated this way. The slice is malformed unless all of
+these hold:
+
+- the first 9 bits of the payload are below 510, so the initial ``value`` of the decoder lies in
+  the initial range,
+- the decoder's ``value`` is below 256 after the last bin of the last CTU, because it then equals
+  ``V - low``,
+- every payload bit after the terminating bit (bit ``t``, counting from 0) is zero,
+- ``L`` is the payload length given in Payload layout.
+
 Decoder
 ~~~~~~~
 
@@ -103,7 +115,8 @@ A context-coded bin with state ``s``:
 A bypass bin: ``value = (value << 1) | next bit``. If ``value >= range`` the bin is 1 and
 ``value = value - range``, otherwise it is 0.
 
-The decoder needs no termination step. It decodes exactly ``W`` CTUs and ignores what follows.
+The decoder needs no termination step. It decodes exactly ``W`` CTUs and then makes the checks of
+the Termination section.
 
 Exact bit count
 ~~~~~~~~~~~~~~~
@@ -247,7 +260,8 @@ Bin groups and coder cycles
 The arithmetic coder takes one group of bins per cycle. The bins of a CTU are split into groups in
 bin order. A group takes up to two context-coded bins followed by up to eight bypass bins. A new
 group starts at a third context-coded bin, at a ninth bypass bin, and at a context-coded bin that
-follows a bypass bin.
+follows a bypass bin. Groups restart at every CTU, so the first bin of a CTU always starts a new
+group and no group holds bins of two CTUs.
 
 The coder cycles of a CTU are ``C = G + 8``, with ``G`` the number of groups and 8 the fixed
 overhead of a CTU in the code stage. A CTU is coded normally only if ``C <= C_MAX = 440``.
@@ -303,7 +317,8 @@ last normal CTU before ``k`` in the slice, or 32 when there is none. A fallback 
 and leaves ``QPpred`` unchanged.
 
 The nonzero flag is 1 when the delta is not 0. It is followed by a sign bin (1 for negative) and
-``|delta| - 1`` as an order-0 Exp-Golomb code, all bypass.
+``|delta| - 1`` as an order-0 Exp-Golomb code, all bypass. A delta that gives a QP outside the QP'
+range of the slice's bit depth (Decoding process, section Quantization) is malformed.
 
 An order-``k`` Exp-Golomb code of ``v`` is written as follows: while ``v >= 2^k``, write a 1, set
 ``v = v - 2^k`` and ``k = k + 1``. Then write a 0 and ``v`` in ``k`` bins.
@@ -357,6 +372,9 @@ The chroma mode bin (context 8) is 0 for DM. DM takes the luma mode of the CU co
 (8, 8) of the CTU, or planar when that CU is MIP. A bin of 1 is followed by two bypass bins
 selecting planar (00), DC (01), horizontal (10) or vertical (11). Horizontal and vertical are the
 angular modes 10 and 26.
+
+An explicit mode is coded with the bin 1 and its two bypass bins even when it equals the mode that
+DM would give. The encoder never chooses DM, so it always codes the bin as 1.
 
 MTS index
 ~~~~~~~~~
@@ -451,7 +469,8 @@ position and group 0 are always coded. Every group between them first codes its 
 which is 1 when the group holds a nonzero level. Its context is ``44 + 2c + m`` with ``c`` 0 for
 luma and 1 for chroma and ``m = min(1, f(right) + f(below))``, where ``f`` is the flag of the group
 to the right and of the group below (1 for the group of the last position, 0 outside the TU and
-for groups after the last).
+for groups after the last). A coded group flag of 1 on a group whose levels are all zero is
+malformed.
 
 A coded group is coded in four passes, each over the group's positions in coding order:
 
@@ -535,7 +554,8 @@ decoded by then. With ``sa`` their sum:
 
 A value ``v`` with Rice parameter ``r`` is coded as ``v >> r`` ones, a 0 and the ``r`` low bits of
 ``v`` when ``v >> r < 4``. Otherwise it is coded as four ones followed by ``v - (4 << r)`` as an
-order-``(r + 1)`` Exp-Golomb code. Levels are limited to ``|level| <= 32767``.
+order-``(r + 1)`` Exp-Golomb code. Levels are limited to ``|level| <= 32767``, and a larger
+absolute level is malformed.
 
 Context-coded bin limit
 -----------------------
@@ -550,7 +570,9 @@ one for the group of the last position), the group is coded in bypass mode when 
 
 ``R`` is a reserve for the context-coded syntax that can still follow outside the coefficient
 flags: the sum of ``Rtu`` over the TUs not yet started (the later TUs of the CTU, whose cbf is not
-yet coded) plus ``Rgroup`` of the current TU.
+yet coded) plus ``Rgroup`` of the current TU. ``Rtu`` and ``Rgroup`` are constants of the TU kind,
+listed below. ``Rgroup`` is not a count of the groups still to come and is the same for every group
+of the TU.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +613,8 @@ Every block is predicted as a flat block at the DC value that the Decoding proce
 16x16 luma block or an 8x8 chroma block of the CTU, so the four quadrants share one luma DC. An
 offset level ``o`` reconstructs the block to ``clip(0, 2^bd - 1, DC + o x step)``. The encoder
 takes ``mean = (sum of the block's 64 original samples + 32) >> 6`` and ``diff = mean - DC``, and
-codes ``o = sign(diff) x ((|diff| + step / 2) >> log2(step))``, which lies in -128..128.
+codes ``o = sign(diff) x ((|diff| + step / 2) >> log2(step))``, which lies in -128..128. An offset
+outside that range is malformed, although its 9 bits can hold it.
 
 The flag uses the fixed state 8, for which a 1 is the LPS with ``q = 8`` and the cost bound 66.
 The cost ``F`` of a fallback CTU is its bound ``U`` as defined below:

@@ -59,6 +59,9 @@ These rules have the following consequences, which the tests exercise:
   the CTU's bottom edge, and of every chroma TU, is unavailable.
 - The above-right run of a block on the CTU's top edge lies in the next CTU of the row above. It
   is available when the row above is and that CTU exists in the padded picture.
+- The corner ``p(-1, -1)`` of a block on the left edge of the picture (``x0 = 0``) lies at
+  ``X = -1``. It is unavailable even when the row above is available, and so is every sample of
+  the left column.
 - With inter-row prediction disabled, every slice is predicted from its own samples only. The
   first CTU of a slice then has no reference sample at all.
 - Inside a CTU, z-order is taken at 4x4 granularity. For example, in a CTU split into sixteen

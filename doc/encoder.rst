@@ -171,8 +171,9 @@ Chroma candidates
 
 In 4:2:0 the chroma modes planar, DC, horizontal and vertical are evaluated on the CTU's 8x8 Cb and
 Cr blocks. The three of lowest cost, ties to the lower chroma mode number, become chroma candidates
-0, 1 and 2. DM is never a search candidate. The Bitstream specification decides how a chosen mode
-is signalled, DM included. In 4:0:0 the chroma candidates are written as DC and are not used.
+0, 1 and 2. DM is never a search candidate, so decide never chooses it, and the chosen mode is
+signalled explicitly (Bitstream specification, section Chroma mode). In 4:0:0 the chroma
+candidates are written as DC and are not used.
 
 CTU complexity
 ~~~~~~~~~~~~~~
@@ -233,7 +234,9 @@ coded, or the initial states for ``k = 0``. It is taken once at the start of dec
 rate of CTU ``k`` uses the same states.
 
 The rate of a luma candidate is ``Rt = 16 x b(m) + Rr``, plus ``16 x mb(p)`` when MTS is enabled and
-a level of the TU is nonzero. ``b(m)`` is the search's mode bit estimate for the block size.
+a level of the TU is nonzero. ``b(m)`` is the search's mode bit estimate for the block size. MTS
+counts as enabled whenever ``mts_en`` is set in the frame context, so an encoder that evaluates
+pair 0 only (see Tools and releases) still adds ``16 x mb(0)`` for a TU with a nonzero level.
 
 ``Rr`` is the residual rate of the TU's levels:
 
@@ -247,6 +250,9 @@ position ``j`` is coded by the Bitstream specification's state rule (always 0 wi
 quantization disabled), and ``pc_j`` is its position class. The cbf context is ``9 + size class``
 for luma (4x4 0, 8x8 1, 16x16 2), 12 for Cb and 13 for Cr. The ``c(sig, 1)`` taken off is that of
 the last position's own state and class.
+
+``Rr`` is only an estimate of the coded bits, but the rule above is exact, and every
+implementation must follow it as written.
 
 Rate terms
 ~~~~~~~~~~
@@ -336,6 +342,10 @@ With dependent quantization enabled the levels of a TU are the minimum-cost path
 search over the four quantizer states of the Decoding process (next state ``T[s][l & 1]`` with
 ``T = {{0, 2}, {2, 0}, {1, 3}, {3, 1}}``, quantizer Q0 in states 0 and 1, Q1 in states 2 and 3).
 
+Reconstruct quantizes every chosen TU again on reconstructed references. With dependent
+quantization enabled its trellis takes ``rho0`` from the same snapshot ``S(k - 1)`` as decide,
+not from the states ``S(k)`` with which CTU ``k`` is coded.
+
 Coding order
 ~~~~~~~~~~~~
 
@@ -343,6 +353,12 @@ The trellis visits every position of the TU in coding order, from the last posit
 of the Bitstream specification down to position 0. It starts in state 0 with cost 0, and the other
 states start empty. Zero levels ahead of the first nonzero one keep the path in state 0, as the
 decoder's state machine does.
+
+Every position is charged its branch cost. The zero levels ahead of the first nonzero one are not
+coded, but each of them is still charged ``d(0) + rho_T(0, pc, 0)``, which includes a significance
+flag of 0. Unlike ``Rr``, the trellis also charges ``c(sig, 1)`` at the level that ends up last,
+and it adds nothing for the cbf, the last position or the group flags. These costs are an estimate,
+and the rule defines them exactly.
 
 Candidate levels
 ~~~~~~~~~~~~~~~~

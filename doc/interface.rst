@@ -120,8 +120,10 @@ the frame carries ``tuser[0]`` on the chroma stream. Each stream restarts its li
 marker, so a short or broken frame on one stream never shifts the lines of the next frame on the
 other. ``tuser`` is ignored on every other beat of a line.
 
-The input never stalls the ISP. Both ``tready`` outputs are high whenever the video core is out of
-reset and not in its warning cycle, in every mode. In 4:0:0 the chroma stream is accepted and discarded, markers included.
+The input never stalls the ISP. Both ``tready`` outputs are low while the video core is in reset or
+in its warning cycle, rise one cycle after the core reset is released and then stay high in every
+mode until the next core reset. While the last frame opened is 4:0:0, the chroma stream is accepted
+and discarded without any count, markers included.
 
 Start of frame and pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -131,13 +133,16 @@ either opens a frame or is refused (see Frame contexts below). ``time_ns`` is sa
 beat is accepted and becomes the frame's capture time. A start of frame always closes the frame that
 is still open on the luma stream.
 
-A chroma frame is paired with the luma frame that was opened last and has no chroma yet. The chroma
-marker may also arrive up to ``CHROMA_LEAD`` = 4 cycles before the luma marker, in which case it pairs
-with the frame that marker opens. A chroma marker that finds no luma frame to pair with opens
-nothing, and its lines are dropped. The largest skew between the streams is set by the row buffer.
-Chroma line ``8n + 7`` (or the frame's last chroma line) must complete before the first beat of luma
-line ``16n + 32`` is accepted, and luma line ``16n + 15`` must complete before the first beat of chroma
-line ``8n + 16``. A stream that falls further behind causes an overrun.
+A chroma frame is paired with the luma frame that was opened last and has no chroma yet, provided
+the chroma marker is accepted before the cycle in which the ``tlast`` of that frame's luma line 15
+is accepted. The chroma marker may also arrive up to ``CHROMA_LEAD`` = 4 cycles before the luma
+marker, in which case it pairs with the frame that marker opens. A chroma marker that finds no luma
+frame to pair with opens nothing, and its lines are dropped.
+
+The largest skew between the streams is set by the row buffer. Chroma line ``8n + 7`` (or the
+frame's last chroma line) must complete before the first beat of luma line ``16n + 32`` is
+accepted, and luma line ``16n + 15`` must complete before the first beat of chroma line ``8n + 16``.
+A stream that falls further behind causes an overrun.
 
 Row ready
 ~~~~~~~~~
@@ -191,7 +196,7 @@ The header is 32 bytes in beats 0 to 3. Multi-byte fields are little-endian.
      - ``L`` in bytes
    * - 20
      - slice QP
-     - QP' of the row's first CTU
+     - ``QP(0)``, the QP' that rate control gives the row's first CTU
    * - 21
      - tool flags
      - bit 0 MIP, bit 1 MTS, bit 2 dependent quantization, bit 3 prediction from the row above,
@@ -201,7 +206,7 @@ The header is 32 bytes in beats 0 to 3. Multi-byte fields are little-endian.
      - bits 1:0 the bit depth code (0 for 8, 1 for 10, 2 for 12), bits 7:2 zero
    * - 23
      - slice flags
-     - bit 0 late row, bits 7:1 zero
+     - bit 0 late row (see Row start), bits 7:1 zero
    * - 24 to 25
      - width
      - frame width in pixels
@@ -224,6 +229,10 @@ The header is 32 bytes in beats 0 to 3. Multi-byte fields are little-endian.
 Every field except row, payload length, slice QP and the late flag is the same in all slices of a
 frame. The tool flags, bit depth, width, height, bpp16 and base QP are the frame's latched
 configuration.
+
+The slice QP holds ``QP(0)`` also when CTU 0 is coded as a fallback CTU, which carries no QP of its
+own, so a decoder can compare it with the coded QP only when CTU 0 is normal. The late flag follows
+the timing of the row and not its coded data. It is 1 when the row started late and 0 otherwise.
 
 Cut slices
 ~~~~~~~~~~
@@ -347,7 +356,7 @@ A start of frame while ``CTRL.ENABLE`` is set is numbered and then handled as fo
 
 A configuration is in range when all of these hold:
 
-- ``64 <= WIDTH <= MAX_WIDTH`` and ``WIDTH`` is even;
+- ``64 <= WIDTH <= MAX_WIDTH`` of the build and ``WIDTH`` is even;
 - ``16 <= HEIGHT <= 2160`` and ``HEIGHT`` is even;
 - ``BIT_DEPTH`` is 0, 1 or 2;
 - ``16 <= BPP16 <= 48``;
@@ -546,6 +555,12 @@ Every event has a bit in ``IRQ_STATUS`` and ``IRQ_ENABLE`` and a counter at ``0x
      - ``CNT_FRAME_DONE``
      - a frame context entry was released
 
+The line events (bits 0, 1, 2 and 4) are counted once per line and stream, at the accepted beat
+with ``tlast``. ``NO_SOF_LINE`` is not counted while ``CTRL.ENABLE`` is clear. When both streams
+raise the same event in one cycle, both are counted, the second in a later cycle. Up to three
+events of one kind can wait. Only lines of one or two beats on both streams can exceed that, and
+the events beyond it are lost.
+
 Counters are 32 bits and stop at 0xFFFF_FFFF. A write with any ``pstrb`` bit set clears a counter,
 whatever the data. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and follows a change of either with
 one cycle of delay. Writing 1 to a status bit clears it.
@@ -601,7 +616,7 @@ cycle of either reset is refused and not numbered.
      - unchanged
      - low
    * - first transfer after release
-     - stream beats from the fourth to the sixth edge after ``rst_n`` rises, and the core waits for a
+     - a stream beat at the fifth edge after ``rst_n`` rises at the earliest, and the core waits for a
        start of frame on each stream
      - an access completes at the fifth edge after ``preset_n`` rises at the earliest
 
@@ -656,8 +671,8 @@ Requests that meet
      - the bit stays set
    * - event and a write that clears its counter
      - the counter reads 1 afterwards (or the byte amount for the fill counters)
-   * - two events of one kind from different streams
-     - counted once
+   * - two events of one kind from the two input streams
+     - both counted, see Events, counters and interrupt
    * - commit and start of frame
      - the start of frame takes the bank it would have taken without the commit, and the new bank
        stays pending
