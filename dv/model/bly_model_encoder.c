@@ -260,6 +260,11 @@ static long residual_rate(const rate_ctx_t *rate, const int32_t *levels, int siz
     }
   if (last < 0) return cost(rate, rate->cbf_context, 0);
   long total = cost(rate, rate->cbf_context, 1) + 16L * 2 * log2_size(size);
+
+  /* the last position's significance flag is not coded */
+  int last_class = bly_position_class(rate->luma, scan[last][0], scan[last][1]);
+  int last_sig = rate->luma ? CTX_SIG_LUMA + 3 * last_class : CTX_SIG_CHROMA + 3 * last_class;
+  total -= cost(rate, last_sig, 1);
   int state = 0;
   for (int i = last; i >= 0; i--) {
     int x = scan[i][0];
@@ -471,7 +476,9 @@ static block_choice_t price_block(const bly_ctu_pos_t *pos, const uint16_t *orig
       tu_result_t result;
       code_tu(frame, &rate, size, pair, pos->qp, samples, CTU_SIZE, prediction, &result);
       long rate_total = 16L * mode_bits(mode, size) + result.rate;
-      if (frame->mts_en) rate_total += 16L * mts_bits(pair);
+      int nonzero = 0;
+      for (int i = 0; i < size * size; i++) nonzero |= result.levels[i] != 0;
+      if (frame->mts_en && nonzero) rate_total += 16L * mts_bits(pair);
       int64_t cost_total = (result.distortion << (fraction + 4)) + lambda * rate_total;
       if (!chosen || cost_total < best.cost) {
         chosen = 1;
