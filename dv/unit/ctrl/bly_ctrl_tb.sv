@@ -373,6 +373,27 @@ module bly_ctrl_tb;
     check_reg(A_STATUS, 32'h20);
   endtask
 
+  // Every FORMAT field reaches the frame context, each flag in both states.
+  task automatic test_format_fields();
+    bit granted, entry;
+    logic [31:0] format[2] = '{32'h0000_0512, 32'h0000_0A00};
+    foreach (format[index]) begin
+      write_config(640, 480, 0, 24, 30, OFFSET_MIN_640);
+      write_reg(A_FORMAT, format[index]);
+      commit();
+      idle(8);
+      start_of_frame(granted, entry);
+      expect_equal("grant of format frame", granted, 1);
+      expect_equal("ctx depth", all_ctx[entry].depth, format[index][1:0]);
+      expect_equal("ctx chroma_420", all_ctx[entry].chroma_420, format[index][4]);
+      expect_equal("ctx mip_en", all_ctx[entry].mip_en, format[index][8]);
+      expect_equal("ctx mts_en", all_ctx[entry].mts_en, format[index][9]);
+      expect_equal("ctx dq_en", all_ctx[entry].dq_en, format[index][10]);
+      expect_equal("ctx inter_row_en", all_ctx[entry].inter_row_en, format[index][11]);
+      release_ctx(entry);
+    end
+  endtask
+
   // Commit and start of frame in one cycle, and inside the settle window.
   task automatic test_commit_timing();
     bit granted, entry;
@@ -755,6 +776,7 @@ module bly_ctrl_tb;
     rst_n_raw = 1'b1;
     idle(8);
     test_core_alone();
+    test_format_fields();
 
     if (errors == 0) begin
       $display("BLY_TB PASS: %0d checks", checks);
