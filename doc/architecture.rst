@@ -208,6 +208,11 @@ counts of the named stage.
      - rate control
      - ``logic [COMPLEXITY_W-1:0]``
      - CTU complexity at search count ``SEARCH_COMPLEXITY_COUNT`` (436)
+   * - ``search_decide_cand_valid``, ``search_decide_cand``
+     - search
+     - decide (candidate buffer)
+     - ``bly_cand_set_t``
+     - the CTU's candidates, written at search count 447
    * - ``rc_seq_qp``
      - rate control
      - sequencer

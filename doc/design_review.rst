@@ -30,7 +30,7 @@ covers it, or says that it does not exist yet.
      - high
      - The line store queues each stage's reads at count 0 of its slot and delivers them at count
        24, above the worst arbitration delay, and the delayed write drains between reads.
-     - not yet
+     - unit-nbr (row periods P, P + 1, P + 160, P + 311, P + 447) and the top-level test row_period
    * - A3
      - A 4x4 block that picks MIP is reconstructed by the decoder from averaged reconstructed
        boundaries, but reconstruct had only decide's prediction from original samples, so the
@@ -44,28 +44,28 @@ covers it, or says that it does not exist yet.
      - high
      - Decide of CTU k uses the state with which CTU k-1 of its slice is coded, the initial state
        for k = 0.
-     - not yet
+     - the top-level test row_period, whose slices are compared with the model, which takes no input timing
    * - A5
      - In a fully 4x4-split textured CTU at 3 bpp, coefficients switched to bypass at 768 bins and
        the remaining mode, cbf and last-position bins added about 40 more.
      - high
      - The switch happens at 768 less a running reserve for the remaining non-coefficient syntax,
        and the bin count is part of the commit check.
-     - not yet
+     - unit-ec, fully 4x4-split dense CTUs at 3 bpp with 702 to 741 context-coded bins
    * - A6
      - Frame B cuts A while A's row 61 is in flight, and C cuts B four lines later and latches into
        A's context entry, so row 61 leaves with C's settings.
      - high
      - An entry is freed only when its frame is closed and none of its rows or slots is
        outstanding. A start of frame with no free entry drops the frame and counts it.
-     - not yet
+     - the top-level test short_frames and unit-sched run frames
    * - A7
      - A 3840-wide frame at 3 bpp followed one line later by a 64x64 frame at its minimum offset
        opens the new slot 1,100 cycles before the old one ends.
      - high
      - A row also waits for the previous row's P and for slot_end(n-1) - OFFSET(n), and counts as
        late.
-     - not yet
+     - the top-level test width_change and unit-sched runs boundary and frames
    * - A8
      - Search's MIP work of 47,104 MACs at 105 per cycle needs 449 cycles.
      - high
@@ -80,52 +80,79 @@ covers it, or says that it does not exist yet.
      - A start of frame between two APB writes runs the frame at the new width with the old offset.
      - medium
      - Shadow registers are committed together by the commit bit.
-     - not yet
+     - the top-level test shadow_commit and unit-ctrl
    * - A11
      - A core reset at beat 1,000 of 2,884 left the serializer with an open packet, and the next
        slice was appended to it.
      - medium
      - The first beat of every slice carries tuser[0], and the receiver discards an open slice at
        the next marker.
-     - not yet
+     - the top-level tests core_reset-1 and core_reset-2, and unit-sched run reset
    * - A12
      - A 16x16 TU's levels are final near cycle 180, and binarizing 440 coder cycles of bins at the
        coder's rate ends near cycle 584.
      - high
      - The binarizer runs at twice the coder rate, and prediction information and chroma come
        before the luma residuals.
-     - not yet
+     - unit-ec, whose worst-case runs showed 4 context-coded bins per cycle to be too slow (see D8)
    * - D1
      - A frame cut in its first row never has a slot, so its context entry is never freed. After a
        second such frame every start of frame is dropped until reset.
      - high
      - An entry is freed when its frame is closed and nothing of it is outstanding, including frames
        that produced no slice.
-     - not yet
+     - the top-level test first_row_cut, unit-sched run frames and the frame context proof of make formal
    * - D2
      - A reset asserted just before the edge that latches a frame context, or in mid-access of the
        MIP table, corrupts state that must survive that reset.
      - high
      - Reset assertion is synchronized as well as its release, and RAM enables and cross-domain
        captures are blocked one cycle before the internal reset asserts.
-     - not yet
+     - the top-level test apb_reset_sof, unit-ctrl and the reset synchronizer proof of make formal
    * - D3
      - Software commits configuration A and starts writing B before the next start of frame, which
        then latches B's width with A's height and offset.
      - high
      - The commit copies every shadow register into a pending bank in one cycle, and a start of
        frame latches only that bank.
-     - not yet
+     - the top-level test shadow_commit and unit-ctrl
    * - D4
      - A short frame leaves a chroma line incomplete, and restarting chroma on the luma marker
        shifts every chroma line of the next frame down by one.
      - high
      - Chroma carries its own frame marker in tuser[0], and each stream restarts on its own marker.
-     - not yet
+     - the top-level test chroma_short and unit-input
    * - D5
      - The serializer stalls the beat that already carries tlast, and a closing beat after it
        appears as a one-beat packet without a marker.
      - medium
      - No closing beat is sent when the stalled beat carries tlast. The stall is counted and
        raised.
-     - not yet
+     - the top-level test stall_last_beat, unit-sched run cut and the slot scheduler proof of make formal
+   * - D6
+     - A narrow frame at a long offset follows a wide frame. Its row starts before the wide frame's
+       slot ``n - 2`` has been read out, so code writes the slice buffer half that is still being
+       sent.
+     - high
+     - The row start rule has a fourth term, ``slot_end(n - 2) - 4 x 448``. It never wins inside a
+       frame.
+     - unit-sched run frames
+   * - D7
+     - With the slice buffer half taken from row parity, a frame with an odd number of rows puts
+       the first slice of the next frame in the same half as its own last slice.
+     - high
+     - Halves alternate on a running slice count that only a core reset clears.
+     - unit-sched and unit-ec
+   * - D8
+     - A kept 16x16 CU of about 420 coder records, with levels final at count 232, is still
+       binarizing at the commit count when the binarizer takes 4 context-coded bins per cycle.
+     - high
+     - The binarizer takes 8 context-coded and 16 bypass bins per cycle.
+     - unit-ec worst-case runs, which finish the largest kept CTU by count 393
+   * - D9
+     - The generic pipelined predictor, transforms and quantizers take 42 cycles from a 4x4 block's
+       issue to its reconstruction, against 20 for the z-order loop.
+     - high
+     - Reconstruct has a dedicated 4x4 loop of 18 cycles for DC and DCT-II. With the trellis it
+       needs two cycles more than the window, which is open.
+     - unit-recon, which fails a run if any block takes more than 20 cycles
