@@ -1,0 +1,262 @@
+Verification
+============
+
+We verify Beauly-VENC at two levels. Each unit has its own self-checking testbench under
+``dv/unit/<unit>/``, written by the unit's designer against a small reference written from the
+specification. The whole encoder is run in one SystemVerilog testbench (``dv/tb/``) with
+behavioural models of the devices around it, and every slice it sends is compared with the C encoder
+model (``dv/model/``) and decoded by the separate C decoder (``dv/decoder/``). Expected values never
+come from the design.
+
+All checks are run by three make targets, which CI calls in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it runs
+     - passes when
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Werror`` on every build list ``rtl/*.f``, top ``bly_venc_top``
+     - both tools are clean, or a warning is waived in ``dv/common/bly_lint_waivers.vlt`` with its
+       reason
+   * - ``make elab``
+     - Yosys ``read_slang`` on every build list without its bound checkers, then ``proc``,
+       ``flatten`` and ``check -assert``
+     - no latch cell, no combinational loop, no undriven or multiply driven net
+   * - ``make test``
+     - the top-level tests of ``dv/tests/top_tests.txt`` and every ``unit-<unit>`` target of
+       ``dv/unit/*/unit.mk``
+     - every test prints its pass line and exits with zero
+
+The checkers (``bly_*_checker.sv``) are left out of ``make elab`` because Yosys cannot read
+concurrent assertions, and they are never synthesized. They are compiled in every simulation.
+
+Each check is run with a time limit and leaves ``build/results/<check>.result`` and a log beside
+it. A check that does not run, times out, crashes or never prints its verdict fails. The closing
+line is ``N passed, N failed``. A failure listed in ``dv/tests/known_issues.txt``, with its reason,
+is still counted as failed, but it does not fail the make target. ``make model`` has no protocol
+model to check and fails with a message.
+
+A single top-level test is run with ``make run-top-<test>``, which builds the testbench first.
+The test list gives each test its plusargs: ``+test``, ``+seed`` (also the seed of
+``+verilator+rand+reset+2``) and, where needed, ``+max_cycles``. Every frame the ISP model sends is
+logged with its configuration, frame number, start-of-frame cycle and context entry.
+
+Testbench
+---------
+
+The testbench top (``bly_tb_top``) instantiates ``bly_venc_top`` with ``MAX_WIDTH`` = 3840 and
+drives every port from a model:
+
+- The ISP (``bly_tb_isp``) sends luma and chroma as the Interface specification describes them:
+  two samples per luma beat, one Cb/Cr pair per chroma beat, chroma line ``j`` started with luma
+  line ``2j``, and ``tuser[0]`` on the first beat of each stream. Line period, blanking, gaps
+  inside a line, short and long lines, truncated and long frames, a chroma line cut in the middle
+  and lines without a start of frame are set per frame. It records the cycle of every accepted
+  ``tlast`` and the time sampled with the start of frame, and counts every cycle in which
+  ``tready`` was low outside a core reset.
+- The serializer (``bly_tb_serializer``) receives slices, can drop ``tready`` at random or on a
+  planned beat, and resynchronizes on ``tuser[0]``. It checks that a stalled beat is held
+  unchanged, that ``tuser[1]`` comes only with ``tlast``, and that no beat arrives outside a slice.
+- The time base (``bly_tb_time_base``) counts nanoseconds at 480 MHz and can jump forward.
+- The APB host (``bly_tb_apb_host``) places accesses on exact edges, with an optional strobe, and
+  checks ``pslverr`` on every access.
+- A cycle watchdog ends every test after ``+max_cycles`` (2,000,000 unless the test list says
+  otherwise).
+
+Every test starts with both resets, then loads a seeded MIP table through the APB window. The C
+side of the testbench hands the same table to the model.
+
+Reference timing
+~~~~~~~~~~~~~~~~
+
+The testbench places the slot of every ready row with the row start rule of the Interface
+specification (Timing, Row start), from the ready cycles that the ISP model recorded. From the same
+placement it predicts when each frame context entry becomes free, and so whether a start of frame
+is taken or refused. A slice is matched to its planned slot by the frame number and row in its
+header, and then checked for:
+
+- its first beat in exactly the planned cycle,
+- exactly ``SLOT_BEATS`` beats with no gap and its last beat in ``slot_end - 1`` when ``tready``
+  stayed high,
+- the pending beat and one zero closing beat with ``tuser`` = 2'b10 when it was cut,
+- every byte equal to the model's slot, except the late flag, which the testbench sets from its own
+  placement,
+- a clean decode by the C decoder, whose output must equal the reconstruction seen on the
+  observation port.
+
+The observation port of ``bly_recon_stage`` (``recon_obs_*``) is monitored through ``bind``, and
+every committed CTU is compared with the model's reconstruction. The token of each stage
+(``seq_<stage>_slot``) is probed to measure the cycles per CTU. The start-of-frame grant
+(``input_ctrl_sof``, ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``) is probed to link a frame
+context entry to its frame. These are the unit signals of the microarchitecture document.
+
+Measurements
+~~~~~~~~~~~~
+
+Every run prints these lines, marked ``BLY_TB MEASURE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - target
+   * - cycles per CTU in fetch, search, decide, reconstruct and code (shortest and longest slot)
+     - exactly 448
+   * - slot start error, the largest difference from the planned cycle
+     - 0 cycles
+   * - latency from a row's last input pixel to its slice's last beat (``latency_4k``)
+     - at most 32 line times at 3840 x 2160 and 30 frames per second
+   * - slices checked, cut and dropped, late rows, CTUs observed and fallbacks
+     - as the test expects
+
+Tests
+-----
+
+Every test runs on a fixed seed with ``+verilator+rand+reset+2`` and assertions on. Inputs come from
+the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame's size and depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks beyond the slice checks
+   * - ``smoke``
+     - two 128 x 32 frames, ``tready`` high
+     - counters of sent slices and released contexts
+   * - ``images``
+     - every library image at its own size, depths 8 to 12, 4:0:0 once, several rates and offsets
+     - none
+   * - ``random-<seed>``
+     - four frames of random size, depth, format, rate, QP, offset, line period and gaps, with
+       random stalls in the last frame
+     - drops allowed only behind a stall
+   * - ``tools``
+     - MIP, MTS and dependent quantization on 12-bit texture at 3 bpp and low QP
+     - none
+   * - ``latency_4k``
+     - one 3840 x 16 row of 12-bit noise at the 4K30 line time of 6,720 cycles and the smallest
+       offset
+     - latency target
+   * - ``row_period``
+     - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
+     - every slice equal to the model, which sees no timing
+   * - ``short_frames``
+     - short frames back to back with changed sizes, depths and rates
+     - a start of frame finds both contexts in use, every slice carries its own frame's number,
+       time and settings, frame short and drop counters
+   * - ``first_row_cut``
+     - two frames cut in their first row, the time base jumped by two hours between them, then two
+       normal frames
+     - both normal frames taken and coded, no frame dropped, four contexts released
+   * - ``core_reset-<seed>``
+     - ``rst_n`` alone in mid-slot for 4 to 12 cycles, then an APB read and a start of frame offered
+       in the first cycle after release, with no new commit
+     - open slice discarded at the next marker, shadow registers, frame number and counters kept,
+       next frames coded with the active configuration
+   * - ``apb_reset``
+     - ``preset_n`` alone in mid-frame, an APB read right after release
+     - frame in flight finished with its latched configuration, registers at reset values, the next
+       start of frame refused without a number, coding resumes after a new commit
+   * - ``apb_reset_sof``
+     - ``preset_n`` placed so that it reaches the logic from five cycles before to two cycles after
+       the edge that accepts a start of frame
+     - the frame is either refused or coded whole with its configuration, and the next frame is
+       coded
+   * - ``reset_mip_table``
+     - MIP frames before and after ``rst_n`` alone and ``preset_n`` alone in mid-frame, a MIP table
+       write while the core is in reset
+     - the write refused, the table written at the start still used bit-exactly after both resets
+   * - ``shadow_commit``
+     - configuration A committed, B written from before to after the start of frame, no commit; a
+       later commit in the start-of-frame cycle
+     - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle is
+       taken by the frame after it
+   * - ``chroma_short``
+     - a frame cut after 40 lines whose last chroma line stops after 30 of 96 beats, then two frames
+     - the next frames' chroma is not displaced (model and observation port compare)
+   * - ``stall_last_beat``
+     - ``tready`` low for 5 cycles on the beat with ``tlast``, then on the beat before it and in the
+       middle of a slot
+     - no closing beat after a stalled last beat, one after each other stall, cut and last-beat
+       counters
+   * - ``slot_drop``
+     - a stall that lasts past the next slot start
+     - the next slot dropped whole, cut and drop counters
+   * - ``width_change``
+     - a 1024 x 16 frame at 3 bpp followed by a 64 x 64 frame at its smallest offset
+     - the narrow frame's first row starts late, and slots never overlap
+   * - ``input_errors``
+     - a short line, a long line, a long frame followed by lines without a marker, a frame refused
+       for an offset one below the smallest
+     - the short line coded as replicated, line, extra-line, no-frame-line and configuration error
+       counters, the refused frame coded nothing
+   * - ``registers``
+     - reset values, byte strobes, read-only and unmapped addresses, MIP window rules, interrupt
+       enable through both resets
+     - ``pslverr`` and read data
+
+Cases from the design review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of the design review that reach the ports are covered as follows. The stage schedules
+(A1, A8, A9, A12) and the bin limit (A5) are asserted by the units' own checkers and unit tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+   * - A2 line store accesses at drifting slot phases
+     - ``row_period``
+   * - A3 MIP reconstruction
+     - ``tools``
+   * - A4 decisions independent of input timing
+     - ``row_period``
+   * - A6 successive short frames
+     - ``short_frames``
+   * - A7 width and offset change
+     - ``width_change``
+   * - A10, D3 shadow writes after a commit
+     - ``shadow_commit``
+   * - A11 core reset in mid-slot
+     - ``core_reset-1``, ``core_reset-2``
+   * - D1 frame cut in its first row
+     - ``first_row_cut``
+   * - D2 reset at an arbitrary cycle
+     - ``core_reset-1``, ``core_reset-2``, ``apb_reset``, ``apb_reset_sof``, ``reset_mip_table``
+   * - D4 incomplete chroma line at the next start of frame
+     - ``chroma_short``
+   * - D5 stall on the beat with ``tlast``
+     - ``stall_last_beat``
+
+Cover points
+~~~~~~~~~~~~
+
+We count a cover point as hit when the measurement line of some test shows it. Functional
+coverage is not collected yet.
+
+- a slot of every stage with and without a token, and rows whose width is below ``R_MIN``
+- a late row, and a row started by each of the four terms of the row start
+- a cut slice, a stall on the last beat, a dropped slot
+- a start of frame taken, refused for its configuration and refused for want of a context
+- a frame closed in its first row, in a later row, and by its last row
+- both resets alone, each in mid-slot and with an access or a beat in the first cycle after
+- widths and heights that are not multiples of 16, 4:0:0, every bit depth
+- a CTU committed as fallback
+
+Known limits
+------------
+
+- The testbench does not model a row buffer overrun. Every test paces its input at one row period
+  or slower (``input_line_period``), and a faster input is not tested yet.
+- The model refuses MIP, MTS and the dependent quantizer in its current-RTL tool set, so
+  ``tools`` fails, and ``reset_mip_table`` passes without any CU using the table.
+- MIP loading uses a seeded table, not fitted weights. Any table codes bit-exactly, which is all
+  the comparison needs.
+- The ISP model holds a stalled beat, as AXI4-Stream requires, rather than dropping it.
+- Tests run at reduced picture sizes, except ``latency_4k``. No test runs a full 3840 x 2160 frame.
+- The row start rule and the context release are predicted by the testbench from the Interface
+  specification. A misreading shared by the testbench and the design would not be seen.

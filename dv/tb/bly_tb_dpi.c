@@ -1,0 +1,402 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bly_model.h"
+#ifndef BLY_TB_NO_DECODER
+#include "bly_decoder.h"
+#endif
+
+#define MAX_IMAGES 256
+#define MAX_ENCODINGS 64
+#define MAX_SLICE_BEATS 8192
+
+typedef struct {
+  int width;
+  int height;
+  int depth;
+  uint16_t *plane[3]; /* luma, Cb, Cr; chroma at half size in both directions */
+} image_t;
+
+typedef struct {
+  int used;
+  int image;
+  int rows;
+  int chroma_420;
+  int padded_width;
+  size_t slot_bytes;
+  uint8_t *slices;
+  size_t *slice_bytes;
+#ifndef BLY_TB_NO_DECODER
+  bly_dec_cfg_t dec_cfg;
+#endif
+  uint16_t *model_recon[3];
+  uint16_t *rtl_recon[3];
+  uint16_t *observed[3]; /* reconstruction seen on the observation port */
+} encoding_t;
+
+/* Status of a slice decode when the testbench was built without the C decoder. */
+#define DECODER_MISSING -100
+
+static image_t images[MAX_IMAGES];
+static uint8_t mip_table[BLY_MODEL_MIP_TABLE_BYTES];
+static int image_count;
+static encoding_t encodings[MAX_ENCODINGS];
+static uint64_t slice_beats[MAX_SLICE_BEATS];
+static int slice_beat_count;
+static int last_decoded = -1;
+
+/* IMAGES */
+static int image_new(int width, int height, int depth) {
+  if (image_count == MAX_IMAGES || width < 2 || height < 2) return -1;
+  image_t *image = &images[image_count];
+  image->width = width;
+  image->height = height;
+  image->depth = depth;
+  image->plane[0] = calloc((size_t)width * height, sizeof(uint16_t));
+  image->plane[1] = calloc((size_t)(width / 2) * (height / 2), sizeof(uint16_t));
+  image->plane[2] = calloc((size_t)(width / 2) * (height / 2), sizeof(uint16_t));
+  return image_count++;
+}
+
+static int plane_width(const image_t *image, int component) {
+  return component ? image->width / 2 : image->width;
+}
+
+static int plane_height(const image_t *image, int component) {
+  return component ? image->height / 2 : image->height;
+}
+
+static int pgm_token(FILE *file) {
+  int c = fgetc(file);
+  while (c == '#' || c == ' ' || c == '\t' || c == '\n' || c == '\r') {
+    if (c == '#')
+      while (c != '\n' && c != EOF) c = fgetc(file);
+    c = fgetc(file);
+  }
+  int value = 0;
+  if (c < '0' || c > '9') return -1;
+  while (c >= '0' && c <= '9') {
+    value = value * 10 + (c - '0');
+    c = fgetc(file);
+  }
+  return value;
+}
+
+/* A 4:2:0 picture in one PGM: luma on top, then Cb and Cr side by side in the lower third. */
+int bly_tb_image_load(const char *path) {
+  FILE *file = fopen(path, "rb");
+  if (!file) {
+    fprintf(stderr, "bly_tb: cannot open %s\n", path);
+    return -1;
+  }
+  char magic[3] = {0};
+  if (fread(magic, 1, 2, file) != 2 || strcmp(magic, "P5") != 0) {
+    fprintf(stderr, "bly_tb: %s is not a binary PGM\n", path);
+    fclose(file);
+    return -1;
+  }
+  int width = pgm_token(file);
+  int rows = pgm_token(file);
+  int maxval = pgm_token(file);
+  int depth = maxval == 255 ? 8 : maxval == 1023 ? 10 : maxval == 4095 ? 12 : 0;
+  if (width <= 0 || rows <= 0 || rows % 3 != 0 || depth == 0) {
+    fprintf(stderr, "bly_tb: %s has an unsupported size or maximum value\n", path);
+    fclose(file);
+    return -1;
+  }
+  int height = rows * 2 / 3;
+  int id = image_new(width, height, depth);
+  if (id < 0) {
+    fclose(file);
+    return -1;
+  }
+  image_t *image = &images[id];
+  int bytes = maxval > 255 ? 2 : 1;
+  for (int y = 0; y < rows; y++) {
+    for (int x = 0; x < width; x++) {
+      int high = fgetc(file);
+      int value = high;
+      if (bytes == 2) value = (high << 8) | fgetc(file);
+      if (high == EOF) {
+        fprintf(stderr, "bly_tb: %s is truncated\n", path);
+        fclose(file);
+        return -1;
+      }
+      if (y < height)
+        image->plane[0][(size_t)y * width + x] = value;
+      else if (x < width / 2)
+        image->plane[1][(size_t)(y - height) * (width / 2) + x] = value;
+      else
+        image->plane[2][(size_t)(y - height) * (width / 2) + x - width / 2] = value;
+    }
+  }
+  fclose(file);
+  return id;
+}
+
+/* Crops a window out of a source image, wrapping at its edges, and rescales to a bit depth. */
+int bly_tb_image_view(int source, int width, int height, int x0, int y0, int depth) {
+  if (source < 0 || source >= image_count) return -1;
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  const image_t *from = &images[source];
+  image_t *to = &images[id];
+  int shift = depth - from->depth;
+  for (int component = 0; component < 3; component++) {
+    int divide = component ? 2 : 1;
+    for (int y = 0; y < plane_height(to, component); y++) {
+      for (int x = 0; x < plane_width(to, component); x++) {
+        int sx = (x + x0 / divide) % plane_width(from, component);
+        int sy = (y + y0 / divide) % plane_height(from, component);
+        int value = from->plane[component][(size_t)sy * plane_width(from, component) + sx];
+        value = shift >= 0 ? value << shift : value >> -shift;
+        to->plane[component][(size_t)y * plane_width(to, component) + x] = value;
+      }
+    }
+  }
+  return id;
+}
+
+int bly_tb_image_noise(int width, int height, int depth, int seed) {
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  uint32_t state = 0x9e3779b9u ^ (uint32_t)seed;
+  for (int component = 0; component < 3; component++) {
+    size_t count = (size_t)plane_width(&images[id], component) * plane_height(&images[id], component);
+    for (size_t i = 0; i < count; i++) {
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      images[id].plane[component][i] = state & ((1u << depth) - 1);
+    }
+  }
+  return id;
+}
+
+int bly_tb_image_width(int id) { return id >= 0 && id < image_count ? images[id].width : -1; }
+
+int bly_tb_image_height(int id) { return id >= 0 && id < image_count ? images[id].height : -1; }
+
+int bly_tb_image_sample(int id, int component, int x, int y) {
+  if (id < 0 || id >= image_count) return 0;
+  const image_t *image = &images[id];
+  if (x < 0 || y < 0 || x >= plane_width(image, component) || y >= plane_height(image, component))
+    return 0;
+  return image->plane[component][(size_t)y * plane_width(image, component) + x];
+}
+
+/* A short luma line ends in its last received sample. */
+void bly_tb_image_cut_line(int id, int y, int length) {
+  if (id < 0 || id >= image_count || length < 1) return;
+  image_t *image = &images[id];
+  if (y < 0 || y >= image->height || length >= image->width) return;
+  uint16_t *line = image->plane[0] + (size_t)y * image->width;
+  for (int x = length; x < image->width; x++) line[x] = line[length - 1];
+}
+
+/* MODEL AND DECODER */
+static void encoding_free(encoding_t *encoding) {
+  free(encoding->slices);
+  free(encoding->slice_bytes);
+  for (int i = 0; i < 3; i++) {
+    free(encoding->model_recon[i]);
+    free(encoding->rtl_recon[i]);
+    free(encoding->observed[i]);
+  }
+  memset(encoding, 0, sizeof(*encoding));
+}
+
+static int decode_into(encoding_t *encoding, const uint8_t *slice, size_t bytes,
+                       uint16_t *const recon[3]) {
+#ifdef BLY_TB_NO_DECODER
+  (void)encoding;
+  (void)slice;
+  (void)bytes;
+  (void)recon;
+  return DECODER_MISSING;
+#else
+  return bly_decode_slice(slice, bytes, &encoding->dec_cfg, recon[0], recon[1], recon[2],
+                          encoding->padded_width);
+#endif
+}
+
+/* MIP TABLE */
+/* Any table codes bit-exactly, so the testbench loads a seeded one into the encoder and the model. */
+void bly_tb_mip_table_init(int seed) {
+  uint32_t state = 0x2545f491u ^ (uint32_t)seed;
+  for (int i = 0; i < BLY_MODEL_MIP_TABLE_BYTES; i++) {
+    state = state * 1664525u + 1013904223u;
+    mip_table[i] = (uint8_t)(state >> 24);
+  }
+}
+
+int bly_tb_mip_table_word(int index) {
+  if (index < 0 || index * 4 >= BLY_MODEL_MIP_TABLE_BYTES) return 0;
+  const uint8_t *word = mip_table + index * 4;
+  return (int)((uint32_t)word[0] | (uint32_t)word[1] << 8 | (uint32_t)word[2] << 16 |
+               (uint32_t)word[3] << 24);
+}
+
+int bly_tb_model_encode(int image, int width, int height, int depth, int chroma_420, int bpp16,
+                        int slot_offset, int mip_en, int mts_en, int dq_en, int inter_row_en,
+                        int base_qp, int frame_number, int64_t capture_ns) {
+  int id = 0;
+  while (id < MAX_ENCODINGS && encodings[id].used) id++;
+  if (id == MAX_ENCODINGS || image < 0 || image >= image_count) return -1;
+  if (images[image].width != width || images[image].height != height) return -1;
+  encoding_t *encoding = &encodings[id];
+  const image_t *source = &images[image];
+
+  bly_model_cfg_t cfg;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.width = width;
+  cfg.height = height;
+  cfg.bit_depth = depth;
+  cfg.chroma_420 = chroma_420;
+  cfg.bpp16 = bpp16;
+  cfg.slot_offset = slot_offset;
+  cfg.mip_en = mip_en;
+  cfg.mts_en = mts_en;
+  cfg.dq_en = dq_en;
+  cfg.inter_row_en = inter_row_en;
+  cfg.base_qp = base_qp;
+  cfg.frame_number = (uint32_t)frame_number;
+  cfg.capture_time = (uint64_t)capture_ns;
+  cfg.mip_table = mip_table;
+
+  int rows = (height + 15) / 16;
+  int columns = (width + 15) / 16;
+  int budget = bpp16 * columns * 16;
+  encoding->slot_bytes = (size_t)(4 + (budget + 63) / 64) * 8;
+  encoding->slices = calloc(encoding->slot_bytes * rows, 1);
+  encoding->slice_bytes = calloc(rows, sizeof(size_t));
+  encoding->padded_width = columns * 16;
+  for (int i = 0; i < 3; i++) {
+    size_t samples = (size_t)columns * 16 * rows * 16;
+    encoding->model_recon[i] = calloc(samples, sizeof(uint16_t));
+    encoding->rtl_recon[i] = calloc(samples, sizeof(uint16_t));
+    encoding->observed[i] = calloc(samples, sizeof(uint16_t));
+  }
+  bly_model_trace_t trace;
+  memset(&trace, 0, sizeof(trace));
+  for (int i = 0; i < 3; i++) trace.recon[i] = encoding->model_recon[i];
+  int result = bly_model_encode_frame_trace(&cfg, source->plane[0], source->plane[1],
+                                            source->plane[2], encoding->slices,
+                                            encoding->slice_bytes, rows, &trace);
+  if (result < 0) {
+    fprintf(stderr, "bly_tb: model returned %d\n", result);
+    encoding_free(encoding);
+    return -2;
+  }
+  encoding->used = 1;
+  encoding->image = image;
+  encoding->rows = rows;
+  encoding->chroma_420 = chroma_420;
+
+#ifndef BLY_TB_NO_DECODER
+  memset(&encoding->dec_cfg, 0, sizeof(encoding->dec_cfg));
+  encoding->dec_cfg.mip_table = mip_table;
+#endif
+  return id;
+}
+
+static encoding_t *encoding_get(int id) {
+  if (id < 0 || id >= MAX_ENCODINGS || !encodings[id].used) return NULL;
+  return &encodings[id];
+}
+
+int bly_tb_model_slice_bytes(int id, int row) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding || row < 0 || row >= encoding->rows) return -1;
+  return (int)encoding->slot_bytes;
+}
+
+int bly_tb_model_slice_byte(int id, int row, int index) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding || row < 0 || row >= encoding->rows || index < 0 ||
+      (size_t)index >= encoding->slot_bytes)
+    return -1;
+  return encoding->slices[encoding->slot_bytes * row + index];
+}
+
+static int recon_sample(uint16_t *const recon[3], int width, int component, int x, int y) {
+  int stride = component ? width / 2 : width;
+  return recon[component][(size_t)y * stride + x];
+}
+
+int bly_tb_model_recon(int id, int component, int x, int y) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding) return -1;
+  return recon_sample(encoding->model_recon, encoding->padded_width, component, x, y);
+}
+
+void bly_tb_slice_clear(void) { slice_beat_count = 0; }
+
+void bly_tb_slice_push(int64_t beat) {
+  if (slice_beat_count < MAX_SLICE_BEATS) slice_beats[slice_beat_count++] = (uint64_t)beat;
+}
+
+int bly_tb_slice_decode(int id, int row) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding) return -1;
+  (void)row;
+  uint8_t *bytes = malloc((size_t)slice_beat_count * 8 + 1);
+  for (int i = 0; i < slice_beat_count; i++)
+    for (int b = 0; b < 8; b++) bytes[i * 8 + b] = (uint8_t)(slice_beats[i] >> (8 * b));
+  int status = decode_into(encoding, bytes, (size_t)slice_beat_count * 8, encoding->rtl_recon);
+  free(bytes);
+  last_decoded = id;
+  return status;
+}
+
+int bly_tb_slice_recon(int component, int x, int y) {
+  encoding_t *encoding = encoding_get(last_decoded);
+  if (!encoding) return -1;
+  return recon_sample(encoding->rtl_recon, encoding->padded_width, component, x, y);
+}
+
+void bly_tb_observe(int id, int component, int x, int y, int value) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding) return;
+  int stride = component ? encoding->padded_width / 2 : encoding->padded_width;
+  encoding->observed[component][(size_t)y * stride + x] = (uint16_t)value;
+}
+
+/* A row whose slice was cut or dropped is taken from the observation port, so that the next
+   slice decodes against the row above that the encoder really used. */
+void bly_tb_slice_skip(int id, int row) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding) return;
+  for (int component = 0; component < 3; component++) {
+    int size = component ? 8 : 16;
+    int stride = component ? encoding->padded_width / 2 : encoding->padded_width;
+    size_t first = (size_t)row * size * stride;
+    memcpy(encoding->rtl_recon[component] + first, encoding->observed[component] + first,
+           (size_t)size * stride * sizeof(uint16_t));
+  }
+}
+
+/* Samples of one decoded RTL slice that differ from what the observation port showed. */
+int bly_tb_slice_mismatches(int id, int row) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding) return -1;
+  int mismatches = 0;
+  int components = encoding->chroma_420 ? 3 : 1;
+  for (int component = 0; component < components; component++) {
+    int size = component ? 8 : 16;
+    int stride = component ? encoding->padded_width / 2 : encoding->padded_width;
+    for (int y = row * size; y < (row + 1) * size; y++)
+      for (int x = 0; x < stride; x++) {
+        size_t index = (size_t)y * stride + x;
+        mismatches += encoding->rtl_recon[component][index] != encoding->observed[component][index];
+      }
+  }
+  return mismatches;
+}
+
+void bly_tb_release(int id) {
+  encoding_t *encoding = encoding_get(id);
+  if (encoding) encoding_free(encoding);
+}

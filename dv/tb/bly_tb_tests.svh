@@ -1,0 +1,875 @@
+// TEST CONTROL
+string test_name = "smoke";
+string cases = "dv/tests/cases";
+int seed = 1;
+longint unsigned max_cycles = 2_000_000;
+int images[string];
+
+// The watchdog ends a run that stops making progress, which counts as a failure.
+initial begin
+  void'($value$plusargs("max_cycles=%d", max_cycles));
+  wait (cycle >= max_cycles);
+  report_error($sformatf("watchdog: %0d cycles", max_cycles));
+  finish_test();
+end
+
+function automatic int image(string name);
+  if (!images.exists(name)) begin
+    images[name] = bly_tb_image_load({cases, "/", name, ".pgm"});
+    if (images[name] < 0) report_error($sformatf("cannot load image %s", name));
+  end
+  return images[name];
+endfunction
+
+// a frame cut out of a library image at the requested size and depth
+function automatic bly_tb_frame make_frame(string name, string source, int width, int height,
+                                           int depth = 8, int x0 = 0, int y0 = 0);
+  int view = bly_tb_image_view(image(source), width, height, x0, y0, depth);
+  bly_tb_frame frame = new(name, view, width, height);
+  frame.depth = depth;
+  return frame;
+endfunction
+
+task automatic at_cycle(longint unsigned edge_cycle);
+  @(negedge clk);
+  while (cycle < edge_cycle) @(negedge clk);
+endtask
+
+// RESETS
+// Each reset is held for six cycles, more than the four the specification asks for.
+task automatic reset_both();
+  rst_n = 0;
+  preset_n = 0;
+  repeat (6) @(negedge clk);
+  rst_n = 1;
+  preset_n = 1;
+  repeat (8) @(negedge clk);
+  core_restart(cycle);
+  open_frame = null;
+  enabled = 0;
+  next_frame_number = 0;
+endtask
+
+task automatic load_mip_table();
+  bly_tb_mip_table_init(seed);
+  for (int i = 0; i < MIP_TABLE_WORDS_TB; i++)
+    apb.write(REG_MIP_TABLE + 16'(4 * i), bly_tb_mip_table_word(i));
+endtask
+
+task automatic pulse_core_reset(int cycles = 6);
+  rst_n = 0;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1;
+endtask
+
+task automatic pulse_apb_reset(int cycles = 6);
+  preset_n = 0;
+  repeat (RESET_EDGES) @(posedge clk);
+  enabled = 0;
+  number_before_reset = next_frame_number;
+  next_frame_number = 0;
+  repeat (cycles - RESET_EDGES) @(negedge clk);
+  preset_n = 1;
+endtask
+
+// REGISTERS
+task automatic write_config(bly_tb_frame frame);
+  apb.write(REG_CFG_SIZE, frame.cfg_size());
+  apb.write(REG_CFG_FORMAT, frame.cfg_format());
+  apb.write(REG_CFG_RATE, frame.cfg_rate());
+  apb.write(REG_CFG_OFFSET, frame.cfg_offset());
+endtask
+
+task automatic commit(bit enable = 1);
+  apb.write(REG_CTRL, (enable ? CTRL_ENABLE : 0) | CTRL_COMMIT);
+  enabled = enable;
+endtask
+
+task automatic configure(bly_tb_frame frame);
+  write_config(frame);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+endtask
+
+task automatic expect_config(bly_tb_frame frame);
+  apb.check(REG_CFG_SIZE, frame.cfg_size());
+  apb.check(REG_CFG_FORMAT, frame.cfg_format());
+  apb.check(REG_CFG_RATE, frame.cfg_rate());
+  apb.check(REG_CFG_OFFSET, frame.cfg_offset());
+endtask
+
+task automatic expect_counter(bly_tb_event_e event_bit, int expected);
+  logic [31:0] value;
+  apb.read(counter_address(event_bit), value);
+  if (value != expected)
+    report_error($sformatf("counter %s reads %0d, expected %0d", event_bit.name(), value, expected
+                 ));
+endtask
+
+task automatic clear_counters();
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++)
+    apb.write(counter_address(bly_tb_event_e'(i)), 0);
+  apb.write(REG_IRQ_STATUS, '1);
+endtask
+
+// RUNNING FRAMES
+task automatic run(bly_tb_frame frame);
+  launch(frame);
+  wait_sent(frame);
+endtask
+
+task automatic run_and_drain(bly_tb_frame frame);
+  run(frame);
+  drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+endtask
+
+// END OF TEST
+task automatic finish_test();
+  fetch_probe.print();
+  search_probe.print();
+  decide_probe.print();
+  recon_probe.print();
+  code_probe.print();
+  $display("BLY_TB MEASURE slot start error: worst %0d cycles over %0d slices", worst_start_error,
+           slices_checked);
+  if (worst_latency != 0)
+    $display(
+        "BLY_TB MEASURE latency from last input pixel to last beat: %0d cycles, %0.2f line times of %0d cycles",
+        worst_latency,
+        real'(worst_latency) / real'(worst_latency_period),
+        worst_latency_period
+    );
+  $display(
+      "BLY_TB MEASURE slices %0d checked, %0d cut, %0d dropped, %0d ignored, %0d late rows; CTUs %0d observed, %0d fallback",
+      slices_checked, slices_cut, slices_dropped, slices_ignored, rows_late, ctus_checked,
+      fallbacks);
+  $display(
+      "BLY_TB state at cycle %0d: ISP %s, %0d slots planned, %0d frames with rows to come, APB %s",
+      cycle, string'(isp.busy ? "sending" : "idle"), planned.size(), live_frames.size(),
+      string'(apb.busy ? "busy" : "idle"));
+  if (serializer.orphan_beats != 0)
+    report_error($sformatf("%0d beats outside a slice", serializer.orphan_beats));
+  if (isp.stall_cycles != 0)
+    report_error($sformatf("input stalled for %0d cycles outside reset", isp.stall_cycles));
+  if (serializer.slice_count == 0 && test_name != "registers") report_error("no slice was seen");
+  if (error_count == 0) $display("BLY_TB PASS %s seed %0d", test_name, seed);
+  else $display("BLY_TB FAIL %s seed %0d: %0d errors", test_name, seed, error_count);
+  $finish;
+endtask
+
+// TESTS
+// Plain frames of the image library, tready high.
+task automatic test_smoke();
+  bly_tb_frame frame = make_frame("smoke-0", "gradient_256x64_10", 128, 32, 8);
+  configure(frame);
+  run_and_drain(frame);
+  frame = make_frame("smoke-1", "gradient_256x64_10", 128, 32, 8, 16, 8);
+  run_and_drain(frame);
+  expect_counter(EVENT_SLICE_SENT, 4);
+  expect_counter(EVENT_FRAME_DONE, 2);
+  expect_counter(EVENT_SLICE_CUT, 0);
+endtask
+
+// Every library image at its own size, each with a different format.
+task automatic test_images();
+  string names[] = '{
+      "flat_64x32_8",
+      "gradient_256x64_10",
+      "edges_192x64_12",
+      "texture_256x64_10",
+      "text_200x40_8",
+      "noise_128x32_12"
+  };
+  int depths[] = '{8, 10, 12, 10, 8, 12};
+  foreach (names[i]) begin
+    int source = image(names[i]);
+    bly_tb_frame frame = make_frame(
+        names[i], names[i], bly_tb_image_width(source), bly_tb_image_height(source), depths[i]
+    );
+    frame.chroma_420 = i != 4;
+    frame.bpp16 = 16 + 8 * (i % 5);
+    frame.base_qp = 22 + 4 * i;
+    frame.slot_offset = offset_min(frame.width) + 100 * i;
+    configure(frame);
+    run_and_drain(frame);
+  end
+endtask
+
+// MIP, MTS and the dependent quantizer on 12-bit content.
+task automatic test_tools();
+  bly_tb_frame frame = make_frame("tools", "texture_256x64_10", 128, 32, 12);
+  frame.mip_en  = 1;
+  frame.mts_en  = 1;
+  frame.dq_en   = 1;
+  frame.bpp16   = 48;
+  frame.base_qp = 4;
+  configure(frame);
+  run_and_drain(frame);
+endtask
+
+// Random formats, line timing and tready drops on a fixed seed.
+task automatic test_random();
+  string sources[] = '{
+      "gradient_256x64_10",
+      "edges_192x64_12",
+      "texture_256x64_10",
+      "text_200x40_8",
+      "noise_128x32_12"
+  };
+  allow_drops = 1;
+  serializer.drop_percent = 0;
+  for (int i = 0; i < 4; i++) begin
+    int width = 2 * $urandom_range(200, 32);
+    int height = 2 * $urandom_range(40, 8);
+    int depth = 8 + 2 * $urandom_range(2);
+    bly_tb_frame frame = make_frame(
+        $sformatf(
+            "random-%0d", i
+        ),
+        sources[$urandom_range(
+            4
+        )],
+        width,
+        height,
+        depth,
+        $urandom_range(
+            255
+        ),
+        $urandom_range(
+            63)
+    );
+    frame.chroma_420 = $urandom_range(3) != 0;
+    frame.bpp16 = $urandom_range(48, 16);
+    frame.base_qp = $urandom_range(51 + 6 * (depth - 8));
+    frame.inter_row_en = $urandom_range(1);
+    frame.slot_offset = $urandom_range(offset_max(width, frame.bpp16), offset_min(width));
+    frame.line_period = input_line_period(width) + $urandom_range(400);
+    frame.gap_percent = $urandom_range(1) ? 0 : 5;
+    serializer.drop_percent = i == 3 ? 1 : 0;
+    configure(frame);
+    run_and_drain(frame);
+  end
+endtask
+
+// 3840 wide at the 4K30 line time: one row of 12-bit noise at the smallest offset.
+task automatic test_latency_4k();
+  bly_tb_frame frame = new("latency", bly_tb_image_noise(3840, 16, 12, seed), 3840, 16);
+  frame.depth = 12;
+  frame.bpp16 = 48;
+  frame.line_period = LINE_PERIOD_4K30;
+  configure(frame);
+  run_and_drain(frame);
+  if (worst_latency > 32 * LINE_PERIOD_4K30)
+    report_error($sformatf("latency %0d cycles is over 32 line times", worst_latency));
+endtask
+
+// The same frames at input row periods of P, P + 160 and two others give identical slices.
+task automatic test_row_period();
+  int periods[] = '{0, 10, 3, 37};
+  foreach (periods[i]) begin
+    bly_tb_frame frame = make_frame($sformatf("period-%0d", i), "texture_256x64_10", 256, 48, 10);
+    frame.line_period = row_period(256) / CTU_SIZE + periods[i];
+    if (i == 0) configure(frame);
+    run(frame);
+  end
+  drain(8 * row_period(256) + 4 * offset_min(256));
+endtask
+
+// Short frames back to back with changed settings, each slice checked against its own frame.
+task automatic test_short_frames();
+  bly_tb_frame frames[4];
+  foreach (frames[i]) begin
+    frames[i] = make_frame($sformatf("short-%0d", i), "edges_192x64_12", 160 + 32 * i, 64,
+                           i % 2 ? 12 : 8, 8 * i, 0);
+    frames[i].bpp16 = 20 + 8 * i;
+    frames[i].line_period = input_line_period(frames[i].width);
+    frames[i].luma_lines = i == 3 ? 64 : i == 0 ? 36 : 20 + 4 * i;
+    frames[i].slot_offset = offset_max(frames[i].width, frames[i].bpp16) - 16;
+    write_config(frames[i]);
+    commit();
+    repeat (COMMIT_SETTLE + 2) @(negedge clk);
+    run(frames[i]);
+  end
+  drain(4 * offset_min(256) + 8 * row_period(256));
+  if (frames_dropped == 0) report_error("no start of frame found both contexts in use");
+  expect_counter(EVENT_FRAME_SHORT, frames_short);
+  expect_counter(EVENT_FRAME_DROP, frames_dropped);
+endtask
+
+// Two frames cut in their first row, hours apart, then normal frames.
+task automatic test_first_row_cut();
+  bly_tb_frame frame;
+  for (int i = 0; i < 2; i++) begin
+    frame = make_frame($sformatf("cut-%0d", i), "gradient_256x64_10", 128, 32);
+    frame.luma_lines = 9;
+    frame.luma_cut_beats = 20;
+    if (i == 0) configure(frame);
+    run(frame);
+    repeat (2000) @(negedge clk);
+    time_base.jump(64'd7_200_000_000_000);
+  end
+  for (int i = 0; i < 2; i++) begin
+    frame = make_frame($sformatf("normal-%0d", i), "gradient_256x64_10", 128, 32);
+    run_and_drain(frame);
+  end
+  expect_counter(EVENT_FRAME_SHORT, 2);
+  expect_counter(EVENT_FRAME_DROP, 0);
+  expect_counter(EVENT_FRAME_DONE, 4);
+  expect_counter(EVENT_SLICE_SENT, 4);
+endtask
+
+// A core reset in mid-slot: the open slice is abandoned, registers, counters and the active
+// configuration survive, and a start of frame offered in the first cycle after the reset is
+// coded without a new commit.
+task automatic test_core_reset();
+  bly_tb_frame frame = make_frame("before", "texture_256x64_10", 256, 48, 10);
+  logic [31:0] sent;
+  logic [31:0] number;
+  longint unsigned reset_cycle;
+  configure(frame);
+  launch(frame);
+  while (serializer.open_slice == null) @(negedge clk);
+  repeat ($urandom_range(slot_beats(256, frame.bpp16) - 2, 1)) @(negedge clk);
+  apb.read(counter_address(EVENT_SLICE_SENT), sent);
+  apb.read(REG_FRAME_NUMBER, number);
+  reset_cycle = cycle;
+  isp.abort   = 1;
+  pulse_core_reset($urandom_range(12, 4));
+  core_restart(reset_cycle + RESET_EDGES);
+  open_frame = null;
+  fork
+    apb.check(REG_ID, ID_VALUE);
+  join_none
+  wait_sent(frame);
+
+  frame = make_frame("after", "texture_256x64_10", 256, 48, 10, 32, 16);
+  launch(frame);
+  expect_config(frame);
+  apb.check(REG_FRAME_NUMBER, number + 1);
+  apb.check(counter_address(EVENT_SLICE_SENT), sent);
+  wait_sent(frame);
+  drain(4 * offset_min(256) + 4 * row_period(256));
+  frame = make_frame("after-2", "texture_256x64_10", 256, 48, 10, 64, 0);
+  run_and_drain(frame);
+  if (serializer.resyncs != 1)
+    report_error($sformatf("%0d open slices discarded, expected 1", serializer.resyncs));
+  $display("BLY_TB core reset at cycle %0d", reset_cycle);
+endtask
+
+// A register reset alone: the frame in flight finishes with its latched configuration, the
+// registers return to their reset values and the core waits until it is enabled again.
+task automatic test_apb_reset();
+  bly_tb_frame frame = make_frame("in-flight", "edges_192x64_12", 192, 64, 12);
+  bly_tb_frame refused;
+  configure(frame);
+  launch(frame);
+  repeat (frame.line_period * 20) @(negedge clk);
+  pulse_apb_reset($urandom_range(10, 4));
+  fork
+    apb.check(REG_ID, ID_VALUE);
+  join_none
+  wait_sent(frame);
+  apb.check(REG_CFG_SIZE, CFG_SIZE_RESET);
+  apb.check(REG_CFG_FORMAT, CFG_FORMAT_RESET);
+  apb.check(REG_CFG_RATE, CFG_RATE_RESET);
+  apb.check(REG_CFG_OFFSET, CFG_OFFSET_RESET);
+  apb.check(REG_CTRL, 0);
+  apb.check(REG_FRAME_NUMBER, 0);
+  refused = make_frame("refused", "edges_192x64_12", 192, 64, 12);
+  refused.grant_expected = 0;
+  run(refused);
+  drain(8 * offset_min(192));
+  frame = make_frame("re-enabled", "edges_192x64_12", 192, 64, 12, 16, 16);
+  configure(frame);
+  run_and_drain(frame);
+  apb.check(REG_FRAME_NUMBER, 1);
+endtask
+
+// A register reset placed around the edge at which a start of frame is accepted. The frame may
+// be taken or refused, but what is taken must be whole and later frames must be coded.
+task automatic test_apb_reset_sof();
+  for (int delta = -5; delta <= 2; delta++) begin
+    bly_tb_frame frame = make_frame($sformatf("sof-%0d", delta + 5), "gradient_256x64_10", 96, 32);
+    bly_tb_frame after;
+    configure(frame);
+    frame.grant_expected = -1;
+    frame.sof_at = cycle + 40;
+    fork
+      launch(frame);
+      begin
+        at_cycle(frame.sof_at + longint'(delta) - RESET_EDGES + 1);
+        pulse_apb_reset();
+      end
+    join
+    wait_sent(frame);
+    drain(4 * offset_min(96) + 4 * row_period(96));
+    after = make_frame($sformatf("after-%0d", delta + 5), "gradient_256x64_10", 96, 32, 8, 8, 8);
+    configure(after);
+    run_and_drain(after);
+  end
+endtask
+
+// Both resets in mid-frame, then frames that use MIP: the table written before the resets must
+// still be whole. A table write while the core is in reset is refused.
+task automatic test_reset_mip_table();
+  bly_tb_frame frame = make_frame("mip-before", "texture_256x64_10", 128, 32, 10);
+  longint unsigned reset_cycle;
+  frame.mip_en = 1;
+  configure(frame);
+  run_and_drain(frame);
+
+  frame = make_frame("core-reset", "texture_256x64_10", 128, 32, 10, 16, 0);
+  frame.mip_en = 1;
+  launch(frame);
+  repeat ($urandom_range(3000, 200)) @(negedge clk);
+  reset_cycle = cycle;
+  isp.abort = 1;
+  rst_n = 0;
+  repeat (20) @(negedge clk);
+  apb.write(REG_MIP_TABLE, 32'hDEAD_BEEF, 1);
+  repeat (20) @(negedge clk);
+  rst_n = 1;
+  core_restart(reset_cycle + RESET_EDGES);
+  open_frame = null;
+  wait_sent(frame);
+  repeat (16) @(negedge clk);
+
+  frame = make_frame("apb-reset", "texture_256x64_10", 128, 32, 10, 32, 0);
+  frame.mip_en = 1;
+  launch(frame);
+  repeat ($urandom_range(3000, 200)) @(negedge clk);
+  pulse_apb_reset($urandom_range(12, 4));
+  wait_sent(frame);
+  drain(4 * offset_min(128) + 4 * row_period(128));
+
+  frame = make_frame("mip-after", "texture_256x64_10", 128, 32, 10, 48, 0);
+  frame.mip_en = 1;
+  configure(frame);
+  run_and_drain(frame);
+endtask
+
+// Shadow writes after a commit: the frame gets all of A, B waits for its own commit.
+task automatic test_shadow_commit();
+  bly_tb_frame a = make_frame("config-a", "texture_256x64_10", 128, 32, 10);
+  bly_tb_frame b = make_frame("config-b", "texture_256x64_10", 192, 48, 10);
+  bly_tb_frame next;
+  a.bpp16 = 24;
+  b.bpp16 = 40;
+  b.slot_offset = offset_min(192) + 777;
+  write_config(a);
+  commit();
+  a.sof_at = cycle + 40;
+  fork
+    launch(a);
+    begin
+      apb.write(REG_CFG_SIZE, b.cfg_size());
+      at_cycle(a.sof_at + 3);
+      apb.write(REG_CFG_FORMAT, b.cfg_format());
+      apb.write(REG_CFG_RATE, b.cfg_rate());
+      apb.write(REG_CFG_OFFSET, b.cfg_offset());
+    end
+  join
+  wait_sent(a);
+  drain(4 * offset_min(128) + 4 * row_period(128));
+
+  // without a commit the next frame reuses A
+  next = make_frame("config-a-again", "texture_256x64_10", 128, 32, 10, 16, 0);
+  next.bpp16 = 24;
+  run_and_drain(next);
+
+  // a commit in the cycle of the start of frame is taken by the frame after it
+  commit();
+  next = make_frame("commit-at-sof", "texture_256x64_10", 192, 48, 10);
+  next.bpp16 = 40;
+  next.slot_offset = b.slot_offset;
+  write_config(a);
+  next.sof_at = cycle + 30;
+  fork
+    begin
+      at_cycle(next.sof_at - 1);
+      commit();
+    end
+    run(next);
+  join
+  drain(4 * offset_min(192) + 4 * row_period(192));
+  next = make_frame("committed-a", "texture_256x64_10", 128, 32, 10, 0, 16);
+  next.bpp16 = 24;
+  run_and_drain(next);
+
+  // a commit inside the settling time is taken by the frame after it
+  write_config(b);
+  next = make_frame("commit-settling", "texture_256x64_10", 128, 32, 10, 8, 8);
+  next.bpp16 = 24;
+  next.sof_at = cycle + 30;
+  fork
+    begin
+      at_cycle(next.sof_at - COMMIT_SETTLE + 1);
+      commit();
+    end
+    run(next);
+  join
+  drain(4 * offset_min(192) + 4 * row_period(192));
+
+  // a commit in the last cycle of a frame does not touch that frame
+  next = make_frame("committed-b", "texture_256x64_10", 192, 48, 10, 24, 0);
+  next.bpp16 = 40;
+  next.slot_offset = b.slot_offset;
+  write_config(a);
+  next.sof_at = cycle + 30;
+  fork
+    begin
+      at_cycle(next.sof_at + longint'(next.height - 1) * next.line_period + next.width / 2 - 2);
+      commit();
+    end
+    run(next);
+  join
+  drain(4 * offset_min(192) + 4 * row_period(192));
+  next = make_frame("committed-a-last", "texture_256x64_10", 128, 32, 10, 0, 0);
+  next.bpp16 = 24;
+  run_and_drain(next);
+endtask
+
+// Chroma of a short frame ends inside a line, and the next frame's chroma must not move.
+task automatic test_chroma_short();
+  bly_tb_frame cut = make_frame("chroma-cut", "edges_192x64_12", 192, 64, 10);
+  bly_tb_frame next;
+  cut.luma_lines = 40;
+  cut.chroma_cut_beats = 30;
+  configure(cut);
+  run(cut);
+  next = make_frame("after-chroma-cut", "edges_192x64_12", 192, 64, 10, 40, 8);
+  run_and_drain(next);
+  next = make_frame("after-chroma-cut-2", "texture_256x64_10", 192, 64, 10);
+  run_and_drain(next);
+  expect_counter(EVENT_FRAME_SHORT, 1);
+endtask
+
+// tready stalls on the beat with tlast, on the beat before it and in the middle of a slot.
+task automatic test_stall_last_beat();
+  bly_tb_frame frame = make_frame("stall", "gradient_256x64_10", 128, 64);
+  configure(frame);
+  serializer.drop_slice  = 1;
+  serializer.drop_beat   = -1;
+  serializer.drop_length = 5;
+  run_and_drain(frame);
+  expect_counter(EVENT_LAST_BEAT_STALL, 1);
+  expect_counter(EVENT_SLICE_CUT, 0);
+  if (slices_cut != 0) report_error("a stall on the last beat cut the slice");
+
+  serializer.drop_slice = 5;
+  serializer.drop_beat = slot_beats(128, frame.bpp16) - 2;
+  serializer.drop_length = 3;
+  frame = make_frame("stall-before-last", "gradient_256x64_10", 128, 64, 8, 8, 0);
+  run_and_drain(frame);
+  serializer.drop_slice = 10;
+  serializer.drop_beat = 7;
+  frame = make_frame("stall-middle", "gradient_256x64_10", 128, 64, 8, 16, 0);
+  run_and_drain(frame);
+  expect_counter(EVENT_SLICE_CUT, 2);
+  expect_counter(EVENT_LAST_BEAT_STALL, 1);
+  expect_counter(EVENT_SLICE_DROP, 0);
+  if (slices_cut != 2) report_error($sformatf("%0d slices cut, expected 2", slices_cut));
+endtask
+
+// A stall that lasts into the next slot drops that slot whole.
+task automatic test_slot_drop();
+  bly_tb_frame frame = make_frame("drop", "gradient_256x64_10", 128, 48);
+  allow_drops = 1;
+  configure(frame);
+  serializer.drop_slice  = 0;
+  serializer.drop_beat   = 10;
+  serializer.drop_length = row_period(128) * 3 / 2;
+  run_and_drain(frame);
+  expect_counter(EVENT_SLICE_CUT, 1);
+  expect_counter(EVENT_SLICE_DROP, 1);
+  if (slices_dropped != 1) report_error($sformatf("%0d slots dropped, expected 1", slices_dropped));
+endtask
+
+// A wide frame followed one line later by a narrow one at its smallest offset.
+task automatic test_width_change();
+  bly_tb_frame wide = make_frame("wide", "texture_256x64_10", 1024, 16, 10);
+  bly_tb_frame narrow = make_frame("narrow", "texture_256x64_10", 64, 16, 10);
+  wide.bpp16 = 48;
+  wide.line_period = 600;
+  configure(wide);
+  run(wide);
+  narrow.line_period = input_line_period(64);
+  write_config(narrow);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  run(narrow);
+  drain(4 * offset_min(1024) + 8 * row_period(1024));
+  if (rows_late == 0) report_error("no row was late after the width change");
+endtask
+
+// Broken lines, a long frame, lines without a start of frame and a refused configuration.
+task automatic test_input_errors();
+  bly_tb_frame frame = make_frame("short-line", "text_200x40_8", 200, 40);
+  bly_tb_frame stray;
+  frame.broken_line  = 5;
+  frame.broken_beats = -30;
+  configure(frame);
+  run_and_drain(frame);
+  frame = make_frame("long-line", "text_200x40_8", 200, 40);
+  frame.broken_line = 17;
+  frame.broken_beats = 12;
+  run_and_drain(frame);
+  frame = make_frame("long-frame", "text_200x40_8", 200, 40);
+  frame.luma_lines = 46;
+  run_and_drain(frame);
+  stray = make_frame("no-sof", "text_200x40_8", 200, 40);
+  stray.send_sof = 0;
+  stray.luma_lines = 4;
+  run(stray);
+  frame = make_frame("bad-offset", "text_200x40_8", 200, 40);
+  frame.slot_offset = offset_min(200) - 1;
+  frame.grant_expected = 0;
+  configure(frame);
+  run(frame);
+  frame = make_frame("good-again", "text_200x40_8", 200, 40);
+  configure(frame);
+  run_and_drain(frame);
+  expect_counter(EVENT_LINE_SHORT, 1);
+  expect_counter(EVENT_LINE_LONG, 1);
+  // Lines after a complete frame count as extra until the next start of frame: six luma and three
+  // chroma lines of the long frame, then the four luma and two chroma lines sent without a marker.
+  expect_counter(EVENT_EXTRA_LINE, 15);
+  // The refused frame opens nothing, so its 40 luma and 20 chroma lines have no frame.
+  expect_counter(EVENT_NO_SOF_LINE, 60);
+  expect_counter(EVENT_CONFIG_ERROR, 1);
+endtask
+
+// Register map, access errors, counters and the interrupt.
+task automatic test_registers();
+  logic [31:0] value;
+  apb.check(REG_ID, ID_VALUE);
+  apb.check(REG_CTRL, 0);
+  apb.check(REG_CFG_SIZE, CFG_SIZE_RESET);
+  apb.check(REG_CFG_FORMAT, CFG_FORMAT_RESET);
+  apb.check(REG_CFG_RATE, CFG_RATE_RESET);
+  apb.check(REG_CFG_OFFSET, CFG_OFFSET_RESET);
+  apb.check(REG_FRAME_NUMBER, 0);
+  apb.write(REG_CFG_SIZE, 32'h0040_0100, 0, 4'b0001);
+  apb.check(REG_CFG_SIZE, 32'h02D0_0500);
+  apb.write(REG_CFG_SIZE, 32'h0040_0100, 0, 4'b0100);
+  apb.check(REG_CFG_SIZE, 32'h0240_0500);
+  apb.write(REG_ID, 0, 1);
+  apb.write(REG_STATUS, 0, 1);
+  apb.read(16'h0006, value, 1);
+  apb.read(16'h0200, value, 1);
+  apb.read(REG_MIP_TABLE, value, 1);
+  apb.write(REG_MIP_TABLE, 32'h0102_0304, 0);
+  apb.write(REG_MIP_TABLE + 4, 32'h0102_0304, 1, 4'b0011);
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  apb.write(REG_MIP_TABLE + 8, 32'h0102_0304, 1);
+  apb.write(REG_CTRL, 0);
+  apb.write(REG_IRQ_ENABLE, 32'h7FFF);
+  apb.check(REG_IRQ_ENABLE, 32'h7FFF);
+  if (irq !== 1'b0) report_error("irq high with no status bit set");
+  pulse_core_reset();
+  repeat (10) @(negedge clk);
+  apb.check(REG_IRQ_ENABLE, 32'h7FFF);
+  pulse_apb_reset();
+  repeat (10) @(negedge clk);
+  apb.check(REG_IRQ_ENABLE, 0);
+  if (irq !== 1'b0) report_error("irq high after the register reset");
+endtask
+
+// TEST SELECTION
+// Each test has its own initial block, which keeps the generated coroutines small enough to
+// compile in reasonable time.
+bit test_started = 0;
+
+initial begin
+  void'($value$plusargs("test=%s", test_name));
+  void'($value$plusargs("cases=%s", cases));
+  void'($value$plusargs("seed=%d", seed));
+  void'($urandom(seed));
+  $display("BLY_TB test %s seed %0d", test_name, seed);
+  reset_both();
+  load_mip_table();
+  test_started = 1;
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "smoke") begin
+    test_smoke();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "images") begin
+    test_images();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "tools") begin
+    test_tools();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "random") begin
+    test_random();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "latency_4k") begin
+    test_latency_4k();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "row_period") begin
+    test_row_period();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "short_frames") begin
+    test_short_frames();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "first_row_cut") begin
+    test_first_row_cut();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "core_reset") begin
+    test_core_reset();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "apb_reset") begin
+    test_apb_reset();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "apb_reset_sof") begin
+    test_apb_reset_sof();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "shadow_commit") begin
+    test_shadow_commit();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "chroma_short") begin
+    test_chroma_short();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "stall_last_beat") begin
+    test_stall_last_beat();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "slot_drop") begin
+    test_slot_drop();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "width_change") begin
+    test_width_change();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "input_errors") begin
+    test_input_errors();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "reset_mip_table") begin
+    test_reset_mip_table();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "registers") begin
+    test_registers();
+    finish_test();
+  end
+end
+
+initial begin
+  static
+  string
+  known[] = '{
+      "smoke",
+      "images",
+      "tools",
+      "random",
+      "latency_4k",
+      "row_period",
+      "short_frames",
+      "first_row_cut",
+      "core_reset",
+      "apb_reset",
+      "apb_reset_sof",
+      "shadow_commit",
+      "chroma_short",
+      "stall_last_beat",
+      "slot_drop",
+      "width_change",
+      "input_errors",
+      "reset_mip_table",
+      "registers"
+  };
+  wait (test_started);
+  if (!(test_name inside {known})) begin
+    report_error({"unknown test ", test_name});
+    finish_test();
+  end
+end

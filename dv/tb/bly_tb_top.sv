@@ -1,0 +1,199 @@
+`timescale 1ps / 1ps
+
+module bly_tb_top;
+
+  import bly_pkg::*;
+  import bly_tb_pkg::*;
+
+  localparam int HALF_PERIOD_PS = 1042;
+
+  // CLOCK, RESETS AND PORTS
+  logic        clk = 0;
+  logic        rst_n = 0;
+  logic        preset_n = 0;
+  logic [63:0] time_ns;
+
+  logic        s_luma_tvalid;
+  logic        s_luma_tready;
+  logic [31:0] s_luma_tdata;
+  logic        s_luma_tlast;
+  logic        s_luma_tuser;
+  logic        s_chroma_tvalid;
+  logic        s_chroma_tready;
+  logic [31:0] s_chroma_tdata;
+  logic        s_chroma_tlast;
+  logic        s_chroma_tuser;
+
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+
+  logic        m_slice_tvalid;
+  logic        m_slice_tready;
+  logic [63:0] m_slice_tdata;
+  logic        m_slice_tlast;
+  logic [ 1:0] m_slice_tuser;
+  logic        irq;
+
+  initial forever #(HALF_PERIOD_PS) clk = ~clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DEVICES
+  bly_tb_time_base time_base (
+      .clk    (clk),
+      .time_ns(time_ns)
+  );
+
+  bly_tb_apb_host apb (
+      .clk    (clk),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  bly_tb_isp isp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_luma_tvalid  (s_luma_tvalid),
+      .s_luma_tready  (s_luma_tready),
+      .s_luma_tdata   (s_luma_tdata),
+      .s_luma_tlast   (s_luma_tlast),
+      .s_luma_tuser   (s_luma_tuser),
+      .s_chroma_tvalid(s_chroma_tvalid),
+      .s_chroma_tready(s_chroma_tready),
+      .s_chroma_tdata (s_chroma_tdata),
+      .s_chroma_tlast (s_chroma_tlast),
+      .s_chroma_tuser (s_chroma_tuser),
+      .time_ns        (time_ns)
+  );
+
+  bly_tb_serializer serializer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_slice_tvalid(m_slice_tvalid),
+      .m_slice_tready(m_slice_tready),
+      .m_slice_tdata (m_slice_tdata),
+      .m_slice_tlast (m_slice_tlast),
+      .m_slice_tuser (m_slice_tuser)
+  );
+
+  bly_venc_top #(
+      .MAX_WIDTH(MAX_WIDTH_LIMIT)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .preset_n       (preset_n),
+      .s_luma_tvalid  (s_luma_tvalid),
+      .s_luma_tready  (s_luma_tready),
+      .s_luma_tdata   (s_luma_tdata),
+      .s_luma_tlast   (s_luma_tlast),
+      .s_luma_tuser   (s_luma_tuser),
+      .s_chroma_tvalid(s_chroma_tvalid),
+      .s_chroma_tready(s_chroma_tready),
+      .s_chroma_tdata (s_chroma_tdata),
+      .s_chroma_tlast (s_chroma_tlast),
+      .s_chroma_tuser (s_chroma_tuser),
+      .time_ns        (time_ns),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .m_slice_tvalid (m_slice_tvalid),
+      .m_slice_tready (m_slice_tready),
+      .m_slice_tdata  (m_slice_tdata),
+      .m_slice_tlast  (m_slice_tlast),
+      .m_slice_tuser  (m_slice_tuser),
+      .irq            (irq)
+  );
+
+  // INTERNAL PROBES
+  // Only the unit signals named in the microarchitecture document are probed.
+  bind bly_recon_stage bly_tb_recon_monitor recon_monitor (
+      .clk     (clk),
+      .valid   (recon_obs_valid),
+      .token   (recon_obs_token),
+      .fallback(recon_obs_fallback),
+      .luma    (recon_obs_luma),
+      .cb      (recon_obs_cb),
+      .cr      (recon_obs_cr)
+  );
+
+  bly_tb_stage_probe #(
+      .NAME("fetch")
+  ) fetch_probe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (dut.seq_fetch_slot)
+  );
+
+  bly_tb_stage_probe #(
+      .NAME("search")
+  ) search_probe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (dut.seq_search_slot)
+  );
+
+  bly_tb_stage_probe #(
+      .NAME("decide")
+  ) decide_probe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (dut.seq_decide_slot)
+  );
+
+  bly_tb_stage_probe #(
+      .NAME("recon")
+  ) recon_probe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (dut.seq_recon_slot)
+  );
+
+  bly_tb_stage_probe #(
+      .NAME("code")
+  ) code_probe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (dut.seq_code_slot)
+  );
+
+  // Frames are given their context entry in the cycle the start of frame is granted.
+  bly_tb_frame ctx_frame[2];
+
+  always @(posedge clk) begin
+    if (dut.input_ctrl_sof && isp.current != null) begin
+      isp.current.granted = dut.ctrl_input_sof_grant;
+      if (dut.ctrl_input_sof_grant) begin
+        isp.current.ctx = int'(dut.ctrl_input_sof_ctx);
+        ctx_frame[dut.ctrl_input_sof_ctx] = isp.current;
+      end
+    end
+  end
+
+  `include "bly_tb_scoreboard.svh"
+  `include "bly_tb_tests.svh"
+
+endmodule
