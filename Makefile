@@ -7,50 +7,65 @@ YOSYS     ?= yosys
 PYTHON    ?= python3
 
 TOP       := bly_venc_top
-SHIPPED   := $(wildcard rtl/*.f)
-TB_LIST   ?= rtl/bly_venc.f
+SHIPPED   := rtl/bly_venc.f rtl/bly_venc_sim.f
+TB_LIST   ?= rtl/bly_venc_sim.f
 WAIVERS   := dv/common/bly_lint_waivers.vlt
 KNOWN     := dv/tests/known_issues.txt
 
 CHECK     := bash dv/tools/bly_check.sh $(RESULTS)
 SUMMARY   := bash dv/tools/bly_summary.sh $(RESULTS) $(KNOWN)
 
-.PHONY: all lint elab test summary model images clean tb-build test-run
+.PHONY: all lint elab test signoff summary images clean tb-build test-run
 
 all: lint elab test
 
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
+
 # LINT
+# rtl/bly_venc.f is the synthesized design and rtl/bly_venc_sim.f adds its bound checkers. Without
+# the checkers some signals are read by nothing, so the design list is linted without UNUSED.
+DESIGN_LIST := rtl/bly_venc.f
+SIM_LIST    := rtl/bly_venc_sim.f
 LINT_CHECKS := $(foreach list,$(SHIPPED),lint-verilator-$(basename $(notdir $(list))) lint-slang-$(basename $(notdir $(list))))
+lint_flags   = $(if $(filter $(DESIGN_LIST),$(1)),-Wno-UNUSED)
 
 lint:
 	@rm -f $(RESULTS)/lint-*
 	@if [ -z "$(SHIPPED)" ]; then $(CHECK) lint-lists 10 sh -c 'echo "no build list rtl/*.f"; false'; fi
-	@for list in $(SHIPPED); do \
-	  name=$$(basename $$list .f); \
-	  $(CHECK) lint-verilator-$$name 900 $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $$list; \
-	  $(CHECK) lint-slang-$$name 900 $(SLANG) -q --error-limit=50 -Werror --top $(TOP) -f $$list; \
-	done; true
+	@$(foreach list,$(SHIPPED),\
+	  $(CHECK) lint-verilator-$(basename $(notdir $(list))) 900 $(VERILATOR) --lint-only -Wall \
+	    $(call lint_flags,$(list)) --top-module $(TOP) $(WAIVERS) -f $(list); \
+	  $(CHECK) lint-slang-$(basename $(notdir $(list))) 900 $(SLANG) -q --error-limit=50 -Werror \
+	    --top $(TOP) -f $(list);) true
 	@$(SUMMARY) $(if $(SHIPPED),$(LINT_CHECKS),lint-lists)
 
 # ELABORATION
-# Yosys flattens the design so that a loop or a second driver across module boundaries is seen.
-# The bound checkers (bly_*_checker.sv) are left out of the list, because Yosys cannot read
-# concurrent assertions and they are never synthesized.
-ELAB_CHECKS := $(foreach list,$(SHIPPED),elab-$(basename $(notdir $(list))))
-ELAB_SCRIPT  = read_slang --top $(TOP) -f $(BUILD)/elab/$$name.f; hierarchy -check -top $(TOP); \
-               proc; flatten; opt_clean; check -assert; \
-               select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+# Yosys runs out of time and memory on the whole flattened design, so every top-level unit is
+# elaborated and flattened on its own, the transforms inside the stages are elaborated once by
+# themselves, and the top is read with every unit as a black box to check the wiring between them.
+# A combinational path that leaves a unit and comes back is not seen by this check.
+ELAB_UNITS   := bly_reset_sync bly_reg_file bly_frame_ctx bly_seq bly_rate_ctrl bly_slot_sched \
+                bly_slice_buffer bly_input bly_line_store bly_search_stage bly_decide_stage \
+                bly_recon_stage bly_ec_front bly_ec_ctx_store bly_ec_coder bly_fwd_xform \
+                bly_inv_xform
+ELAB_XFORM   := --blackboxed-module bly_fwd_xform --blackboxed-module bly_inv_xform
+ELAB_CHECKS  := $(addprefix elab-,$(ELAB_UNITS) top)
+elab_boxes    = $(if $(filter top,$(1)),$(addprefix --blackboxed-module ,$(ELAB_UNITS)),\
+                $(if $(filter bly_fwd_xform bly_inv_xform,$(1)),,$(ELAB_XFORM)))
+elab_top      = $(if $(filter top,$(1)),$(TOP),$(1))
+elab_script   = read_slang --top $(call elab_top,$(1)) $(call elab_boxes,$(1)) -f $(DESIGN_LIST); \
+                hierarchy -check -top $(call elab_top,$(1)); proc; flatten; opt -fast; check -assert; \
+                select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 
 elab:
 	@rm -f $(RESULTS)/elab-*
-	@if [ -z "$(SHIPPED)" ]; then $(CHECK) elab-lists 10 sh -c 'echo "no build list rtl/*.f"; false'; fi
-	@mkdir -p $(BUILD)/elab
-	@for list in $(SHIPPED); do \
-	  name=$$(basename $$list .f); \
-	  grep -v '_checker\.sv$$' $$list > $(BUILD)/elab/$$name.f; \
-	  $(CHECK) elab-$$name 1200 env TMPDIR=/tmp $(YOSYS) -p "$(ELAB_SCRIPT)"; \
-	done; true
-	@$(SUMMARY) $(if $(SHIPPED),$(ELAB_CHECKS),elab-lists)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run-,$(ELAB_CHECKS)); true
+	@$(SUMMARY) $(ELAB_CHECKS)
+
+run-elab-%:
+	@$(CHECK) elab-$* 900 env TMPDIR=/tmp $(YOSYS) -q -p "$(call elab_script,$*)"
 
 # TOP-LEVEL TESTBENCH
 TB_DIR     := $(BUILD)/tb
@@ -101,15 +116,23 @@ test:
 
 test-run: $(addprefix run-top-,$(TOP_TESTS)) $(addprefix run-unit-,$(UNITS))
 
-# The closing count of every check of lint, elab and test.
+# SIGN-OFF CHECKS
+# Proofs, coverage and mutants run after the per-landing checks, each as one check with a result.
+SIGNOFF_CHECKS := signoff-formal signoff-coverage signoff-mutants
+
+signoff:
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .result,$(SIGNOFF_CHECKS)))
+	@$(CHECK) signoff-formal 1800 $(MAKE) --no-print-directory formal; true
+	@$(CHECK) signoff-coverage 3600 $(MAKE) --no-print-directory coverage; true
+	@$(CHECK) signoff-mutants 7200 $(MAKE) --no-print-directory mutants; true
+	@$(SUMMARY) $(SIGNOFF_CHECKS)
+
+# The closing count of every check of lint, elab, test and sign-off.
 summary:
-	@$(SUMMARY) $(if $(SHIPPED),$(LINT_CHECKS) $(ELAB_CHECKS),lint-lists elab-lists) $(TEST_CHECKS)
+	@$(SUMMARY) $(if $(SHIPPED),$(LINT_CHECKS) $(ELAB_CHECKS),lint-lists elab-lists) $(TEST_CHECKS) \
+	  $(SIGNOFF_CHECKS)
 
 # OTHER TARGETS
-model:
-	@echo "make model: no protocol model is defined for this design" >&2
-	@false
-
 images:
 	$(PYTHON) dv/tools/bly_gen_images.py --manifest dv/tests/cases/images.txt --out dv/tests/cases
 

@@ -51,14 +51,12 @@ package bly_pkg;
   localparam int NBR_READY_COUNT = 24;  // line store data valid from this count of a slot
   localparam int SEARCH_COMPLEXITY_COUNT = 436;  // complexity to rate control
   localparam int OFFSET_W = 20;
-  localparam int HEADER_BYTES = 32;
   localparam int HEADER_BEATS = 4;
   localparam int SLICE_BEAT_W = 64;
   localparam int BPP16_W = 6;
   localparam int BPP16_MIN = 16;
   localparam int BPP16_MAX = 48;
   localparam int SLOT_BEATS_W = 13;  // up to 4 + 2,880 beats at 3840 and 3 bpp
-  localparam int BUDGET_W = 18;  // B = bpp16 x W_pad bits, at most 184,320
   localparam int TIME_W = 64;
   localparam int FRAME_NUMBER_W = 32;
 
@@ -79,7 +77,6 @@ package bly_pkg;
 
   // MIP TABLE
   localparam int MIP_TABLE_BYTES = 5120;
-  localparam int MIP_TABLE_WORDS = MIP_TABLE_BYTES / 4;
   localparam int MIP_ADDR_W = 11;
 
   // BLOCK LEVELS OF A CTU

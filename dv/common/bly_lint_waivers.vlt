@@ -1,1 +1,15 @@
 `verilator_config
+
+// The synchronized reset drives the asynchronous reset pins and, on purpose, also forms the warning
+// and gate signals that block RAM enables and captures a cycle before the reset asserts.
+lint_off -rule SYNCASYNCNET -file "*rtl/ctrl/bly_reset_sync.sv"
+
+// The MIP table geometry serves bly_mip_table, which the stages instance once MIP joins them.
+lint_off -rule UNUSEDPARAM -file "*rtl/xform/bly_xform_pkg.sv" -match "*MIP_ROW*"
+
+// Bound checkers qualify their properties with the synchronized reset in disable iff, which the
+// linter counts as a synchronous use of that reset. Checkers are never synthesized.
+lint_off -rule SYNCASYNCNET -file "*_checker.sv"
+
+// The MIP table size serves bly_mip_table as well.
+lint_off -rule UNUSEDPARAM -file "*rtl/bly_pkg.sv" -match "*MIP_TABLE_BYTES*"

@@ -44,6 +44,14 @@ module bly_tb_top;
 
   initial forever #(HALF_PERIOD_PS) clk = ~clk;
 
+  // The reset synchronizers reach the logic at the third edge, and the state before that edge is
+  // undefined, so the bound checkers start at the fourth.
+  initial begin
+    $assertoff;
+    repeat (4) @(posedge clk);
+    $asserton;
+  end
+
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
