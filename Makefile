@@ -15,7 +15,7 @@ KNOWN     := dv/tests/known_issues.txt
 CHECK     := bash dv/tools/bly_check.sh $(RESULTS)
 SUMMARY   := bash dv/tools/bly_summary.sh $(RESULTS) $(KNOWN)
 
-.PHONY: all lint elab test signoff summary images clean tb-build test-run
+.PHONY: all lint elab test signoff summary synth pnr images clean tb-build test-run
 
 all: lint elab test
 
@@ -133,6 +133,17 @@ summary:
 	  $(SIGNOFF_CHECKS)
 
 # OTHER TARGETS
+# IMPLEMENTATION
+# Neither runs in CI. make synth takes the full width, make pnr the 1280-pixel build of the flow.
+synth:
+	@$(CHECK) synth 7200 env TMPDIR=/tmp BLY_OUT=$(abspath $(BUILD)/synth) $(YOSYS) -c syn/synth.tcl
+	@$(CHECK) synth-sta 3600 env BLY_OUT=$(abspath $(BUILD)/synth) sta -exit syn/sta.tcl
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; false; }
+	@$(CHECK) pnr 36000 env TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
+
 images:
 	$(PYTHON) dv/tools/bly_gen_images.py --manifest dv/tests/cases/images.txt --out dv/tests/cases
 

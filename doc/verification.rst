@@ -17,26 +17,35 @@ All checks are run by three make targets, which CI calls in this order:
      - what it runs
      - passes when
    * - ``make lint``
-     - Verilator ``-Wall`` and slang ``-Werror`` on every build list ``rtl/*.f``, top ``bly_venc_top``
+     - Verilator ``-Wall`` and slang ``-Werror`` on the design list ``rtl/bly_venc.f`` and the
+       simulation list ``rtl/bly_venc_sim.f`` (the design and its bound checkers), top
+       ``bly_venc_top``
      - both tools are clean, or a warning is waived in ``dv/common/bly_lint_waivers.vlt`` with its
        reason
    * - ``make elab``
-     - Yosys ``read_slang`` on every build list without its bound checkers, then ``proc``,
-       ``flatten`` and ``check -assert``
+     - Yosys ``read_slang`` on the design list, once for every top-level unit (``proc``,
+       ``flatten``, ``opt -fast``, ``check -assert``), once for each transform, and once for the
+       top with every unit as a black box
      - no latch cell, no combinational loop, no undriven or multiply driven net
    * - ``make test``
      - the top-level tests of ``dv/tests/top_tests.txt`` and every ``unit-<unit>`` target of
        ``dv/unit/*/unit.mk``
      - every test prints its pass line and exits with zero
 
-The checkers (``bly_*_checker.sv``) are left out of ``make elab`` because Yosys cannot read
-concurrent assertions, and they are never synthesized. They are compiled in every simulation.
+The checkers (``bly_*_checker.sv``) are only in the simulation list, because Yosys cannot read
+concurrent assertions and they are never synthesized. They are compiled in every simulation.
+
+Yosys ran out of memory (13 GB, killed after ten minutes) on the whole design flattened at once,
+mostly in the forward and inverse transforms, which are built from general multipliers. ``make
+elab`` therefore checks each top-level unit flattened on its own, with the transforms inside the
+stages as black boxes, the two transforms by themselves, and the wiring of the top with every unit
+as a black box. A combinational path that leaves one unit and returns through another is not seen
+by this check. Verilator's lint reports such loops in the whole design instead.
 
 Each check is run with a time limit and leaves ``build/results/<check>.result`` and a log beside
 it. A check that does not run, times out, crashes or never prints its verdict fails. The closing
 line is ``N passed, N failed``. A failure listed in ``dv/tests/known_issues.txt``, with its reason,
-is still counted as failed, but it does not fail the make target. ``make model`` has no protocol
-model to check and fails with a message.
+is still counted as failed, but it does not fail the make target.
 
 A single top-level test is run with ``make run-top-<test>``, which builds the testbench first.
 The test list gives each test its plusargs: ``+test``, ``+seed`` (also the seed of
@@ -235,8 +244,9 @@ The cases of the design review that reach the ports are covered as follows. The 
 Cover points
 ~~~~~~~~~~~~
 
-We count a cover point as hit when the measurement line of some test shows it. Functional
-coverage is not collected yet.
+We count a cover point as hit when the measurement line of some test shows it.
+``dv/coverage/cover_points.txt`` names the evidence for each point, and ``make coverage`` reports
+the points hit and missed.
 
 - a slot of every stage with and without a token, and rows whose width is below ``R_MIN``
 - a late row, and a row started by each of the four terms of the row start
@@ -246,6 +256,41 @@ coverage is not collected yet.
 - both resets alone, each in mid-slot and with an access or a beat in the first cycle after
 - widths and heights that are not multiples of 16, 4:0:0, every bit depth
 - a CTU committed as fallback
+
+Sign-off checks
+---------------
+
+``make signoff`` runs three more checks after lint, elaboration and tests, and ``.ci/run`` calls it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - what it runs
+     - passes when
+   * - ``make formal``
+     - SymbiYosys proofs in ``dv/formal/`` of the reset synchronizer, the frame contexts with the
+       sequencer, the sequencer's slots, the slot scheduler's stream and slot accounting and the
+       APB slave, and each property again as concurrent SVA in two Verilator runs
+     - every proof passes. All are unbounded except the slot scheduler's slot accounting, which
+       is bounded at depth 19. An undecided proof fails
+   * - ``make coverage``
+     - every top-level test with Verilator line and user coverage, merged, then line and branch
+       coverage of ``rtl/`` per unit, and the cover points of the test plan
+     - lines and branches at 90% or more and every cover point hit. The two exclusions are in
+       ``dv/coverage/exclusions.txt`` with their reasons
+   * - ``make mutants``
+     - the one-line faults of ``dv/mutants/mutants.tsv``, each applied to a copy of the tree and
+       run against its unit test
+     - every fault is killed by a failing check, an assertion or the cycle watchdog. A build error
+       or a time-out is no kill
+
+These are deliberate test bugs. The lines of ``dv/mutants/mutants.tsv`` were drawn once by
+``dv/mutants/draw.sh`` with a fixed seed, 15 in control logic and 15 in datapath logic, and each
+fault is the first operator of a fixed list that fits its line. The table was written before any
+run. A row leaves it only if it does not build or its line is gone, and later draws only add
+rows. One row did not build and left the table, so 29 rows remain. A surviving fault needs a new
+test or an equivalence proof by eqy or mcy, and at most two may be waived with a reason.
 
 Known limits
 ------------
