@@ -146,9 +146,15 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - MIP, MTS and dependent quantization on 12-bit texture at 3 bpp and low QP
      - none
    * - ``latency_4k``
-     - one 3840 x 16 row of 12-bit noise at the 4K30 line time of 6,720 cycles and the smallest
+     - three 3840-wide rows of 12-bit noise at the 4K30 line time of 6,720 cycles and the smallest
        offset
      - latency target
+   * - ``corners``
+     - text-like content at QP' 20 and 3 bpp with no row above, so the left CTU has no neighbors,
+       then 12-bit noise at 1 bpp and QP' 0, which uses up the reserve
+     - at least one normal CTU in the first frame and at least one fallback in the second, every
+       slice equal to the model and within its budget. The test does not check that the left CTU
+       was fully split
    * - ``row_period``
      - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
      - every slice equal to the model, which sees no timing

@@ -251,9 +251,9 @@ task automatic test_random();
   end
 endtask
 
-// 3840 wide at the 4K30 line time: one row of 12-bit noise at the smallest offset.
+// 3840 wide at the 4K30 line time: three rows of 12-bit noise at the smallest offset.
 task automatic test_latency_4k();
-  bly_tb_frame frame = new("latency", bly_tb_image_noise(3840, 16, 12, seed), 3840, 16);
+  bly_tb_frame frame = new("latency", bly_tb_image_noise(3840, 48, 12, seed), 3840, 48);
   frame.depth = 12;
   frame.bpp16 = 48;
   frame.line_period = LINE_PERIOD_4K30;
@@ -261,6 +261,31 @@ task automatic test_latency_4k();
   run_and_drain(frame);
   if (worst_latency > 32 * LINE_PERIOD_4K30)
     report_error($sformatf("latency %0d cycles is over 32 line times", worst_latency));
+endtask
+
+// Corner cases of the requirements. Text-like content at a low QP with no row above favours
+// fully split CTUs at the left edge with no neighbors, and 12-bit noise at 1 bpp and QP' 0 uses up
+// the reserve, so the last CTUs of each slice fall back.
+task automatic test_corners();
+  logic [31:0] fallbacks;
+  bly_tb_frame frame = make_frame("corner-split", "text_200x40_8", 64, 32, 8);
+  frame.inter_row_en = 0;
+  frame.bpp16 = 48;
+  frame.base_qp = 20;
+  configure(frame);
+  run_and_drain(frame);
+  apb.read(counter_address(EVENT_FALLBACK), fallbacks);
+  if (fallbacks >= 8) report_error("every CTU of the split frame fell back");
+
+  frame = new("corner-noise", bly_tb_image_noise(200, 32, 12, seed), 200, 32);
+  frame.depth = 12;
+  frame.bpp16 = 16;
+  frame.base_qp = 0;
+  frame.slot_offset = offset_min(200);
+  configure(frame);
+  run_and_drain(frame);
+  apb.read(counter_address(EVENT_FALLBACK), fallbacks);
+  if (fallbacks == 0) report_error("no CTU fell back on 12-bit noise at 1 bpp");
 endtask
 
 // The same frames at input row periods of P, P + 160 and two others give identical slices.
@@ -733,6 +758,14 @@ end
 
 initial begin
   wait (test_started);
+  if (test_name == "corners") begin
+    test_corners();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
   if (test_name == "row_period") begin
     test_row_period();
     finish_test();
@@ -852,6 +885,7 @@ initial begin
       "tools",
       "random",
       "latency_4k",
+      "corners",
       "row_period",
       "short_frames",
       "first_row_cut",

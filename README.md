@@ -66,7 +66,7 @@ under `build/results/` and the run closes with a line `N passed, N failed`.
 | --- | --- | --- | --- |
 | cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every test | `make test` (every top-level test) |
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
-| last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), one row of 12-bit noise | `make run-top-latency_4k` |
+| last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage | 90% | below target, see known issues | `make coverage` |
@@ -105,7 +105,6 @@ failing CI while they are still counted as failed.
 - Six mutants survive (`make mutants`). M09, M10 and M24 were shown equivalent by eqy in a run
   whose configuration is not committed yet, M14 is equivalent by reasoning and its eqy run did not
   finish, and M05 and M11 change reset values that are overwritten before any read.
-- The 4K latency test measures one row of 3840x16. It does not yet cover three rows.
 - Slot fill and the RD cost against exhaustive search are not measured on the RTL, and no make
   target measures them yet. A first look with the C model's front end (`-x`) showed its coarse
   angle search missing the angles that the exhaustive search picks on a gradient image, so the RD
