@@ -69,7 +69,7 @@ under `build/results/` and the run closes with a line `N passed, N failed`.
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
-| line and branch coverage | 90% | below target, see known issues | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
 | mutants killed | 30, at most two waived | 23 of 29 killed, 6 survive | `make mutants` |
 | slot fill at 2 bits per pixel over the synthetic images | at least 95% | not measured | none yet |
 | mean RD cost against exhaustive search | within 4% | not measured on the RTL | none yet |
@@ -99,9 +99,9 @@ failing CI while they are still counted as failed.
   whole flattened design needs more than 13 GB in Yosys. A combinational path through two units is
   not checked by Yosys. An unfinished flattened run printed "Couldn't topologically sort cells" for
   the top, which has not been traced.
-- Coverage is below 90% for lines and branches, mostly in the predictor, search and transforms,
-  whose unused modes the stages never reach, and 11 cover points of the test plan have no
-  recording in the testbench (`make coverage`).
+- Branch coverage is 88.2% against 90%, mostly in the predictor, search and transforms, whose
+  unused modes the stages never reach, and 11 of the 22 cover points of the test plan have no
+  recording in the testbench yet (`make coverage`).
 - Six mutants survive (`make mutants`). M09, M10 and M24 were shown equivalent by eqy in a run
   whose configuration is not committed yet, M14 is equivalent by reasoning and its eqy run did not
   finish, and M05 and M11 change reset values that are overwritten before any read.
