@@ -53,7 +53,7 @@ the C decoder cover the whole format, every tool included.
 The test command is:
 
 ```
-make lint elab test
+make -k lint elab test
 ```
 
 `.ci/run` installs what the checks need and calls it. Other targets are `make formal`,
