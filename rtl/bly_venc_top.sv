@@ -506,17 +506,21 @@ module bly_venc_top
 
 
   // EVENTS
+  bly_events_t control_ctrl_events;
+
   always_comb begin
-    unit_ctrl_events = input_ctrl_events | ec_ctrl_events;
-    unit_ctrl_events.config_error = input_ctrl_events.config_error | ctx_ctrl_config_error;
-    unit_ctrl_events.no_free_context = input_ctrl_events.no_free_context | ctx_ctrl_no_free_context;
-    unit_ctrl_events.row_late = input_ctrl_events.row_late | seq_ctrl_row_late;
-    unit_ctrl_events.frame_done = input_ctrl_events.frame_done | seq_ctrl_frame_done;
-    unit_ctrl_events.slice_sent = sched_ctrl_slice_sent;
-    unit_ctrl_events.slice_cut = sched_ctrl_slice_cut;
-    unit_ctrl_events.slice_dropped = sched_ctrl_slice_dropped;
-    unit_ctrl_events.last_beat_stall = sched_ctrl_last_beat_stall;
+    control_ctrl_events                 = '0;
+    control_ctrl_events.config_error    = ctx_ctrl_config_error;
+    control_ctrl_events.no_free_context = ctx_ctrl_no_free_context;
+    control_ctrl_events.row_late        = seq_ctrl_row_late;
+    control_ctrl_events.frame_done      = seq_ctrl_frame_done;
+    control_ctrl_events.slice_sent      = sched_ctrl_slice_sent;
+    control_ctrl_events.slice_cut       = sched_ctrl_slice_cut;
+    control_ctrl_events.slice_dropped   = sched_ctrl_slice_dropped;
+    control_ctrl_events.last_beat_stall = sched_ctrl_last_beat_stall;
   end
+
+  assign unit_ctrl_events = input_ctrl_events | ec_ctrl_events | control_ctrl_events;
 
   // UNUSED UNTIL MIP
   // The MIP table copies join the stages with the MIP engine, so the write port and the busy flag
