@@ -77,22 +77,114 @@ edge and availability flags. Rate control writes the QP of CTU ``k`` into the to
 search-to-decide handoff. Every unit reads the frame context entry named by its token, so the tail of
 one frame and the head of the next can be in flight together with different settings.
 
-Buffers
+Storage
 -------
 
-- The CTU buffer has four entries, one each for fetch, search, decide and reconstruct, held in flops.
-  The entry index travels in the token.
-- The candidate, decision and bin buffers are double-buffered between their writer and reader stage.
-- The coefficient buffer is written by reconstruct one TU row at a time and read by the binarizer in
-  the same slot as TUs complete. Level ``(u, v)`` of a TU at ``(x0, y0)`` sits at ``(x0 + u, y0 + v)``
-  of its component plane.
-- The slice buffer has two halves in single-port macros. Code writes the slice of row ``n`` into half
-  ``n mod 2`` while the slot scheduler reads the other half.
-- The line store holds one reconstructed line per component. It serves the reads of search, decide
-  and reconstruct itself: at count 0 of each of their slots it queues the reads of the words the
-  CTU needs and delivers the row above, from one CTU to the left to one CTU to the right, valid from
-  count ``NBR_READY_COUNT`` (24) to the end of the slot. The write of a CTU's bottom row is held
-  for one slot and drains between reads.
+Every array that is read by index sits behind ``bly_sram_1r1w`` or ``bly_sram_sp``. The wrappers
+place an array above 4,096 bits in ASAP7 macros and a smaller one in a flop register file. We bank
+each buffer so that its consumer reads exactly the shape it uses in one cycle, and no port between
+units carries more than one beat of samples.
+
+Plane map
+^^^^^^^^^
+
+Sample planes of a CTU (original, levels, predictions) use one map over 16 banks, so a consumer
+can read any row, any column or any block of a beat in a single cycle. Sample ``(x, y)`` of a
+16-wide plane sits at word ``y`` of bank
+
+``(x + g(y)) mod 16``, with ``g(y) = 8 (y mod 2) + 4 ((y div 2) mod 2) + (y div 4)``.
+
+``g`` is a permutation of 0 to 15, so the following shapes fall in 16 different banks:
+
+- a row of 16 (one beat of a 16x16 block, or a Cb row and a Cr row stored side by side),
+- a column of 16, so every left reference run of a block inside the CTU,
+- an aligned 4x4 block (one beat of 4x4 TUs),
+- rows ``y`` and ``y + 1`` of eight samples for even ``y`` and ``x`` a multiple of 8 (one beat of an
+  8x8 block).
+
+A read presents one word address per bank and returns the 16 banks one cycle later. A lane
+rotation by ``g`` and the beat's fixed permutation put the samples in beat order in the next cycle,
+so a read has a latency of two cycles. The module ``bly_plane_ram`` holds the banks, the address
+generation and the rotation, with the word width and the number of planes as parameters.
+
+Buffers
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - organization
+     - written by
+     - read by
+   * - CTU buffer, decide and reconstruct copies
+     - plane map, 16 banks of 96 words of 12 bits: four entries of 24 words, luma rows 0 to 15, then
+       chroma rows 0 to 7 with Cb at ``x`` 0 to 7 and Cr at ``x`` 8 to 15
+     - fetch, one luma row per cycle at fetch counts 3 to 18, then one Cb and Cr row pair per cycle
+       at counts 19 to 26
+     - one beat, row or column per cycle by the stage named in the copy
+   * - CTU buffer, search copy
+     - 64 lanes per read, two entries selected by bit 0 of the token's entry, organized by the search
+       designers for aligned 8x8 blocks, four-row strips and left runs
+     - fetch, as above
+     - search, 64 samples per cycle
+   * - CTU buffer left columns
+     - one 384-bit word per entry and copy (16 luma, 8 Cb, 8 Cr samples), flop register file
+     - fetch, at counts 3 to 26
+     - each stage once at the start of its slot
+   * - candidate buffer
+     - two halves of 21 words (one block's three candidates, 120 bits), flop register file
+     - search, one block per cycle from count 421
+     - decide, by block index
+   * - decide prediction store
+     - beats of the candidates under their beat number, 192 bits a word
+     - decide's predictor
+     - decide's residual path, one beat per cycle
+   * - search prediction store
+     - predictions under their beat number, width chosen for the 64-lane Hadamard unit
+     - search's predictor
+     - search's Hadamard unit
+   * - coefficient buffer
+     - plane map with 16-bit words, luma in rows 0 to 15, chroma rows in 16 to 23 as in the CTU buffer
+     - reconstruct, one TU row or 4x4 block per cycle
+     - the binarizer, one 4x4 group per cycle
+   * - reconstruct prediction park
+     - one TU's prediction beats while its residual is transformed, 192 bits a word
+     - reconstruct's predictor
+     - reconstruct's adder, one beat per cycle
+   * - decision buffer, context snapshot
+     - flops, double-buffered records under 1,000 bits
+     - decide, the context store
+     - reconstruct, decide
+   * - slice buffer, row buffer, line store, MIP tables
+     - as before, in macros
+     - 
+     - 
+
+Fetch writes the luma rows and then the chroma rows, because a luma row occupies all 16 banks of an
+entry's copy. The entries rotate with the tokens, so fetch writes entry ``c mod 4`` while search,
+decide and reconstruct read entries ``c - 1``, ``c - 2`` and ``c - 3``. The search copy needs only
+two entries, because search holds the CTU that fetch handed over one slot earlier.
+
+Reconstruction without a CTU array
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Reconstruct keeps no array of the reconstructed CTU. In z-order, the row above a block is the bottom
+row of the last block rebuilt in the same column, and the column to its left is the right column of
+the last block rebuilt in the same row, so two boundary registers of 16 luma samples (and of 8 per
+chroma component) carry every reference that a block inside the CTU needs. They load from the line
+store and the committed left column at the start of a slot and are updated as blocks are rebuilt.
+At the commit they hold the CTU's bottom row and right column, which go to the line store and to the
+next CTU's left column. The fallback reconstruction is six flat values and needs no storage. The
+testbench rebuilds the committed CTU from the reconstruction writes through a bound monitor.
+
+Transforms
+^^^^^^^^^^
+
+Every product in a transform is a sample or coefficient of its natural width times an 8-bit kernel
+constant. DCT-II runs in even-odd form, and DST-VII and DCT-VIII share one set of constant
+multipliers, because DCT-VIII is DST-VII applied to the reversed input with alternating output
+signs. The multiplier count of each transform instance is listed with the transforms.
 
 Units
 -----
@@ -188,11 +280,11 @@ counts of the named stage.
      - each stage, line store
      - ``bly_slot_t``
      - token, start pulse, busy and count of each stage
-   * - ``ctubuf_search_entry``, ``ctubuf_decide_entry``, ``ctubuf_recon_entry``
-     - input (CTU buffer)
-     - search, decide, reconstruct
-     - ``bly_ctu_samples_t``
-     - the entry named by the stage's token
+   * - ``<stage>_ctubuf_read``, ``ctubuf_<stage>_samples``
+     - search, decide, reconstruct; input (CTU buffer)
+     - input (CTU buffer); the stage
+     - ``bly_plane_read_t``, 16 or 64 samples
+     - a read of the stage's copy of the entry named by its token, data two cycles later
    * - ``nbr_search_above``, ``nbr_decide_above``, ``nbr_recon_above``
      - line store
      - search, decide, reconstruct
