@@ -141,6 +141,36 @@ package bly_pkg;
     bly_sample_t [CTU_CHROMA_SIZE-1:0]    left_cr;
   } bly_ctu_samples_t;
 
+  // PLANE READS AND WRITES
+  // A plane holds 16 columns and PLANE_ROWS rows: luma rows 0 to 15, then chroma rows 0 to 7 with
+  // Cb in columns 0 to 7 and Cr in columns 8 to 15.
+  localparam int PLANE_LANES = 16;
+  localparam int PLANE_ROWS = 24;
+  localparam int PLANE_ROW_W = 5;
+  localparam int PLANE_CHROMA_ROW = 16;
+  localparam int PLANE_READ_LATENCY = 2;
+
+  typedef enum logic [1:0] {
+    PLANE_ROW    = 2'd0,  // lane l at (x + l, y)
+    PLANE_COLUMN = 2'd1,  // lane l at (x, y + l)
+    PLANE_BLOCK4 = 2'd2,  // lane l at (x + l mod 4, y + l div 4), x and y multiples of 4
+    PLANE_BEAT8  = 2'd3   // lane l at (x + l mod 8, y + l div 8), x a multiple of 8, y even
+  } bly_plane_shape_e;
+
+  typedef struct packed {
+    bly_plane_shape_e       shape;
+    logic [PLANE_ROW_W-1:0] y;
+    logic [3:0]             x;
+  } bly_plane_addr_t;
+
+  // one row of a CTU buffer entry as fetch writes it
+  typedef struct packed {
+    logic [1:0]                 entry;
+    logic [PLANE_ROW_W-1:0]     row;   // plane row
+    bly_sample_t [CTU_SIZE-1:0] samples;
+    bly_sample_t [1:0]          left;  // luma row: left[0]; chroma row: Cb in left[0], Cr in left[1]
+  } bly_ctu_row_t;
+
   // reconstructed row above a CTU as the line store delivers it: one CTU to the left, the
   // CTU's own columns and one CTU to the right, so index 15 is the above-left sample
   typedef struct packed {

@@ -36,6 +36,8 @@ rtl/mem/bly_sram_1r1w.sv
 rtl/mem/bly_sram_1r1w_macro.sv
 rtl/mem/bly_sram_sp.sv
 rtl/mem/bly_sram_sp_macro.sv
+rtl/mem/bly_plane_ram.sv
+rtl/mem/bly_ctu_copy.sv
 rtl/mem/model/bly_macro_rf_model.sv
 rtl/mem/model/bly_macro_sp_model.sv
 rtl/mem/model/fakeram7_128x64.sv
