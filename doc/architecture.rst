@@ -162,29 +162,51 @@ Buffers
      - 
 
 Fetch writes the luma rows and then the chroma rows, because a luma row occupies all 16 banks of an
-entry's copy. The entries rotate with the tokens, so fetch writes entry ``c mod 4`` while search,
-decide and reconstruct read entries ``c - 1``, ``c - 2`` and ``c - 3``. The search copy needs only
-two entries, because search holds the CTU that fetch handed over one slot earlier.
+entry's copy. It reads the chroma lines of the row buffer at counts 17 to 24 and releases a half at
+count 28. The left column is kept one plane row per word, so a row write never touches another
+row's word. The entry travels in the token. The sequencer hands entries out by the count of fetch
+loads modulo 4, continuous across rows, frames and gaps and cleared by the core reset, so fetch never
+writes an entry that search, decide or reconstruct holds, and the two-entry search copy indexed by
+bit 0 of the entry always holds the previous fetch. The search copy is four plane maps split by
+``y mod 4``, so four-row strips, aligned 8x8 blocks, columns and aligned 4x4 blocks are each one
+access of 64 lanes.
+
+Every bank holds fewer than 4,096 bits, so the wrappers build all of them as flop register files:
+about 57 kbit for the three copies, the left columns and the coefficient buffer, against 18 kbit for
+the single flop CTU buffer before, in exchange for read multiplexers of one bank's depth instead of
+whole-CTU multiplexers.
+
+A stage with several readers of one copy gives the port to them by fixed priority (reconstruct: 4x4
+loop, fallback, chroma lane, then the luma TU engine), and its checker asserts that no reader's beat
+is late. Decide reads each block's original beats and references once and holds them across its
+three candidates.
 
 Reconstruction without a CTU array
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Reconstruct keeps no array of the reconstructed CTU. In z-order, the row above a block is the bottom
-row of the last block rebuilt in the same column, and the column to its left is the right column of
-the last block rebuilt in the same row, so two boundary registers of 16 luma samples (and of 8 per
-chroma component) carry every reference that a block inside the CTU needs. They load from the line
-store and the committed left column at the start of a slot and are updated as blocks are rebuilt.
-At the commit they hold the CTU's bottom row and right column, which go to the line store and to the
-next CTU's left column. The fallback reconstruction is six flat values and needs no storage. The
-testbench rebuilds the committed CTU from the reconstruction writes through a bound monitor.
+Reconstruct keeps no array of the reconstructed CTU. In z-order, the row above a block inside the CTU
+is the bottom row of the last block rebuilt in the same column, and the column to its left is the
+right column of the last block rebuilt in the same row. Two boundary registers of 16 luma samples
+(and of 8 per chroma component) hold these, and a 3x3 register of interior corners keeps the
+bottom-right sample of each rebuilt 4x4 unit, because the corner of a block at ``x0 > 0`` and
+``y0 > 0`` is overwritten in both boundary registers before the block is predicted. Blocks in the
+CTU's top row take their above run and corner straight from the line store, which is stable from
+count 24, and blocks in its left column take theirs from the committed left column held from the
+previous CTU. At the commit the boundary registers hold the CTU's bottom row and right column, which
+go to the line store and to the next CTU's left column. The fallback reconstruction is six flat
+values and needs no storage. Each lane parks its own prediction (luma 16 beats, chroma 4, the 4x4
+loop one block) in flops. The testbench rebuilds the committed CTU from the reconstruction writes
+through a bound monitor.
 
 Transforms
 ^^^^^^^^^^
 
-Every product in a transform is a sample or coefficient of its natural width times an 8-bit kernel
-constant. DCT-II runs in even-odd form, and DST-VII and DCT-VIII share one set of constant
-multipliers, because DCT-VIII is DST-VII applied to the reversed input with alternating output
-signs. The multiplier count of each transform instance is listed with the transforms.
+Every product in a transform is an operand of its own width times an 8-bit kernel constant. DCT-II
+runs in even-odd form, where the butterflies come before the products and widen the operand by one
+bit per level. DST-VII and DCT-VIII share one set of constant multipliers. The forward DCT-VIII is
+the forward DST-VII of the reversed input with alternating output signs, and the inverse DCT-VIII is
+the inverse DST-VII of the input with alternating signs, reversed at the output. The operand widths
+and the multiplier count of each transform instance are listed with the transforms.
 
 Units
 -----

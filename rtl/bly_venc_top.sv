@@ -170,6 +170,8 @@ module bly_venc_top
   bly_ctu_samples_t                 ctubuf_search_entry;
   bly_ctu_samples_t                 ctubuf_decide_entry;
   bly_ctu_samples_t                 ctubuf_recon_entry;
+  logic                             fetch_stage_row_valid;
+  bly_ctu_row_t                     fetch_stage_row;
 
   bly_input #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -205,7 +207,9 @@ module bly_venc_top
       .seq_recon_slot       (seq_recon_slot),
       .ctubuf_search_entry  (ctubuf_search_entry),
       .ctubuf_decide_entry  (ctubuf_decide_entry),
-      .ctubuf_recon_entry   (ctubuf_recon_entry)
+      .ctubuf_recon_entry   (ctubuf_recon_entry),
+      .fetch_stage_row_valid(fetch_stage_row_valid),
+      .fetch_stage_row      (fetch_stage_row)
   );
 
   // SEQUENCER, RATE CONTROL AND SLOTS

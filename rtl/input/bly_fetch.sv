@@ -44,14 +44,20 @@ module bly_fetch
     output bly_sample_t [CTU_CHROMA_SIZE-1:0] fetch_ctubuf_cb,
     output bly_sample_t [CTU_CHROMA_SIZE-1:0] fetch_ctubuf_cr,
     output bly_sample_t                       fetch_ctubuf_cb_left,
-    output bly_sample_t                       fetch_ctubuf_cr_left
+    output bly_sample_t                       fetch_ctubuf_cr_left,
+
+    // STAGE COPIES
+    output logic                              fetch_stage_row_valid,
+    output bly_ctu_row_t                      fetch_stage_row
 );
 
   // SCHEDULE
   localparam logic [SLOT_COUNT_W-1:0] LUMA_FIRST_COUNT = SLOT_COUNT_W'(1);
   localparam logic [SLOT_COUNT_W-1:0] LUMA_LAST_COUNT = SLOT_COUNT_W'(CTU_SIZE);
-  localparam logic [SLOT_COUNT_W-1:0] CHROMA_LAST_COUNT = SLOT_COUNT_W'(8);
-  localparam logic [SLOT_COUNT_W-1:0] RELEASE_COUNT = SLOT_COUNT_W'(20);
+  // Chroma lines follow the luma lines, because a stage copy takes one row per cycle.
+  localparam logic [SLOT_COUNT_W-1:0] CHROMA_FIRST_COUNT = SLOT_COUNT_W'(CTU_SIZE + 1);
+  localparam logic [SLOT_COUNT_W-1:0] CHROMA_LAST_COUNT = SLOT_COUNT_W'(CTU_SIZE + CTU_CHROMA_SIZE);
+  localparam logic [SLOT_COUNT_W-1:0] RELEASE_COUNT = SLOT_COUNT_W'(28);
 
   // Only some fields of the token and the frame context are read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,10 +99,10 @@ module bly_fetch
   logic [2:0] chroma_source;
 
   assign luma_issue = seq_fetch_slot.busy && count >= LUMA_FIRST_COUNT && count <= LUMA_LAST_COUNT;
-  assign chroma_issue  = seq_fetch_slot.busy && count >= LUMA_FIRST_COUNT &&
+  assign chroma_issue  = seq_fetch_slot.busy && count >= CHROMA_FIRST_COUNT &&
                          count <= CHROMA_LAST_COUNT;
   assign luma_line = 4'(count - LUMA_FIRST_COUNT);
-  assign chroma_line = 3'(count - LUMA_FIRST_COUNT);
+  assign chroma_line = 3'(count - CHROMA_FIRST_COUNT);
   assign luma_source = (luma_line > luma_last_line_q) ? luma_last_line_q : luma_line;
   assign chroma_source = (chroma_line > chroma_last_line_q) ? chroma_last_line_q : chroma_line;
 
@@ -234,6 +240,21 @@ module bly_fetch
   assign fetch_ctubuf_cr = cr_line_samples;
   assign fetch_ctubuf_cb_left = first_col_p2 ? cb_line_samples[0] : right_cb_q[chroma_line_p2];
   assign fetch_ctubuf_cr_left = first_col_p2 ? cr_line_samples[0] : right_cr_q[chroma_line_p2];
+
+  // STAGE COPY WRITE
+  always_comb begin
+    fetch_stage_row_valid = luma_valid_p2 | chroma_valid_p2;
+    fetch_stage_row.entry = entry_p2;
+    if (chroma_valid_p2) begin
+      fetch_stage_row.row     = PLANE_ROW_W'(PLANE_CHROMA_ROW) + PLANE_ROW_W'(chroma_line_p2);
+      fetch_stage_row.samples = {cr_line_samples, cb_line_samples};
+      fetch_stage_row.left    = {fetch_ctubuf_cr_left, fetch_ctubuf_cb_left};
+    end else begin
+      fetch_stage_row.row     = PLANE_ROW_W'(luma_line_p2);
+      fetch_stage_row.samples = luma_line_samples;
+      fetch_stage_row.left    = {SAMPLE_W'(0), fetch_ctubuf_luma_left};
+    end
+  end
 
   // HALF RELEASE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -45,7 +45,9 @@ module bly_input
     input  bly_slot_t        seq_recon_slot,
     output bly_ctu_samples_t ctubuf_search_entry,
     output bly_ctu_samples_t ctubuf_decide_entry,
-    output bly_ctu_samples_t ctubuf_recon_entry
+    output bly_ctu_samples_t ctubuf_recon_entry,
+    output logic             fetch_stage_row_valid,
+    output bly_ctu_row_t     fetch_stage_row
 );
 
   localparam int WORD_W = 16 * SAMPLE_W;
@@ -357,7 +359,9 @@ module bly_input
       .fetch_ctubuf_cb            (fetch_ctubuf_cb),
       .fetch_ctubuf_cr            (fetch_ctubuf_cr),
       .fetch_ctubuf_cb_left       (fetch_ctubuf_cb_left),
-      .fetch_ctubuf_cr_left       (fetch_ctubuf_cr_left)
+      .fetch_ctubuf_cr_left       (fetch_ctubuf_cr_left),
+      .fetch_stage_row_valid      (fetch_stage_row_valid),
+      .fetch_stage_row            (fetch_stage_row)
   );
 
   // CTU BUFFER

@@ -31,7 +31,8 @@ module bly_input_checker
 
   localparam logic [SLOT_COUNT_W-1:0] LUMA_WRITE_FIRST = SLOT_COUNT_W'(3);
   localparam logic [SLOT_COUNT_W-1:0] LUMA_WRITE_LAST = SLOT_COUNT_W'(18);
-  localparam logic [SLOT_COUNT_W-1:0] CHROMA_WRITE_LAST = SLOT_COUNT_W'(10);
+  localparam logic [SLOT_COUNT_W-1:0] CHROMA_WRITE_FIRST = SLOT_COUNT_W'(19);
+  localparam logic [SLOT_COUNT_W-1:0] CHROMA_WRITE_LAST = SLOT_COUNT_W'(26);
 
   // PORTS IN RESET
   a_luma_ready_blocked :
@@ -61,7 +62,7 @@ module bly_input_checker
 
   a_chroma_write_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctubuf_chroma_valid |-> seq_fetch_slot.busy && seq_fetch_slot.count >= LUMA_WRITE_FIRST &&
+      ctubuf_chroma_valid |-> seq_fetch_slot.busy && seq_fetch_slot.count >= CHROMA_WRITE_FIRST &&
       seq_fetch_slot.count <= CHROMA_WRITE_LAST);
 
   // CTU BUFFER ENTRIES
