@@ -215,6 +215,12 @@ package bly_pkg;
     logic [COST_W-1:0] cost;
   } bly_cand_t;
 
+  // Search writes one block's list per cycle, block b at count CAND_WRITE_COUNT + b, with the
+  // chroma list repeated on every write.
+  localparam int CAND_WRITE_COUNT = 424;
+
+  typedef bly_cand_t [CANDS_PER_BLOCK-1:0] bly_cand_list_t;
+
   typedef struct packed {
     bly_cand_t [NUM_BLOCKS-1:0][CANDS_PER_BLOCK-1:0] luma;
     bly_chroma_mode_e [CANDS_PER_BLOCK-1:0]          chroma;
