@@ -128,9 +128,10 @@ signoff:
 	@$(SUMMARY) $(SIGNOFF_CHECKS)
 
 # The closing count of every check of lint, elab, test and sign-off.
+# The checks of .ci/run: lint, elaboration, tests and the mutants of the units whose tests pass.
 summary:
 	@$(SUMMARY) $(if $(SHIPPED),$(LINT_CHECKS) $(ELAB_CHECKS),lint-lists elab-lists) $(TEST_CHECKS) \
-	  $(SIGNOFF_CHECKS)
+	  mutants
 
 # OTHER TARGETS
 # IMPLEMENTATION
