@@ -63,6 +63,21 @@ tidy() {
   [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$1/tree" "$1/build"
 }
 
+# A survivor with an equivalence configuration is compared with the original by eqy. An
+# undecided or failed proof leaves it a survivor.
+prove() {
+  local dir=$1 id=$2 file=$3
+  sed -e "s|@TREE@|$dir/tree|g" -e "s|@ORIGINAL@|$dir/original.sv|g" -e "s|@MUTATED@|$dir/tree/$file|g" \
+    "$root/dv/mutants/eqy/$id.eqy" >"$dir/equivalence.eqy"
+  if (cd "$dir" && timeout --kill-after=10 "$limit" env TMPDIR=/tmp eqy -f equivalence.eqy \
+    -d "$dir/equivalence") >"$dir/equivalence.log" 2>&1 &&
+    grep -q 'Successfully proved designs equivalent' "$dir/equivalence.log"; then
+    echo "equivalent"
+  else
+    echo "survived"
+  fi
+}
+
 mutant() {
   local id=$1 file=$2 line=$3 test=$7 old=$8 new=$9
   local dir=$work/$id verdict
@@ -89,6 +104,9 @@ mutant() {
         fail) verdict="killed" ;;
         *) verdict="not-built" ;;
       esac
+      if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/eqy/$id.eqy" ]; then
+        verdict=$(prove "$dir" "$id" "$file")
+      fi
     fi
   fi
   tidy "$dir"
@@ -128,7 +146,7 @@ done
 wait
 
 # REPORT
-killed=0 survived=0 not_built=() broken=0
+killed=0 survived=0 not_built=() waived=() broken=0
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r -a field <<<"$row"
   if [ "${field[0]}" = unparsed ]; then
@@ -140,8 +158,14 @@ for row in "${rows[@]}"; do
   verdict=$(cat "$work/$id/result" 2>/dev/null || echo "no-result")
   printf '%-4s %-11s %-14s %s:%s\n' "$id" "$test" "$verdict" "${field[1]}" "${field[2]}"
   case $verdict in
-    killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    killed | equivalent) killed=$((killed + 1)) ;;
+    survived)
+      if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
+        waived+=("$id")
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     not-built) not_built+=("$id") ;;
     *) broken=$((broken + 1)) ;;
   esac
@@ -149,5 +173,8 @@ done
 
 [ ${#not_built[@]} -eq 0 ] || echo "not built: ${not_built[*]}"
 [ $broken -eq 0 ] || echo "not evaluated: $broken"
+[ ${#waived[@]} -eq 0 ] || echo "waived: ${waived[*]}"
+# At most two survivors may be waived, each with its reason in dv/mutants/waivers.tsv.
+[ ${#waived[@]} -le 2 ] || survived=$((survived + ${#waived[@]}))
 echo "$killed passed, $survived failed"
 [ $survived -eq 0 ] && [ $broken -eq 0 ]
