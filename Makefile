@@ -15,7 +15,7 @@ KNOWN     := dv/tests/known_issues.txt
 CHECK     := bash dv/tools/bly_check.sh $(RESULTS)
 SUMMARY   := bash dv/tools/bly_summary.sh $(RESULTS) $(KNOWN)
 
-.PHONY: all lint elab test signoff summary synth pnr images clean tb-build test-run
+.PHONY: all lint elab test signoff summary synth pnr images clean tb-build test-run run-regs-header
 
 all: lint elab test
 
@@ -107,14 +107,20 @@ include $(UNIT_MK)
 run-unit-%:
 	@$(CHECK) unit-$* 1800 $(MAKE) --no-print-directory unit-$*
 
-TEST_CHECKS := top-build $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS))
+# REGISTER HEADER
+# The header for software is compared field by field with the register map of the specification.
+run-regs-header:
+	@$(CHECK) regs-header 120 --expect "agree" $(PYTHON) dv/tools/bly_regs_check.py \
+	  --spec doc/interface.rst --header sw/bly_venc_regs.h
+
+TEST_CHECKS := top-build $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) regs-header
 
 test:
 	@rm -f $(RESULTS)/top-* $(RESULTS)/unit-*
 	@$(MAKE) -k --no-print-directory -j $(JOBS) test-run; true
 	@$(SUMMARY) $(TEST_CHECKS)
 
-test-run: $(addprefix run-top-,$(TOP_TESTS)) $(addprefix run-unit-,$(UNITS))
+test-run: $(addprefix run-top-,$(TOP_TESTS)) $(addprefix run-unit-,$(UNITS)) run-regs-header
 
 # SIGN-OFF CHECKS
 # Proofs, coverage and mutants run after the per-landing checks, each as one check with a result.

@@ -23,6 +23,12 @@
 
 #define BLY_ID_VALUE           0x424C5901u
 
+/* Reset values of the shadow registers, a legal configuration */
+#define BLY_CFG_SIZE_RESET     0x02D00500u
+#define BLY_CFG_FORMAT_RESET   0x00000810u
+#define BLY_CFG_RATE_RESET     0x00002020u
+#define BLY_CFG_OFFSET_RESET   0x00009340u
+
 /* CTRL */
 #define BLY_CTRL_ENABLE        (1u << 0)
 #define BLY_CTRL_COMMIT        (1u << 1)
