@@ -28,9 +28,15 @@ All checks are run by three make targets, which CI calls in this order:
        top with every unit as a black box
      - no latch cell, no combinational loop, no undriven or multiply driven net
    * - ``make test``
-     - the top-level tests of ``dv/tests/top_tests.txt`` and every ``unit-<unit>`` target of
-       ``dv/unit/*/unit.mk``
+     - the top-level tests of ``dv/tests/top_tests.txt``, every ``unit-<unit>`` target of
+       ``dv/unit/*/unit.mk`` and the register header check
      - every test prints its pass line and exits with zero
+
+The register header check (``dv/tools/bly_regs_check.py``) reads the register, ``STATUS``, event and
+timing tables of the Interface specification and the definitions of ``sw/bly_venc_regs.h``. It
+compares every offset, field position and mask, reset value, event bit and counter address, and it
+compiles the header's slot arithmetic against the worked 4K example and the reset offset. A table
+row or definition that it cannot parse, or a definition that matches nothing, fails the check.
 
 The checkers (``bly_*_checker.sv``) are only in the simulation list, because Yosys cannot read
 concurrent assertions and they are never synthesized. They are compiled in every simulation.
@@ -62,15 +68,17 @@ drives every port from a model:
   two samples per luma beat, one Cb/Cr pair per chroma beat, chroma line ``j`` started with luma
   line ``2j``, and ``tuser[0]`` on the first beat of each stream. Line period, blanking, gaps
   inside a line, short and long lines, truncated and long frames, a chroma line cut in the middle
-  and lines without a start of frame are set per frame. It records the cycle of every accepted
+  and lines without a start of frame are set per frame. From a chosen line on, lines can follow at
+  a second, shorter period, which makes rows arrive faster than the encoder takes them. It records the cycle of every accepted
   ``tlast`` and the time sampled with the start of frame, and counts every cycle in which
   ``tready`` was low outside a core reset.
 - The serializer (``bly_tb_serializer``) receives slices, can drop ``tready`` at random or on a
   planned beat, and resynchronizes on ``tuser[0]``. It checks that a stalled beat is held
   unchanged, that ``tuser[1]`` comes only with ``tlast``, and that no beat arrives outside a slice.
 - The time base (``bly_tb_time_base``) counts nanoseconds at 480 MHz and can jump forward.
-- The APB host (``bly_tb_apb_host``) places accesses on exact edges, with an optional strobe, and
-  checks ``pslverr`` on every access.
+- The APB host (``bly_tb_apb_host``) places accesses on exact edges, with an optional strobe and
+  ``pprot``, records the edge at which each access completed, and checks ``pslverr`` on every
+  access.
 - A cycle watchdog ends every test after ``+max_cycles`` (2,000,000 unless the test list says
   otherwise).
 
@@ -212,6 +220,22 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - reset values, byte strobes, read-only and unmapped addresses, MIP window rules, interrupt
        enable through both resets
      - ``pslverr`` and read data
+   * - ``registers_full``
+     - every register after both resets, ``rst_n`` alone and ``preset_n`` alone, each byte strobe,
+       reserved bits, read-only, unmapped and misaligned addresses, ``pprot``, the MIP window rules,
+       the range rules through ``SHADOW_VALID``, masked and enabled events, a shadow write in the
+       last input cycle of a frame, commits in the last input cycle and on the last slice beat of a
+       frame, and accesses on exact edges around both resets
+     - read data and ``pslverr``, ``irq`` one cycle after an enable or clear, an access held by the
+       register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
+       cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
+       frame coded with the bank the commit rules give it
+   * - ``overrun``
+     - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
+       row in 4:0:0, each followed by a frame at the normal pace
+     - the rows ready before the overrun coded, late and equal to the model, the frame closed short,
+       overrun, frame short and late row counters and the interrupt, the next frames equal to the
+       model
 
 Cases from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -301,8 +325,12 @@ test or an equivalence proof by eqy or mcy, and at most two may be waived with a
 Known limits
 ------------
 
-- The testbench does not model a row buffer overrun. Every test paces its input at one row period
-  or slower (``input_line_period``), and a faster input is not tested yet.
+- Only the overrun of a row buffer half by the row two after it is tested. An overrun caused by the
+  skew between the two streams is not.
+- The Interface specification does not give the cycle in which an event reaches ``IRQ_STATUS`` and
+  its counter, so an event that meets a W1C or a counter clear in the same cycle is not tested.
+- Counter saturation at 0xFFFF_FFFF is not tested, because no port can preset a counter and that
+  many events do not fit in a simulation.
 - The model refuses MIP, MTS and the dependent quantizer in its current-RTL tool set, so
   ``tools`` fails, and ``reset_mip_table`` passes without any CU using the table.
 - MIP loading uses a seeded table, not fitted weights. Any table codes bit-exactly, which is all

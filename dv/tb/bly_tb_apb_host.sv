@@ -16,9 +16,14 @@ module bly_tb_apb_host
 
   localparam int WAIT_LIMIT = 64;
 
-  int unsigned errors = 0;
-  int unsigned accesses = 0;
-  bit          busy = 0;
+  int unsigned     errors = 0;
+  int unsigned     accesses = 0;
+  bit              busy = 0;
+  logic [2:0]      prot = '0;  // driven on pprot with every access
+  longint unsigned cycle = 0;
+  longint unsigned completed_at;  // edge of the last access phase with pready high
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
     psel = 0;
@@ -44,6 +49,7 @@ module bly_tb_apb_host
     paddr = address;
     pwdata = write ? data : '0;
     pstrb = write ? strobe : '0;
+    pprot = prot;
     @(negedge clk);
     penable = 1;
     do begin
@@ -60,13 +66,15 @@ module bly_tb_apb_host
         break;
       end
     end while (!pready);
-    read_data   = prdata;
-    slave_error = pslverr;
+    read_data    = prdata;
+    slave_error  = pslverr;
+    completed_at = cycle;
     accesses++;
     @(negedge clk);
     psel = 0;
     penable = 0;
     pwrite = 0;
+    pprot = '0;
     busy = 0;
   endtask
 

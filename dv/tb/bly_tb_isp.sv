@@ -121,7 +121,8 @@ module bly_tb_isp
   endtask
 
   // FRAME
-  // Line y starts line_period cycles after line y - 1, and chroma line j starts with luma line 2j.
+  // Line y starts line_period cycles after line y - 1, or fast_period from fast_line on, and chroma
+  // line j starts with luma line 2j.
   task automatic send(input bly_tb_frame frame);
     longint unsigned start;
     int lines = frame.luma_lines;
@@ -138,14 +139,14 @@ module bly_tb_isp
     fork
       begin
         for (int y = 0; y < lines && !abort; y++) begin
-          while (cycle < start + longint'(y) * frame.line_period) @(negedge clk);
+          while (cycle < start + frame.line_start(y)) @(negedge clk);
           luma_line(frame, y);
         end
       end
       begin
         if (frame.chroma_420) begin
           for (int y = 0; y < (lines + 1) / 2 && !abort; y++) begin
-            while (cycle < start + longint'(2 * y) * frame.line_period + frame.chroma_delay)
+            while (cycle < start + frame.line_start(2 * y) + frame.chroma_delay)
             @(negedge clk);
             chroma_line(frame, y);
           end

@@ -225,6 +225,8 @@ package bly_tb_pkg;
     int luma_cut_beats = -1;  // beats of the last luma line of a cut frame
     int chroma_cut_beats = -1;
     int line_period;
+    int fast_line = -1;  // first line sent at fast_period instead of line_period
+    int fast_period;
     int chroma_delay = 2;
     int gap_percent;
     int broken_line = -1;
@@ -257,6 +259,12 @@ package bly_tb_pkg;
       this.line_period = input_line_period(width);
       this.slot_offset = offset_min(width);
       this.rows_expected = ctu_count(height);
+    endfunction
+
+    // start of luma line y after the start of frame
+    function longint unsigned line_start(int y);
+      if (fast_line < 0 || y <= fast_line) return longint'(y) * line_period;
+      return longint'(fast_line) * line_period + longint'(y - fast_line) * fast_period;
     endfunction
 
     function int ctu_columns();

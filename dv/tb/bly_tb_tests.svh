@@ -899,7 +899,9 @@ initial begin
       "width_change",
       "input_errors",
       "reset_mip_table",
-      "registers"
+      "registers",
+      "registers_full",
+      "overrun"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin

@@ -203,5 +203,6 @@ module bly_tb_top;
 
   `include "bly_tb_scoreboard.svh"
   `include "bly_tb_tests.svh"
+  `include "bly_tb_register_tests.svh"
 
 endmodule

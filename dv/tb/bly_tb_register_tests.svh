@@ -1,0 +1,772 @@
+// REGISTER HELPERS
+localparam logic [31:0] CFG_SIZE_FIELDS = 32'h0FFF_0FFF;
+localparam logic [31:0] CFG_FORMAT_FIELDS = 32'h0000_0F13;
+localparam logic [31:0] CFG_RATE_FIELDS = 32'h0000_7F3F;
+localparam logic [31:0] CFG_OFFSET_FIELDS = 32'h000F_FFFF;
+localparam logic [31:0] EVENT_FIELDS = 32'h0000_7FFF;
+localparam logic [31:0] STATUS_DEFINED = 32'h0000_001F;  // every bit but SHADOW_VALID
+localparam int STATUS_SHADOW_VALID = 5;
+
+logic [31:0] snapshot[int];
+
+// the range rules of a configuration, BIT_DEPTH given as its code
+function automatic bit range_legal(int width, int height, int depth_code, int bpp16, int base_qp,
+                                   int offset);
+  if (width < 64 || width > MAX_WIDTH_LIMIT || width % 2 != 0) return 0;
+  if (height < 16 || height > MAX_HEIGHT || height % 2 != 0) return 0;
+  if (depth_code > 2) return 0;
+  if (bpp16 < BPP16_MIN || bpp16 > BPP16_MAX) return 0;
+  if (base_qp > QP_MAX_8BIT + 12 * depth_code) return 0;
+  return offset >= offset_min(width) && offset <= offset_max(width, bpp16);
+endfunction
+
+function automatic void readable_registers(ref logic [15:0] addresses[$]);
+  addresses.delete();
+  for (int address = int'(REG_ID); address <= int'(REG_LAST_SLICE); address += 4)
+    addresses.push_back(16'(address));
+  for (int address = int'(REG_COUNTERS); address <= int'(REG_CNT_BUDGET_BYTES); address += 4)
+    addresses.push_back(16'(address));
+endfunction
+
+// An access whose access phase is placed on a given edge. The caller must be at a falling edge
+// before that edge, and the slave must not insert a wait state.
+task automatic apb_at(longint unsigned edge_cycle, bit write, logic [15:0] address,
+                      logic [31:0] data, output logic [31:0] read_data, output bit slave_error,
+                      input logic [3:0] strobe = 4'hF);
+  if (cycle + 1 > edge_cycle)
+    report_error($sformatf("APB access for edge %0d placed at cycle %0d", edge_cycle, cycle));
+  while (cycle + 1 < edge_cycle) @(negedge clk);
+  apb.access(write, address, data, strobe, read_data, slave_error);
+  if (apb.completed_at != edge_cycle)
+    report_error($sformatf(
+                 "APB access to 0x%04h completed at edge %0d, expected %0d",
+                 address,
+                 apb.completed_at,
+                 edge_cycle
+                 ));
+endtask
+
+task automatic read_at(longint unsigned edge_cycle, logic [15:0] address, logic [31:0] expected,
+                       logic [31:0] mask, string what);
+  logic [31:0] data;
+  bit slave_error;
+  apb_at(edge_cycle, 0, address, 0, data, slave_error);
+  if (slave_error || (data & mask) !== (expected & mask))
+    report_error($sformatf(
+                 "%s: read of 0x%04h at edge %0d gave 0x%08h (pslverr %0b), expected 0x%08h mask 0x%08h",
+                 what,
+                 address,
+                 edge_cycle,
+                 data,
+                 slave_error,
+                 expected,
+                 mask
+                 ));
+endtask
+
+task automatic write_at(longint unsigned edge_cycle, logic [15:0] address, logic [31:0] data,
+                        bit expect_error, string what);
+  logic [31:0] unused;
+  bit slave_error;
+  apb_at(edge_cycle, 1, address, data, unused, slave_error);
+  if (slave_error != expect_error)
+    report_error($sformatf(
+                 "%s: write to 0x%04h at edge %0d gave pslverr %0b, expected %0b",
+                 what,
+                 address,
+                 edge_cycle,
+                 slave_error,
+                 expect_error
+                 ));
+endtask
+
+task automatic expect_error_read(logic [15:0] address);
+  logic [31:0] data;
+  apb.read(address, data, 1);
+  if (data !== 0)
+    report_error($sformatf("read of 0x%04h with pslverr returned 0x%08h, not zero", address, data));
+endtask
+
+task automatic check_reset_values(string when);
+  $display("BLY_TB checking reset values after %s", when);
+  apb.check(REG_ID, ID_VALUE);
+  apb.check(REG_CTRL, 0);
+  apb.check(REG_STATUS, 0, STATUS_DEFINED);
+  apb.check(REG_FRAME_NUMBER, 0);
+  apb.check(REG_CFG_SIZE, CFG_SIZE_RESET);
+  apb.check(REG_CFG_FORMAT, CFG_FORMAT_RESET);
+  apb.check(REG_CFG_RATE, CFG_RATE_RESET);
+  apb.check(REG_CFG_OFFSET, CFG_OFFSET_RESET);
+  apb.check(REG_IRQ_STATUS, 0);
+  apb.check(REG_IRQ_ENABLE, 0);
+  apb.check(REG_LAST_SLICE, 0);
+  for (int address = int'(REG_COUNTERS); address <= int'(REG_CNT_BUDGET_BYTES); address += 4)
+    apb.check(16'(address), 0);
+  if (irq !== 1'b0) report_error($sformatf("irq is %b after %s", irq, when));
+endtask
+
+task automatic take_snapshot();
+  logic [15:0] addresses[$];
+  readable_registers(addresses);
+  snapshot.delete();
+  foreach (addresses[i]) begin
+    logic [31:0] value;
+    apb.read(addresses[i], value);
+    snapshot[int'(addresses[i])] = value;
+  end
+endtask
+
+task automatic compare_snapshot(string when);
+  foreach (snapshot[address]) apb.check(16'(address), snapshot[address]);
+  $display("BLY_TB compared %0d registers after %s", snapshot.size(), when);
+endtask
+
+// Each byte lane is set and cleared on its own, then a write without strobes changes nothing.
+task automatic strobe_walk(logic [15:0] address, logic [31:0] fields, logic [31:0] restore);
+  logic [31:0] expected = 0;
+  apb.write(address, 0);
+  apb.check(address, 0);
+  for (int lane = 0; lane < 4; lane++) begin
+    apb.write(address, '1, 0, 4'(1 << lane));
+    expected |= fields & (32'hFF << (8 * lane));
+    apb.check(address, expected);
+  end
+  for (int lane = 0; lane < 4; lane++) begin
+    apb.write(address, 0, 0, 4'(1 << lane));
+    expected &= ~(32'hFF << (8 * lane));
+    apb.check(address, expected);
+  end
+  apb.write(address, '1, 0, 4'b0000);
+  apb.check(address, 0);
+  apb.write(address, restore);
+  apb.check(address, restore);
+endtask
+
+task automatic shadow_case(int width, int height, int depth_code, int bpp16, int base_qp,
+                           int offset);
+  logic [31:0] status;
+  bit legal = range_legal(width, height, depth_code, bpp16, base_qp, offset);
+  apb.write(REG_CFG_SIZE, {4'b0, 12'(height), 4'b0, 12'(width)});
+  apb.write(REG_CFG_FORMAT, 32'(depth_code) | 32'h10);
+  apb.write(REG_CFG_RATE, {17'b0, 7'(base_qp), 2'b0, 6'(bpp16)});
+  apb.write(REG_CFG_OFFSET, {12'b0, 20'(offset)});
+  repeat (8) @(negedge clk);
+  apb.read(REG_STATUS, status);
+  if (status[STATUS_SHADOW_VALID] != legal)
+    report_error($sformatf(
+                 "SHADOW_VALID %0b for %0dx%0d depth code %0d bpp16 %0d QP %0d offset %0d, expected %0b",
+                 status[STATUS_SHADOW_VALID],
+                 width,
+                 height,
+                 depth_code,
+                 bpp16,
+                 base_qp,
+                 offset,
+                 legal
+                 ));
+endtask
+
+// payload length of a slice as the model codes it
+function automatic int model_payload(bly_tb_frame frame, int row);
+  return bly_tb_model_slice_byte(frame.encoding, row, 18) |
+      (bly_tb_model_slice_byte(frame.encoding, row, 19) << 8);
+endfunction
+
+task automatic print_counters(string when);
+  logic [31:0] value;
+  string line = "";
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++) begin
+    bly_tb_event_e event_bit = bly_tb_event_e'(i);
+    apb.read(counter_address(event_bit), value);
+    line = {line, $sformatf(" %s=%0d", event_bit.name(), value)};
+  end
+  $display("BLY_TB counters %s:%s", when, line);
+endtask
+
+// REGISTERS, FULL MAP
+// Every register and field through the APB host: reset values, access types, strobes, reserved
+// bits, errors, the interrupt, counters, both resets alone and accesses in the first cycle after.
+task automatic test_registers_full();
+  logic [31:0] value;
+  bit slave_error;
+  longint unsigned fall;
+  longint unsigned last;
+  logic [15:0] unmapped[] = '{
+      16'h002C,
+      16'h0030,
+      16'h003C,
+      16'h0084,
+      16'h0100,
+      16'h0FFC,
+      16'h2400,
+      16'h8000,
+      16'hFFFC
+  };
+  logic [15:0] misaligned[] = '{
+      16'h0001,
+      16'h0002,
+      16'h0003,
+      16'h0005,
+      16'h0011,
+      16'h0026,
+      16'h0043,
+      16'h1001,
+      16'h1002
+  };
+  bly_tb_frame stray;
+  bly_tb_frame refused;
+  bly_tb_frame frame_a;
+  bly_tb_frame frame_reuse;
+  bly_tb_frame frame_rate;
+  bly_tb_frame frame_c;
+  bly_tb_frame frame_after;
+  bly_tb_frame coded[$];
+  logic [31:0] rate_b = {17'b0, 7'd28, 2'b0, 6'd40};
+  int payload = 0;
+  int budget = 0;
+
+  // RESET VALUES
+  check_reset_values("both resets");
+  apb.read(REG_STATUS, value);
+  $display("BLY_TB STATUS after both resets 0x%08h", value);
+
+  // FIELDS, STROBES AND RESERVED BITS
+  strobe_walk(REG_CFG_SIZE, CFG_SIZE_FIELDS, CFG_SIZE_RESET);
+  strobe_walk(REG_CFG_FORMAT, CFG_FORMAT_FIELDS, CFG_FORMAT_RESET);
+  strobe_walk(REG_CFG_RATE, CFG_RATE_FIELDS, CFG_RATE_RESET);
+  strobe_walk(REG_CFG_OFFSET, CFG_OFFSET_FIELDS, CFG_OFFSET_RESET);
+  strobe_walk(REG_IRQ_ENABLE, EVENT_FIELDS, 0);
+  if (irq !== 1'b0) report_error("irq high with IRQ_STATUS clear");
+
+  // CTRL
+  apb.write(REG_CTRL, 32'hFFFF_FFFC);
+  apb.check(REG_CTRL, 0);
+  apb.check(REG_STATUS, 0, 32'h2);
+  apb.write(REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, 0, 4'b1110);
+  apb.check(REG_CTRL, 0);
+  apb.check(REG_STATUS, 0, 32'h2);
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  apb.check(REG_CTRL, CTRL_ENABLE);
+  apb.write(REG_CTRL, 0);
+  apb.check(REG_CTRL, 0);
+  apb.write(REG_CTRL, CTRL_COMMIT);
+  apb.check(REG_CTRL, CTRL_COMMIT);
+  apb.check(REG_STATUS, 32'h2, 32'h2);
+  apb.write(REG_CTRL, CTRL_COMMIT | CTRL_ENABLE, 0, 4'b0001);
+  apb.check(REG_CTRL, CTRL_COMMIT | CTRL_ENABLE);
+  apb.write(REG_CTRL, 0);
+  apb.check(REG_CTRL, CTRL_COMMIT);
+
+  // READ-ONLY, UNMAPPED AND MISALIGNED ADDRESSES
+  apb.write(REG_ID, '1, 1);
+  apb.write(REG_STATUS, '1, 1);
+  apb.write(REG_FRAME_NUMBER, '1, 1);
+  apb.write(REG_LAST_SLICE, '1, 1);
+  foreach (unmapped[i]) begin
+    expect_error_read(unmapped[i]);
+    apb.write(unmapped[i], '1, 1);
+  end
+  foreach (misaligned[i]) begin
+    expect_error_read(misaligned[i]);
+    apb.write(misaligned[i], '1, 1);
+  end
+  expect_error_read(REG_MIP_TABLE);
+  expect_error_read(REG_MIP_TABLE + 16'h0004);
+  expect_error_read(REG_MIP_TABLE + 16'(4 * (MIP_TABLE_WORDS_TB - 1)));
+  apb.check(REG_ID, ID_VALUE);
+  apb.check(REG_CTRL, CTRL_COMMIT);
+  apb.check(REG_STATUS, 32'h2, STATUS_DEFINED);
+  apb.check(REG_FRAME_NUMBER, 0);
+  apb.check(REG_CFG_SIZE, CFG_SIZE_RESET);
+  apb.check(REG_CFG_FORMAT, CFG_FORMAT_RESET);
+  apb.check(REG_CFG_RATE, CFG_RATE_RESET);
+  apb.check(REG_CFG_OFFSET, CFG_OFFSET_RESET);
+  apb.check(REG_IRQ_STATUS, 0);
+  apb.check(REG_IRQ_ENABLE, 0);
+  apb.check(REG_LAST_SLICE, 0);
+  for (int address = int'(REG_COUNTERS); address <= int'(REG_CNT_BUDGET_BYTES); address += 4)
+    apb.check(16'(address), 0);
+
+  // PPROT IS IGNORED
+  apb.prot = 3'b111;
+  apb.write(REG_CFG_RATE, rate_b);
+  apb.check(REG_CFG_RATE, rate_b);
+  apb.prot = 3'b010;
+  apb.write(REG_CFG_RATE, CFG_RATE_RESET);
+  apb.check(REG_CFG_RATE, CFG_RATE_RESET);
+  apb.prot = 3'b000;
+
+  // MIP TABLE WINDOW
+  // Words are rewritten with the seeded table, so the model keeps the same weights.
+  apb.write(REG_MIP_TABLE, bly_tb_mip_table_word(0));
+  apb.write(REG_MIP_TABLE + 16'(4 * (MIP_TABLE_WORDS_TB - 1)),
+            bly_tb_mip_table_word(MIP_TABLE_WORDS_TB - 1));
+  apb.write(REG_MIP_TABLE + 16'h4, '0, 1, 4'b0111);
+  apb.write(REG_MIP_TABLE + 16'h4, '0, 1, 4'b1110);
+  apb.write(REG_MIP_TABLE + 16'h4, '0, 1, 4'b0001);
+  apb.write(REG_MIP_TABLE + 16'h4, '0, 1, 4'b0000);
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  apb.write(REG_MIP_TABLE + 16'h8, '0, 1);
+  apb.write(REG_CTRL, 0);
+  apb.write(REG_MIP_TABLE + 16'h8, bly_tb_mip_table_word(2));
+
+  // RANGE RULES THROUGH SHADOW_VALID
+  shadow_case(1280, 720, 0, 32, 32, offset_min(1280));
+  shadow_case(64, 720, 0, 32, 32, offset_min(64));
+  shadow_case(62, 720, 0, 32, 32, offset_min(62));
+  shadow_case(65, 720, 0, 32, 32, offset_min(65));
+  shadow_case(66, 720, 0, 32, 32, offset_min(66));
+  shadow_case(3840, 720, 0, 32, 32, offset_min(3840));
+  shadow_case(3842, 720, 0, 32, 32, offset_min(3842));
+  shadow_case(1280, 16, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 14, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 17, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 18, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 2160, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 2162, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 0, 0, 32, 32, offset_min(1280));
+  shadow_case(1280, 720, 1, 32, 32, offset_min(1280));
+  shadow_case(1280, 720, 2, 32, 32, offset_min(1280));
+  shadow_case(1280, 720, 3, 32, 32, offset_min(1280));
+  shadow_case(1280, 720, 0, 15, 32, offset_min(1280));
+  shadow_case(1280, 720, 0, 16, 32, offset_min(1280));
+  shadow_case(1280, 720, 0, 48, 32, offset_min(1280));
+  shadow_case(1280, 720, 0, 49, 32, offset_min(1280));
+  shadow_case(1280, 720, 0, 63, 32, offset_min(1280));
+  shadow_case(1280, 720, 0, 32, 51, offset_min(1280));
+  shadow_case(1280, 720, 0, 32, 52, offset_min(1280));
+  shadow_case(1280, 720, 1, 32, 63, offset_min(1280));
+  shadow_case(1280, 720, 1, 32, 64, offset_min(1280));
+  shadow_case(1280, 720, 2, 32, 75, offset_min(1280));
+  shadow_case(1280, 720, 2, 32, 76, offset_min(1280));
+  shadow_case(1280, 720, 2, 32, 127, offset_min(1280));
+  shadow_case(1280, 720, 0, 32, 32, offset_min(1280) - 1);
+  shadow_case(1280, 720, 0, 32, 32, offset_max(1280, 32));
+  shadow_case(1280, 720, 0, 32, 32, offset_max(1280, 32) + 1);
+  shadow_case(1280, 720, 0, 48, 32, offset_max(1280, 48) + 1);
+  shadow_case(1280, 720, 0, 32, 32, 0);
+  shadow_case(1280, 720, 0, 32, 32, 'hFFFFF);
+  shadow_case(1280, 720, 0, 32, 32, offset_min(1280));
+
+  // EVENTS AND INTERRUPT
+  // Lines with no start of frame are counted only while the encoder is enabled.
+  stray = make_frame("stray-disabled", "gradient_256x64_10", 64, 16);
+  stray.send_sof = 0;
+  stray.chroma_420 = 0;
+  stray.luma_lines = 2;
+  run(stray);
+  repeat (64) @(negedge clk);
+  expect_counter(EVENT_NO_SOF_LINE, 0);
+  apb.check(REG_IRQ_STATUS, 0);
+
+  frame_a = make_frame("frame-a", "gradient_256x64_10", 64, 32);
+  configure(frame_a);
+  stray = make_frame("stray-enabled", "gradient_256x64_10", 64, 16);
+  stray.send_sof = 0;
+  stray.chroma_420 = 0;
+  stray.luma_lines = 2;
+  run(stray);
+  repeat (64) @(negedge clk);
+  expect_counter(EVENT_NO_SOF_LINE, 2);
+  apb.check(REG_IRQ_STATUS, 32'h4);
+  apb.write(REG_IRQ_STATUS, '1, 0, 4'b1110);
+  apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFB);
+  apb.check(REG_IRQ_STATUS, 32'h4);
+  if (irq !== 1'b0) report_error("irq high with IRQ_ENABLE clear");
+
+  // irq follows IRQ_ENABLE and IRQ_STATUS one cycle after the write
+  write_at(cycle + 2, REG_IRQ_ENABLE, 32'h4, 0, "enable");
+  if (irq !== 1'b0) report_error("irq rose in the cycle of the IRQ_ENABLE write");
+  @(negedge clk);
+  if (irq !== 1'b1) report_error("irq did not rise one cycle after the IRQ_ENABLE write");
+  write_at(cycle + 2, REG_IRQ_ENABLE, EVENT_FIELDS & ~32'h4, 0, "mask");
+  if (irq !== 1'b1) report_error("irq fell in the cycle of the IRQ_ENABLE write");
+  @(negedge clk);
+  if (irq !== 1'b0) report_error("irq did not fall one cycle after masking");
+  apb.write(REG_IRQ_ENABLE, 32'h4);
+  @(negedge clk);
+  if (irq !== 1'b1) report_error("irq low with an enabled status bit set");
+  write_at(cycle + 2, REG_IRQ_STATUS, 32'h4, 0, "clear");
+  if (irq !== 1'b1) report_error("irq fell in the cycle of the IRQ_STATUS clear");
+  @(negedge clk);
+  if (irq !== 1'b0) report_error("irq did not fall one cycle after the IRQ_STATUS clear");
+  apb.check(REG_IRQ_STATUS, 0);
+  apb.write(REG_IRQ_STATUS, '1);
+  apb.check(REG_IRQ_STATUS, 0);
+
+  // a masked event sets its status bit and leaves irq low
+  apb.write(REG_IRQ_ENABLE, EVENT_FIELDS & ~32'h4);
+  stray.luma_lines = 1;
+  run(stray);
+  repeat (64) @(negedge clk);
+  apb.check(REG_IRQ_STATUS, 32'h4);
+  if (irq !== 1'b0) report_error("irq high for a masked event");
+  apb.write(REG_IRQ_STATUS, 32'h4);
+  apb.write(REG_IRQ_ENABLE, 0);
+
+  // An out-of-range bank is taken and numbered, and its lines have no frame.
+  refused = make_frame("refused-rate", "gradient_256x64_10", 64, 16);
+  refused.chroma_420 = 0;
+  refused.bpp16 = 49;
+  refused.grant_expected = 0;
+  write_config(refused);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  apb.check(REG_STATUS, 32'h2, 32'h2);
+  run(refused);
+  repeat (64) @(negedge clk);
+  expect_counter(EVENT_CONFIG_ERROR, 1);
+  expect_counter(EVENT_NO_SOF_LINE, 3 + 16);
+  apb.check(REG_FRAME_NUMBER, 1);
+  apb.check(REG_STATUS, 0, 32'hF);
+
+  // COMMIT AND SHADOW WRITES IN THE LAST CYCLE OF A FRAME
+  // Frame A takes the bank of its commit. A shadow write completes in the cycle that accepts the
+  // last beat of A, and the next frame still reuses A. A commit in the last cycle of that frame is
+  // taken by the frame after it, with the shadow write included.
+  write_config(frame_a);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  frame_a.sof_at = cycle + 40;
+  last = frame_a.sof_at + frame_a.line_start(frame_a.height - 1) + frame_a.width / 2 - 1;
+  fork
+    launch(frame_a);
+    begin
+      at_cycle(frame_a.sof_at + 5 * frame_a.line_period);
+      apb.check(REG_STATUS, 32'h5, STATUS_DEFINED);
+      apb.write(REG_CTRL, 0);
+      enabled = 0;
+      apb.write(REG_MIP_TABLE + 16'h8, '0, 1);
+      apb.write(REG_CTRL, CTRL_ENABLE);
+      enabled = 1;
+      write_at(last, REG_CFG_RATE, rate_b, 0, "shadow write in the last cycle");
+    end
+  join
+  wait_sent(frame_a);
+  if (frame_a.luma_end[frame_a.height-1] != last)
+    report_error($sformatf(
+                 "stimulus: last beat of %s in cycle %0d, planned %0d",
+                 frame_a.name,
+                 frame_a.luma_end[frame_a.height-1],
+                 last
+                 ));
+  coded.push_back(frame_a);
+
+  frame_reuse = make_frame("reuse-a", "gradient_256x64_10", 64, 32, 8, 8, 8);
+  frame_reuse.sof_at = last + 200;
+  last = frame_reuse.sof_at + frame_reuse.line_start(frame_reuse.height - 1) +
+      frame_reuse.width / 2 - 1;
+  fork
+    launch(frame_reuse);
+    begin
+      at_cycle(frame_reuse.sof_at + 20);
+      apb.check(REG_STATUS, 32'hD, STATUS_DEFINED);
+      write_at(last, REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, 0, "commit in the last cycle");
+    end
+  join
+  wait_sent(frame_reuse);
+  drain(4 * offset_min(64) + 4 * row_period(64));
+  coded.push_back(frame_reuse);
+
+  // A commit on the last beat of the last slot of a frame is taken by the next frame.
+  frame_rate = make_frame("rate-b", "gradient_256x64_10", 64, 32, 8, 16, 0);
+  frame_rate.bpp16 = 40;
+  frame_rate.base_qp = 28;
+  frame_c = make_frame("config-c", "gradient_256x64_10", 64, 32, 10, 24, 4);
+  frame_c.chroma_420 = 0;
+  frame_c.inter_row_en = 0;
+  frame_c.bpp16 = 24;
+  frame_c.base_qp = 36;
+  frame_c.slot_offset = offset_min(64) + 300;
+  fork
+    launch(frame_rate);
+    begin
+      bly_tb_slot slot;
+      while (frame_rate.sof_cycle == 0) @(negedge clk);
+      repeat (10) @(negedge clk);
+      write_config(frame_c);
+      while (frame_rate.rows_planned < frame_rate.ctu_rows()) @(negedge clk);
+      foreach (planned[i]) if (planned[i].frame == frame_rate && planned[i].row == 1) slot = planned[i];
+      if (slot == null) report_error("no planned slot for the last row of rate-b");
+      else write_at(slot.slot_end - 1, REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, 0, "commit on the last beat");
+    end
+  join
+  wait_sent(frame_rate);
+  drain(4 * offset_min(64) + 4 * row_period(64));
+  coded.push_back(frame_rate);
+  run_and_drain(frame_c);
+  coded.push_back(frame_c);
+
+  // COUNTERS AFTER FOUR FRAMES
+  foreach (coded[i]) begin
+    for (int row = 0; row < coded[i].ctu_rows(); row++) begin
+      payload += model_payload(coded[i], row);
+      budget += coded[i].bpp16 * ctu_count(coded[i].width) * CTU_SIZE / 8;
+    end
+  end
+  expect_counter(EVENT_SLICE_SENT, 8);
+  expect_counter(EVENT_FRAME_DONE, 4);
+  expect_counter(EVENT_CONFIG_ERROR, 1);
+  expect_counter(EVENT_NO_SOF_LINE, 19);
+  expect_counter(EVENT_ROW_LATE, rows_late);
+  foreach (coded[i])
+    if (coded[i].frame_number != i + 1)
+      report_error($sformatf("%s has frame number %0d", coded[i].name, coded[i].frame_number));
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++)
+    if (!(i inside {EVENT_NO_SOF_LINE, EVENT_ROW_LATE, EVENT_CONFIG_ERROR, EVENT_FALLBACK,
+                    EVENT_SLICE_SENT, EVENT_FRAME_DONE}))
+      expect_counter(bly_tb_event_e'(i), 0);
+  apb.check(REG_CNT_PAYLOAD_BYTES, payload);
+  apb.check(REG_CNT_BUDGET_BYTES, budget);
+  apb.check(REG_LAST_SLICE, (1 << 16) | model_payload(frame_c, 1));
+  apb.check(REG_FRAME_NUMBER, 5);
+  apb.check(REG_IRQ_STATUS, 32'h4484, EVENT_FIELDS & ~32'h0220);
+  print_counters("after four frames");
+
+  // CORE RESET ALONE
+  // The encoder is enabled and irq is high. CORE_RESET reads 1 from the warning cycle, which
+  // starts at the second edge after rst_n falls, to the third edge after it rises.
+  apb.write(REG_IRQ_ENABLE, 32'h4);
+  @(negedge clk);
+  if (irq !== 1'b1) report_error("irq low before the core reset");
+  take_snapshot();
+  at_cycle(cycle + 4);
+  fall = cycle;
+  rst_n = 0;
+  fork
+    begin
+      at_cycle(fall + 6);
+      rst_n = 1;
+    end
+    begin
+      read_at(fall + 2, REG_STATUS, 32'h10, 32'h10, "warning cycle");
+      read_at(fall + 4, REG_STATUS, 32'h10, 32'h10, "core reset");
+      read_at(fall + 6, REG_STATUS, 32'h10, 32'h10, "core reset");
+      read_at(fall + 8, REG_STATUS, 32'h10, 32'h10, "core reset, last cycle");
+      read_at(fall + 10, REG_STATUS, 32'h00, 32'h10, "fifth edge after rst_n rises");
+    end
+    begin
+      repeat (14) begin
+        @(negedge clk);
+        if (irq !== 1'b1) report_error($sformatf("irq fell in cycle %0d of the core reset", cycle));
+      end
+    end
+  join
+  core_restart(fall + RESET_EDGES);
+  compare_snapshot("rst_n alone");
+
+  // MIP writes are refused while the core is in reset and taken in the cycle after.
+  apb.write(REG_CTRL, 0);
+  enabled = 0;
+  at_cycle(cycle + 4);
+  fall = cycle;
+  rst_n = 0;
+  fork
+    begin
+      at_cycle(fall + 6);
+      rst_n = 1;
+    end
+    begin
+      read_at(fall + 1, REG_STATUS, 32'h00, 32'h10, "before the warning cycle");
+      read_at(fall + 3, REG_STATUS, 32'h10, 32'h10, "core reset");
+      write_at(fall + 5, REG_MIP_TABLE + 16'hC, '0, 1, "MIP write in core reset");
+      read_at(fall + 7, REG_STATUS, 32'h10, 32'h10, "core reset");
+      write_at(fall + 9, REG_MIP_TABLE + 16'hC, bly_tb_mip_table_word(3), 0,
+               "MIP write in the first cycle after the core reset");
+      read_at(fall + 11, REG_STATUS, 32'h00, 32'h10, "after the core reset");
+    end
+  join
+  core_restart(fall + RESET_EDGES);
+
+  // The active configuration survives, so the next frame is coded with C without a commit.
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  enabled = 1;
+  frame_after = make_frame("after-core-reset", "gradient_256x64_10", 64, 32, 10, 40, 8);
+  frame_after.chroma_420 = 0;
+  frame_after.inter_row_en = 0;
+  frame_after.bpp16 = 24;
+  frame_after.base_qp = 36;
+  frame_after.slot_offset = frame_c.slot_offset;
+  run_and_drain(frame_after);
+  expect_counter(EVENT_SLICE_SENT, 10);
+  apb.check(REG_FRAME_NUMBER, 6);
+
+  // COUNTER CLEAR AND PARTIAL W1C
+  apb.write(counter_address(EVENT_SLICE_SENT), '1, 0, 4'b0000);
+  expect_counter(EVENT_SLICE_SENT, 10);
+  apb.write(counter_address(EVENT_SLICE_SENT), 32'h1234_5678, 0, 4'b1000);
+  expect_counter(EVENT_SLICE_SENT, 0);
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++)
+    apb.write(counter_address(bly_tb_event_e'(i)), 0, 0, 4'b0100);
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++) expect_counter(bly_tb_event_e'(i), 0);
+  apb.write(REG_CNT_PAYLOAD_BYTES, 0, 0, 4'b0010);
+  apb.write(REG_CNT_BUDGET_BYTES, '1, 0, 4'b0001);
+  apb.check(REG_CNT_PAYLOAD_BYTES, 0);
+  apb.check(REG_CNT_BUDGET_BYTES, 0);
+  apb.read(REG_IRQ_STATUS, value);
+  if ((value & 32'h4400) != 32'h4400)
+    report_error($sformatf("IRQ_STATUS 0x%08h lacks the slice and frame bits", value));
+  apb.write(REG_IRQ_STATUS, '1, 0, 4'b0001);
+  apb.check(REG_IRQ_STATUS, value & 32'hFF00);
+  apb.write(REG_IRQ_STATUS, '1, 0, 4'b0010);
+  apb.check(REG_IRQ_STATUS, 0);
+
+  // REGISTER RESET ALONE
+  // An access set up while the register reset is asserted is held and completes at the fifth
+  // edge after preset_n rises. irq is low, everything reads its reset value, the MIP table stays.
+  stray.luma_lines = 1;
+  run(stray);
+  repeat (64) @(negedge clk);
+  apb.write(REG_IRQ_ENABLE, EVENT_FIELDS);
+  write_config(frame_a);
+  commit();
+  @(negedge clk);
+  if (irq !== 1'b1) report_error("irq low before the register reset");
+  apb.check(REG_STATUS, 32'h2, 32'h2);
+  at_cycle(cycle + 4);
+  fall = cycle;
+  preset_n = 0;
+  fork
+    begin
+      at_cycle(fall + 6);
+      preset_n = 1;
+    end
+    begin
+      at_cycle(fall + 3);
+      apb.access(0, REG_CFG_SIZE, 0, 0, value, slave_error);
+      if (apb.completed_at != fall + 10 || slave_error || value != CFG_SIZE_RESET)
+        report_error($sformatf(
+                     "access held by the register reset completed at edge %0d (pslverr %0b, data 0x%08h), expected edge %0d with 0x%08h",
+                     apb.completed_at,
+                     slave_error,
+                     value,
+                     fall + 10,
+                     CFG_SIZE_RESET
+                     ));
+    end
+    begin
+      at_cycle(fall + 4);
+      repeat (10) begin
+        if (irq !== 1'b0) report_error($sformatf("irq high in cycle %0d of the register reset", cycle));
+        @(negedge clk);
+      end
+    end
+  join
+  enabled = 0;
+  next_frame_number = 0;
+  check_reset_values("preset_n alone");
+
+  at_cycle(cycle + 4);
+  fall = cycle;
+  preset_n = 0;
+  at_cycle(fall + 6);
+  preset_n = 1;
+  write_at(fall + 10, REG_CFG_RATE, rate_b, 0, "first access after the register reset");
+  apb.check(REG_CFG_RATE, rate_b);
+  apb.write(REG_CFG_RATE, CFG_RATE_RESET);
+  check_reset_values("a second preset_n");
+endtask
+
+// ROW BUFFER OVERRUN
+// Rows arrive faster than the encoder takes them. The first beat of the row that would overwrite
+// a half not yet fetched closes the frame, and the rows ready before it are still coded.
+task automatic run_overrun(bly_tb_frame frame, int overrun_row);
+  longint unsigned overrun_edge;
+  launch(frame);
+  overrun_edge = frame.sof_cycle + frame.line_start(overrun_row * CTU_SIZE);
+  at_cycle(overrun_edge + 1);
+  close_frame(frame, overrun_edge);
+  open_frame = null;
+  if (frame.rows_expected != overrun_row)
+    report_error($sformatf(
+                 "stimulus: %s has %0d rows ready at the overrun, planned %0d",
+                 frame.name,
+                 frame.rows_expected,
+                 overrun_row
+                 ));
+  wait_sent(frame);
+  drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+endtask
+
+task automatic test_overrun();
+  bly_tb_frame frame;
+  logic [31:0] value;
+  int frames_coded = 0;
+  apb.write(REG_IRQ_ENABLE, 1 << EVENT_OVERRUN);
+
+  frame = make_frame("before", "texture_256x64_10", 128, 64, 10);
+  configure(frame);
+  run_and_drain(frame);
+  frames_coded++;
+  if (irq !== 1'b0) report_error("irq high before any overrun");
+
+  // Every line at 80 cycles: row 2 reaches the half of row 0, which is still being fetched.
+  frame = make_frame("fast", "texture_256x64_10", 128, 64, 10, 16, 0);
+  frame.line_period = 80;
+  run_overrun(frame, 2);
+  frames_coded++;
+  expect_counter(EVENT_OVERRUN, 1);
+  expect_counter(EVENT_FRAME_SHORT, frames_short);
+  if (irq !== 1'b1) report_error("irq low after an overrun");
+  apb.check(REG_IRQ_STATUS, 32'h68, 32'h68);
+  print_counters("after the first overrun");
+
+  frame = make_frame("resync", "texture_256x64_10", 128, 64, 10, 32, 0);
+  run_and_drain(frame);
+  frames_coded++;
+
+  // Two rows at the normal pace, then fast lines in 4:0:0: row 3 overruns the half of row 1.
+  apb.write(REG_IRQ_STATUS, 1 << EVENT_OVERRUN);
+  @(negedge clk);
+  if (irq !== 1'b0) report_error("irq high after the overrun bit was cleared");
+  frame = make_frame("fast-later", "texture_256x64_10", 128, 64, 10, 48, 0);
+  frame.chroma_420 = 0;
+  frame.fast_line = 2 * CTU_SIZE;
+  frame.fast_period = 80;
+  write_config(frame);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  run_overrun(frame, 3);
+  frames_coded++;
+  expect_counter(EVENT_OVERRUN, 2);
+  if (irq !== 1'b1) report_error("irq low after the second overrun");
+
+  frame = make_frame("resync-420", "texture_256x64_10", 128, 64, 10, 64, 0);
+  write_config(frame);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  run_and_drain(frame);
+  frames_coded++;
+
+  expect_counter(EVENT_OVERRUN, 2);
+  expect_counter(EVENT_FRAME_SHORT, frames_short);
+  expect_counter(EVENT_ROW_LATE, rows_late);
+  expect_counter(EVENT_SLICE_SENT, slices_checked);
+  expect_counter(EVENT_FRAME_DONE, frames_coded);
+  expect_counter(EVENT_FRAME_DROP, 0);
+  expect_counter(EVENT_SLICE_CUT, 0);
+  expect_counter(EVENT_SLICE_DROP, 0);
+  apb.check(REG_FRAME_NUMBER, frames_coded);
+  if (frames_short != 2) report_error($sformatf("%0d frames closed short, expected 2", frames_short));
+  if (rows_late < 2) report_error($sformatf("%0d late rows, expected at least 2", rows_late));
+  if (slices_checked != 4 + 2 + 4 + 3 + 4)
+    report_error($sformatf("%0d slices checked, expected 17", slices_checked));
+  print_counters("at the end");
+endtask
+
+// TEST SELECTION
+initial begin
+  wait (test_started);
+  if (test_name == "registers_full") begin
+    test_registers_full();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "overrun") begin
+    test_overrun();
+    finish_test();
+  end
+end
