@@ -92,11 +92,13 @@ header, and then checked for:
 - the pending beat and one zero closing beat with ``tuser`` = 2'b10 when it was cut,
 - every byte equal to the model's slot, except the late flag, which the testbench sets from its own
   placement,
-- a clean decode by the C decoder, whose output must equal the reconstruction seen on the
-  observation port.
+- a clean decode by the C decoder, whose output must equal the reconstruction the testbench
+  rebuilds from the reconstruct stage.
 
-The observation port of ``bly_recon_stage`` (``recon_obs_*``) is monitored through ``bind``, and
-every committed CTU is compared with the model's reconstruction. The token of each stage
+The reconstruct stage has no observation port. A testbench monitor (``bly_tb_recon_monitor``)
+follows the rebuilt beats of the luma and chroma lanes, the six flat fallback values and the commit
+decision at ``COMMIT_COUNT`` inside ``bly_recon_stage``. It rebuilds every committed CTU one cycle
+after the commit, and each is compared with the model's reconstruction. The token of each stage
 (``seq_<stage>_slot``) is probed to measure the cycles per CTU. The start-of-frame grant
 (``input_ctrl_sof``, ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``) is probed to link a frame
 context entry to its frame. These are the unit signals of the microarchitecture document.
@@ -191,7 +193,7 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        taken by the frame after it
    * - ``chroma_short``
      - a frame cut after 40 lines whose last chroma line stops after 30 of 96 beats, then two frames
-     - the next frames' chroma is not displaced (model and observation port compare)
+     - the next frames' chroma is not displaced (model and rebuilt reconstruction compare)
    * - ``stall_last_beat``
      - ``tready`` low for 5 cycles on the beat with ``tlast``, then on the beat before it and in the
        middle of a slot

@@ -390,25 +390,21 @@ module bly_venc_top
   );
 
   // RECONSTRUCT
-  logic                                    recon_ec_level_valid;
-  bly_level_row_t                          recon_ec_level_row;
-  logic                                    recon_ec_tu_valid;
-  bly_tu_desc_t                            recon_ec_tu;
-  logic                                    recon_ec_fallback_valid;
-  bly_fallback_t                           recon_ec_fallback;
-  logic                                    recon_obs_valid;
-  bly_token_t                              recon_obs_token;
-  logic                                    recon_obs_fallback;
-  bly_sample_t    [  CTU_LUMA_SAMPLES-1:0] recon_obs_luma;
-  bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] recon_obs_cb;
-  bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] recon_obs_cr;
+  logic           recon_ec_level_valid;
+  bly_level_row_t recon_ec_level_row;
+  logic           recon_ec_tu_valid;
+  bly_tu_desc_t   recon_ec_tu;
+  logic           recon_ec_fallback_valid;
+  bly_fallback_t  recon_ec_fallback;
 
   bly_recon_stage u_recon_stage (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
+      .rst_warn               (core_rst_warn),
       .seq_recon_slot         (seq_recon_slot),
       .ctrl_all_frame_ctx     (ctrl_all_frame_ctx),
-      .ctubuf_recon_entry     (ctubuf_recon_entry),
+      .fetch_recon_row_valid  (fetch_stage_row_valid),
+      .fetch_recon_row        (fetch_stage_row),
       .nbr_recon_above        (nbr_recon_above),
       .decide_recon_decision  (decide_recon_decision),
       .ec_recon_commit_valid  (ec_recon_commit_valid),
@@ -421,13 +417,7 @@ module bly_venc_top
       .recon_ec_fallback      (recon_ec_fallback),
       .recon_nbr_bottom_valid (recon_nbr_bottom_valid),
       .recon_nbr_bottom_col   (recon_nbr_bottom_col),
-      .recon_nbr_bottom       (recon_nbr_bottom),
-      .recon_obs_valid        (recon_obs_valid),
-      .recon_obs_token        (recon_obs_token),
-      .recon_obs_fallback     (recon_obs_fallback),
-      .recon_obs_luma         (recon_obs_luma),
-      .recon_obs_cb           (recon_obs_cb),
-      .recon_obs_cr           (recon_obs_cr)
+      .recon_nbr_bottom       (recon_nbr_bottom)
   );
 
   // ENTROPY CODER
@@ -528,7 +518,8 @@ module bly_venc_top
 
   // UNUSED UNTIL MIP
   // The MIP table copies join the stages with the MIP engine, so the write port and the busy flag
-  // have no load yet.
+  // have no load yet. Reconstruct reads its own copy of the CTU buffer, so the input's whole-entry
+  // output for it has no load either.
   logic unused_top;
   assign unused_top = ^{
           ctrl_mip_wr_valid,
@@ -536,12 +527,7 @@ module bly_venc_top
           ctrl_mip_wr_data,
           core_ctrl_busy,
           apb_rst_warn,
-          recon_obs_valid,
-          recon_obs_token,
-          recon_obs_fallback,
-          recon_obs_luma,
-          recon_obs_cb,
-          recon_obs_cr
+          ctubuf_recon_entry
       };
 
 endmodule

@@ -13,9 +13,9 @@ The stage has three lanes that start together and never wait on each other:
 - the chroma lane codes the Cb and Cr 8x8 TUs,
 - the fallback lane builds the DC offsets and the flat reconstruction of the fallback coding.
 
-At count 432 the commit chooses one of the two reconstructions. The chosen one becomes the left
-column of the next CTU, its bottom row goes to the line store, and the whole CTU is shown on the
-observation port.
+At count 432 the commit chooses one of the two reconstructions. The right column of the chosen one
+becomes the left column of the next CTU, and its bottom row goes to the line store. The stage holds
+no array of the reconstructed CTU, so nothing else of it remains.
 
 Inputs at slot start
 ^^^^^^^^^^^^^^^^^^^^
@@ -23,13 +23,95 @@ Inputs at slot start
 Everything the stage needs is stable from count 0 except the row above:
 
 - the decision (``decide_recon_decision``) from the decision buffer,
-- the original samples of the CTU buffer entry named by the token (``ctubuf_recon_entry``),
+- the original samples of the CTU buffer entry named by the token, in the stage's own copy,
 - the committed right column of the previous CTU, held in the stage,
 - the frame context named by the token and the QP in the token.
 
 The line store delivers the row above (``nbr_recon_above``) from count ``NBR_READY_COUNT`` (24), so
-no prediction starts before count 24. The fallback lane uses counts 0 to 8 to sum the original
-samples of its six 8x8 blocks.
+no prediction starts before count 24. The fallback lane reads the 24 rows of the entry at counts 0
+to 23 and sums its six 8x8 blocks from them.
+
+Storage
+^^^^^^^
+
+The stage instances its own copy of the CTU buffer (``bly_ctu_copy``, four entries in the plane
+map). Fetch writes it one row per cycle on ``fetch_recon_row``, and the entry named by the token
+was complete three slots before reconstruct receives it. The copy has one read port, which returns
+one row, 4x4 block or 8x8 beat ``PLANE_READ_LATENCY`` (2) cycles after the request. Four readers
+share it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - reader
+     - shape
+     - counts of its requests
+   * - 1
+     - 4x4 loop
+     - the block, at its issue
+     - 24 + 20 b
+   * - 2
+     - fallback lane
+     - rows 0 to 23
+     - 0 to 23
+   * - 3
+     - chroma lane
+     - 8x8 beats of Cb at 32 to 35, of Cr at 92 to 95
+     - issue + 8 to issue + 11
+   * - 4
+     - luma TU engine
+     - rows of a 16x16 TU, 8x8 beats
+     - issue + 8 onwards, one per beat
+
+The TU engines request a beat in the cycle the predictor delivers it and hold the prediction for
+two cycles until the original arrives. The luma TU engine is issued four cycles into its window
+(``ENGINE_ISSUE_DELAY``) so that its 16 beats follow the four beats of the Cb TU issued at count
+24. With these counts no two readers ever ask in the same cycle. The port still selects by the
+priority above, and the checker fails a run if two requests meet, because the losing reader's beat
+would be late.
+
+The reconstruction itself is kept in boundary registers only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - contents
+     - written
+     - read
+   * - luma bottom row (16)
+     - bottom row of the last block rebuilt in each column
+     - every rebuilt beat that holds a TU's last row
+     - above runs of blocks with ``y0 > 0``, the line store at the commit
+   * - luma right column (16)
+     - right column of the last block rebuilt in each row
+     - every rebuilt beat that holds a TU's right column
+     - left runs of blocks with ``x0 > 0``, the next CTU's left column at the commit
+   * - luma corners (3x3)
+     - sample ``(4 i + 3, 4 j + 3)`` for ``i`` and ``j`` of 0 to 2
+     - every rebuilt beat that holds one
+     - above-left corner of blocks with ``x0 > 0`` and ``y0 > 0``
+   * - Cb and Cr bottom rows and right columns (8 each)
+     - bottom row and right column of the chroma TU
+     - the chroma lane's rebuilt beats
+     - the commit only
+   * - committed left column (16 + 8 + 8)
+     - right column of the previous committed CTU
+     - the commit
+     - left runs and corners of blocks with ``x0 = 0``, fallback DC
+
+In z-order the row above a block inside the CTU is the bottom row of the last block rebuilt in the
+same columns, and the column to its left is the right column of the last block rebuilt in the same
+rows. The above-left corner of an inner block is overwritten in both registers before that block is
+predicted (block (4, 4) finds (3, 7) and (7, 3) in them instead of (3, 3)), which is why the corners
+are kept apart. Blocks in the CTU's top row take their above run and corner from
+``nbr_recon_above`` directly, never from a copy loaded at slot start, because the line store is
+stable only from count 24.
+
+Each lane parks its own prediction while the residual is transformed: the luma TU engine in 16 beats
+and the chroma TU engine in 4 beats (``bly_sram_1r1w``, 192 bits a word, built as flops), and the
+4x4 loop in one block register.
 
 Schedule
 ^^^^^^^^
@@ -46,14 +128,18 @@ and issues at the same counts.
      - luma lane
      - chroma lane
      - fallback lane and commit
-   * - 0 to 8
+   * - 0 to 26
      - idle
      - idle
-     - block sums of the original samples
+     - rows of the entry read and summed per block
    * - 24
-     - first TU issued
+     - first 4x4 block issued
      - Cb TU issued
      - DC predictions from the row above and the left column
+   * - 28
+     - first 16x16 or 8x8 TU issued
+     -
+     -
    * - 32
      -
      -
@@ -77,7 +163,7 @@ and issues at the same counts.
    * - 433
      -
      -
-     - left column kept, bottom row to the line store, observation port valid
+     - left column kept, bottom row to the line store
 
 Luma lane
 ^^^^^^^^^
@@ -92,11 +178,11 @@ cycles in z-order. The decision fixes how each window is used:
      - TUs issued at
      - window per TU
    * - one 16x16 CU
-     - 24
-     - 320 cycles
+     - 28
+     - 316 cycles
    * - 8x8 CU in quadrant ``q``
-     - 24 + 80 q
-     - 80 cycles
+     - 28 + 80 q
+     - 76 cycles
    * - 4x4 CU ``j`` of quadrant ``q``
      - 24 + 80 q + 20 j
      - 20 cycles
@@ -108,14 +194,14 @@ only 8x8 and 16x16 TUs to the TU engine. The loop is described in its own sectio
 
 The 8x8 and 16x16 paths stream 16 samples per cycle through the TU engine. An 8x8 TU spends 4
 cycles in prediction, 8 in the forward transform, 32 in the trellis and 8 in the inverse transform,
-so it closes well inside 80 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels are final
-by about count 216 and its reconstruction by about count 264, which leaves the binarizer more than
-160 cycles for its bins before the commit.
+so it closes well inside its 76 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels
+are final by about count 220 and its reconstruction by about count 270, which leaves the binarizer
+more than 160 cycles for its bins before the commit.
 
 In the TU engine a TU moves through the predictor, the transforms and the quantizer in beats of 16
 samples in raster order. A beat holds two rows of an 8x8 TU or one row of a 16x16 TU. The prediction
-is parked in the TU's own area of the reconstruction buffer, which no reference of the TU reads, and
-is replaced beat by beat as the inverse transform returns the residual.
+waits in the engine's park and is read back beat by beat as the inverse transform returns the
+residual. Each rebuilt beat updates the boundary registers.
 
 4x4 loop
 ^^^^^^^^
@@ -127,7 +213,7 @@ window opens, so only one block is ever in flight. Its TU record and the values 
 QP and the bit depth are held once, from the issue to the write of the reconstruction.
 
 The table gives the work of each cycle, counted from the issue at count 24 + 20 b of block ``b``.
-The work of every cycle ends in a register, and cycles 2 and 17 write the reconstruction buffer.
+The work of every cycle ends in a register, and cycle 17 writes the boundary registers.
 
 .. list-table::
    :header-rows: 1
@@ -135,12 +221,12 @@ The work of every cycle ends in a register, and cycles 2 and 17 write the recons
    * - cycle
      - work
    * - 0
-     - issue, gather of the raw references with one availability flag per run of four, QP scales
-       and shifts of the block
+     - issue, raw references from the boundary registers with one availability flag per run of
+       four, read of the original block from the copy, QP scales and shifts of the block
    * - 1
      - substitution, DC sum
    * - 2
-     - DC value and boundary filter, residual, prediction parked in the block's own area
+     - DC value and boundary filter, residual against the original block, prediction parked
    * - 3
      - forward row pass, butterflies and constant products
    * - 4
@@ -174,7 +260,7 @@ The work of every cycle ends in a register, and cycles 2 and 17 write the recons
    * - 18, 19
      - idle
    * - 20
-     - next block issued, gathering its references from the buffer
+     - next block issued, gathering its references from the boundary registers
 
 The level rows of the block reach the coefficient buffer on cycles 13 to 16, and its TU notice
 follows at cycle 18 at the earliest.
@@ -192,9 +278,15 @@ with shift-add. Two points are less obvious:
 The inverse row pass has no clip, as the Decoding process defines it. Its output still fits 16 bits,
 because 247 x 32768 is shifted right by at least 8.
 
-The loop gathers only what DC needs: the first four samples of the row above and of the left column,
-the corner, and the first sample of each far run for the substitution. Planar, angular and MIP will
-need the full runs of eight. The luma mode reaches the loop in the TU record but is not decoded yet.
+The loop takes only what DC needs from the lane's gather: the first four samples of the row above
+and of the left column, the corner, and the first sample of each far run for the substitution.
+Planar, angular and MIP will need the full runs of eight, which the lane already gathers for the TU
+engine. The luma mode reaches the loop in the TU record but is not decoded yet.
+
+DC never depends on the above-left corner. The corner enters only the substitution, and wherever
+the corner is available at least one near run next to it is available too. The corner registers are
+therefore exercised today by the unit test's reference check only, and by prediction once the
+angular modes reach the lanes.
 
 Chroma lane
 ^^^^^^^^^^^
@@ -236,17 +328,19 @@ chroma offsets are zero.
 
    * - count
      - fallback lane
-   * - 0 to 7
-     - one row of each of the six blocks summed per cycle
+   * - 0 to 23
+     - one row of the entry read per count
+   * - 3 to 26
+     - each row's two halves summed, then added to the sums of their blocks
    * - 24
      - sums of the row above and of the left column
    * - 25
      - DC of each component
-   * - 26
-     - mean minus DC
    * - 27
-     - offsets quantized
+     - mean minus DC
    * - 28
+     - offsets quantized
+   * - 29
      - flat samples clipped to the bit depth
    * - 32
      - ``recon_ec_fallback_valid``
@@ -265,45 +359,24 @@ At count ``COMMIT_COUNT`` (432) the entropy front end reports ``ec_recon_commit`
 bit selects the reconstruction for the rest of the pipeline:
 
 - the right column of the chosen reconstruction is kept as the left column of the next CTU,
-- its bottom row is sent to the line store at count 433 with the CTU column,
-- the whole CTU appears on the observation port at count 433.
+- its bottom row is sent to the line store at count 433 with the CTU column.
+
+The normal reconstruction gives both from the luma and chroma boundary registers. The fallback
+gives them from the six flat values.
 
 The line store holds the bottom row for one slot before writing it, because the next CTU of the
 row still has to read the old above-left sample under it. The stage itself keeps nothing past
 count 433 except the left column, so a slot without a token leaves the state unchanged.
 
-Observation port
-^^^^^^^^^^^^^^^^
+Testbench observation
+^^^^^^^^^^^^^^^^^^^^^
 
-The committed reconstruction of every CTU is shown for one cycle, at count 433 of its reconstruct
-slot. The testbench monitor binds to these outputs of ``bly_recon_stage`` and compares them with the
-C decoder. Samples are in raster order within the CTU, index ``y x 16 + x`` for luma and
-``y x 8 + x`` for chroma.
-
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - type
-     - meaning
-   * - ``recon_obs_valid``
-     - logic
-     - the other signals hold one committed CTU
-   * - ``recon_obs_token``
-     - ``bly_token_t``
-     - token of the CTU (frame context, row, column, QP)
-   * - ``recon_obs_fallback``
-     - logic
-     - the fallback coding was committed
-   * - ``recon_obs_luma``
-     - ``bly_sample_t [256]``
-     - luma reconstruction
-   * - ``recon_obs_cb``, ``recon_obs_cr``
-     - ``bly_sample_t [64]``
-     - chroma reconstruction, meaningful in 4:2:0 only
-
-Samples of a CTU that lie past the right or bottom picture edge are reconstructed like any other
-and shown too. A monitor compares only the samples inside the picture.
+The stage has no observation port. The testbench monitor ``bly_tb_recon_monitor`` follows the
+rebuilt beats of both lanes, the six flat values and the commit decision through hierarchical
+references, and rebuilds each committed CTU at count 433 in raster order, index ``y x 16 + x`` for
+luma and ``y x 8 + x`` for chroma. Samples past the right or bottom picture edge are rebuilt like
+any other, and the scoreboard compares only those inside the picture. Chroma is meaningful in 4:2:0
+only.
 
 Ports
 ^^^^^
@@ -323,6 +396,10 @@ Ports
      - in
      - logic
      - video core reset, asynchronous assertion
+   * - ``rst_warn``
+     - in
+     - logic
+     - the cycle before the core reset, blocks the RAM ports
    * - ``seq_recon_slot``
      - in
      - ``bly_slot_t``
@@ -331,10 +408,10 @@ Ports
      - in
      - ``bly_frame_ctx_t [2]``
      - both frame contexts, the token picks one
-   * - ``ctubuf_recon_entry``
+   * - ``fetch_recon_row_valid``, ``fetch_recon_row``
      - in
-     - ``bly_ctu_samples_t``
-     - original samples of the CTU
+     - ``bly_ctu_row_t``
+     - one row of a CTU buffer entry from fetch, for the stage's copy
    * - ``nbr_recon_above``
      - in
      - ``bly_above_t``
@@ -363,10 +440,6 @@ Ports
      - out
      - ``bly_bottom_t``
      - committed bottom row at count 433
-   * - ``recon_obs_*``
-     - out
-     - see above
-     - observation port
 
 Checker
 ^^^^^^^
@@ -378,7 +451,8 @@ Checker
 - the luma lane is done by count 344 and the chroma lane by count 144, with its rows written,
 - the fallback offsets are sent exactly once per slot, at count 32,
 - ``ec_recon_commit_valid`` arrives exactly at count 432 of a slot with a token,
-- the bottom row and the observation port are valid exactly once per slot, at count 433,
+- the bottom row is valid exactly once per slot, at count 433,
+- at most one reader requests the copy's read port in a cycle, and only in a slot with a token,
 - no level row or TU is sent outside a slot with a token,
 - no transform unit stalls and no queue overflows,
 - the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (18) cycles after its issue, counting
@@ -398,7 +472,8 @@ transforms, so planar, angular and MTS need no change in the lanes. The followin
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
 its issue to its last reconstructed beat. The latencies of its units are 7 cycles for the predictor,
-13 for each transform and 3 each for the quantizer and the dequantizer, and the lane adds 3.
+13 for each transform and 3 each for the quantizer and the dequantizer. The lane adds 6, of which
+2 wait for the original beat and 1 reads the park.
 
 .. list-table::
    :header-rows: 1
@@ -407,13 +482,13 @@ its issue to its last reconstructed beat. The latencies of its units are 7 cycle
      - cycles
      - window
    * - 16x16 luma
-     - 87
-     - 320
+     - 90
+     - 316
    * - 8x8 luma
-     - 51
-     - 80
+     - 54
+     - 76
    * - 8x8 chroma
-     - 51
+     - 54
      - 60
    * - 4x4 luma, in the loop
      - 18
@@ -454,8 +529,14 @@ fallback offsets and committed reconstruction. The testbench drives slots back t
 
 - every level row and every TU notice, in coding order,
 - the fallback offsets at count 32,
-- the observation port and the bottom row at count 433,
-- the left column carried from each committed CTU to the next.
+- the CTU rebuilt by the testbench monitor and the bottom row at count 433,
+- the left column carried from each committed CTU to the next,
+- the raw references of every luma TU at its issue (corner, above and left runs and their
+  availability flags) against the reference's own gather, wherever the reference marks a sample
+  available. This covers the corner of every inner block, which DC prediction never uses.
+
+The testbench writes the entry of CTU ``k`` into the stage's copy once the slot of CTU ``k - 4`` is
+over, one row per cycle as fetch does.
 
 The draws cover the three bit depths, 4:2:0 and 4:0:0, every QP of the bit depth, all partitions
 including a fully split CTU at the left picture edge with no neighbours, rows with and without the

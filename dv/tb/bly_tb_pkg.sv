@@ -384,7 +384,7 @@ package bly_tb_pkg;
   endclass
 
   // OBSERVED CTU
-  // One committed CTU as the reconstruct stage shows it on its observation port.
+  // One committed CTU as the reconstruction monitor rebuilds it.
   class bly_tb_ctu;
     longint unsigned cycle;
     bly_token_t token;

@@ -137,16 +137,49 @@ module bly_tb_top;
   );
 
   // INTERNAL PROBES
-  // Only the unit signals named in the microarchitecture document are probed.
-  bind bly_recon_stage bly_tb_recon_monitor recon_monitor (
-      .clk     (clk),
-      .valid   (recon_obs_valid),
-      .token   (recon_obs_token),
-      .fallback(recon_obs_fallback),
-      .luma    (recon_obs_luma),
-      .cb      (recon_obs_cb),
-      .cr      (recon_obs_cr)
+  // Only the unit signals named in the microarchitecture document are probed, and the
+  // reconstruction writes of the reconstruct lanes.
+  logic                                 recon_obs_valid;
+  bly_token_t                           recon_obs_token;
+  logic                                 recon_obs_fallback;
+  bly_sample_t [  CTU_LUMA_SAMPLES-1:0] recon_obs_luma;
+  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] recon_obs_cb;
+  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] recon_obs_cr;
+
+  bly_tb_recon_monitor recon_monitor (
+      .clk           (clk),
+      .rst_n         (dut.core_rst_n),
+      .slot          (dut.u_recon_stage.seq_recon_slot),
+      .commit        (dut.u_recon_stage.ec_recon_commit),
+      .luma_valid    (dut.u_recon_stage.u_luma.rebuilt_valid),
+      .luma_tu       (dut.u_recon_stage.u_luma.rebuilt_tu),
+      .luma_beat     (dut.u_recon_stage.u_luma.rebuilt_beat),
+      .luma_samples  (dut.u_recon_stage.u_luma.rebuilt_samples),
+      .chroma_valid  (dut.u_recon_stage.u_chroma.rebuilt_valid),
+      .chroma_tu     (dut.u_recon_stage.u_chroma.rebuilt_tu),
+      .chroma_beat   (dut.u_recon_stage.u_chroma.rebuilt_beat),
+      .chroma_samples(dut.u_recon_stage.u_chroma.rebuilt_samples),
+      .flat          (dut.u_recon_stage.fallback_top_flat),
+      .obs_valid     (recon_obs_valid),
+      .obs_token     (recon_obs_token),
+      .obs_fallback  (recon_obs_fallback),
+      .obs_luma      (recon_obs_luma),
+      .obs_cb        (recon_obs_cb),
+      .obs_cr        (recon_obs_cr)
   );
+
+  always @(posedge clk) begin
+    if (recon_obs_valid) begin
+      automatic bly_tb_ctu ctu = new();
+      ctu.cycle = cycle;
+      ctu.token = recon_obs_token;
+      ctu.fallback = recon_obs_fallback;
+      foreach (ctu.luma[i]) ctu.luma[i] = recon_obs_luma[i];
+      foreach (ctu.cb[i]) ctu.cb[i] = recon_obs_cb[i];
+      foreach (ctu.cr[i]) ctu.cr[i] = recon_obs_cr[i];
+      observed_ctus.push_back(ctu);
+    end
+  end
 
   bly_tb_stage_probe #(
       .NAME("fetch")

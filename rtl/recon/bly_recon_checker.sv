@@ -13,7 +13,10 @@ module bly_recon_checker
     input logic                              recon_ec_level_valid,
     input logic                              recon_ec_tu_valid,
     input logic                              recon_nbr_bottom_valid,
-    input logic                              recon_obs_valid,
+    input logic                              loop_copy_read,
+    input logic                              fallback_copy_read,
+    input logic                              chroma_copy_read,
+    input logic                              engine_copy_read,
     input logic                              luma_check_issue,
     input logic                              luma_check_engine_busy,
     input logic                              luma_check_rows_pending,
@@ -56,10 +59,7 @@ module bly_recon_checker
 
   a_handoff_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    recon_obs_valid == (busy && (count == SLOT_COUNT_W'(HANDOFF_COUNT))));
-
-  a_bottom_with_observation :
-  assert property (@(posedge clk) disable iff (!rst_n) recon_nbr_bottom_valid == recon_obs_valid);
+    recon_nbr_bottom_valid == (busy && (count == SLOT_COUNT_W'(HANDOFF_COUNT))));
 
   a_levels_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,6 +116,18 @@ module bly_recon_checker
     busy && (count == SLOT_COUNT_W'(CHROMA_DONE_COUNT)) |->
         !chroma_check_engine_busy && !chroma_check_rows_pending);
 
+  // CTU COPY READ PORT
+  // Every reader expects its beat exactly PLANE_READ_LATENCY cycles after its request, so a
+  // request that loses the port would leave its beat late.
+  a_copy_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {loop_copy_read, fallback_copy_read, chroma_copy_read, engine_copy_read}
+  ));
+
+  a_copy_read_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_copy_read || fallback_copy_read || chroma_copy_read || engine_copy_read |-> busy);
+
   // QUEUES AND STALLS
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n) !luma_check_stall && !chroma_check_stall);
@@ -137,7 +149,10 @@ bind bly_recon_stage bly_recon_checker u_recon_checker (
     .recon_ec_level_valid     (recon_ec_level_valid),
     .recon_ec_tu_valid        (recon_ec_tu_valid),
     .recon_nbr_bottom_valid   (recon_nbr_bottom_valid),
-    .recon_obs_valid          (recon_obs_valid),
+    .loop_copy_read           (luma_top_loop_read),
+    .fallback_copy_read       (fallback_top_read),
+    .chroma_copy_read         (chroma_top_read),
+    .engine_copy_read         (luma_top_engine_read),
     .luma_check_issue         (luma_check_issue),
     .luma_check_engine_busy   (luma_check_engine_busy),
     .luma_check_rows_pending  (luma_check_rows_pending),

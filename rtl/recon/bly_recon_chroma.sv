@@ -4,30 +4,35 @@ module bly_recon_chroma
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      top_chroma_busy,
-    input  logic             [      SLOT_COUNT_W-1:0] top_chroma_count,
-    input  bly_token_t                                top_chroma_token,
-    input  bly_depth_e                                top_chroma_depth,
-    input  logic                                      top_chroma_420,
-    input  bly_decision_t                             decide_recon_decision,
-    input  bly_ctu_samples_t                          ctubuf_recon_entry,
-    input  bly_above_t                                nbr_recon_above,
-    input  bly_sample_t      [   CTU_CHROMA_SIZE-1:0] top_chroma_left_cb,
-    input  bly_sample_t      [   CTU_CHROMA_SIZE-1:0] top_chroma_left_cr,
-    input  logic                                      top_chroma_rows_ready,
-    output logic                                      chroma_top_level_valid,
-    output bly_level_row_t                            chroma_top_level_row,
-    output logic                                      chroma_top_tu_valid,
-    output bly_tu_desc_t                              chroma_top_tu,
-    output bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] chroma_top_cb,
-    output bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] chroma_top_cr,
-    output logic                                      chroma_check_issue,
-    output logic                                      chroma_check_engine_busy,
-    output logic                                      chroma_check_rows_pending,
-    output logic                                      chroma_check_stall,
-    output logic                                      chroma_check_overflow
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  rst_warn,
+    input  logic                                  top_chroma_busy,
+    input  logic            [   SLOT_COUNT_W-1:0] top_chroma_count,
+    input  bly_token_t                            top_chroma_token,
+    input  bly_depth_e                            top_chroma_depth,
+    input  logic                                  top_chroma_420,
+    input  bly_decision_t                         decide_recon_decision,
+    input  bly_above_t                            nbr_recon_above,
+    input  bly_sample_t     [CTU_CHROMA_SIZE-1:0] top_chroma_left_cb,
+    input  bly_sample_t     [CTU_CHROMA_SIZE-1:0] top_chroma_left_cr,
+    input  logic                                  top_chroma_rows_ready,
+    output logic                                  chroma_top_read,
+    output bly_plane_addr_t                       chroma_top_addr,
+    input  beat_samples_t                         top_chroma_original,
+    output logic                                  chroma_top_level_valid,
+    output bly_level_row_t                        chroma_top_level_row,
+    output logic                                  chroma_top_tu_valid,
+    output bly_tu_desc_t                          chroma_top_tu,
+    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cb,
+    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cr,
+    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_right_cb,
+    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_right_cr,
+    output logic                                  chroma_check_issue,
+    output logic                                  chroma_check_engine_busy,
+    output logic                                  chroma_check_rows_pending,
+    output logic                                  chroma_check_stall,
+    output logic                                  chroma_check_overflow
 );
 
   // ISSUE
@@ -86,16 +91,11 @@ module bly_recon_chroma
 
   // TU ENGINE
   bly_recon_tu_t                                 current_tu;
+  logic                                          original_read;
   beat_index_t                                   original_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              original;
-  logic                                          pred_valid;
-  beat_index_t                                   pred_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              pred;
-  beat_index_t                                   parked_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              parked;
   logic                                          recon_valid;
   beat_index_t                                   recon_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              recon_samples;
+  beat_samples_t                                 recon_samples;
   logic                                          level_valid;
   logic                                          level_last;
   beat_index_t                                   level_beat;
@@ -107,9 +107,12 @@ module bly_recon_chroma
     if (issue) current_tu <= next_tu;
   end
 
-  bly_recon_tu u_tu (
+  bly_recon_tu #(
+      .PARK_BEATS(CHROMA_PARK_BEATS)
+  ) u_tu (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .rst_warn             (rst_warn),
       .lane_tu_issue        (issue),
       .lane_tu_tu           (next_tu),
       .lane_tu_ref          (next_ref),
@@ -118,13 +121,9 @@ module bly_recon_chroma
       .lane_tu_depth        (top_chroma_depth),
       .tu_lane_busy         (chroma_check_engine_busy),
       .tu_lane_done         (engine_done),
+      .tu_lane_original_read(original_read),
       .tu_lane_original_beat(original_beat),
-      .lane_tu_original     (original),
-      .tu_lane_pred_valid   (pred_valid),
-      .tu_lane_pred_beat    (pred_beat),
-      .tu_lane_pred         (pred),
-      .tu_lane_parked_beat  (parked_beat),
-      .lane_tu_parked       (parked),
+      .lane_tu_original     (top_chroma_original),
       .tu_lane_recon_valid  (recon_valid),
       .tu_lane_recon_beat   (recon_beat),
       .tu_lane_recon        (recon_samples),
@@ -136,36 +135,46 @@ module bly_recon_chroma
       .tu_lane_stall        (chroma_check_stall)
   );
 
-  // RECONSTRUCTION BUFFERS
-  // An 8x8 beat holds two whole rows, so beat b covers samples 16 b to 16 b + 15 of the plane.
-  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] cb;
-  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] cr;
-
-  assign chroma_top_cb = cb;
-  assign chroma_top_cr = cr;
+  // ORIGINAL READS
+  // Beat b holds rows 2 b and 2 b + 1 of the component, Cb at x 0 and Cr at x 8 of the copy.
+  assign chroma_top_read = original_read;
 
   always_comb begin
-    for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
-      if (current_tu.comp == COMP_CR) begin
-        original[lane] = ctubuf_recon_entry.cr[int'(original_beat[1:0])*BEAT_SAMPLES+lane];
-        parked[lane]   = cr[int'(parked_beat[1:0])*BEAT_SAMPLES+lane];
-      end else begin
-        original[lane] = ctubuf_recon_entry.cb[int'(original_beat[1:0])*BEAT_SAMPLES+lane];
-        parked[lane]   = cb[int'(parked_beat[1:0])*BEAT_SAMPLES+lane];
-      end
-    end
+    chroma_top_addr.shape = PLANE_BEAT8;
+    chroma_top_addr.x = (current_tu.comp == COMP_CR) ? 4'd8 : 4'd0;
+    chroma_top_addr.y = PLANE_ROW_W'(PLANE_CHROMA_ROW) + PLANE_ROW_W'({original_beat[1:0], 1'b0});
   end
 
+  // BOUNDARY REGISTERS
+  // Only the commit reads them, for the next CTU's left column and the line store.
+  logic                                rebuilt_valid;
+  bly_recon_tu_t                       rebuilt_tu;
+  beat_index_t                         rebuilt_beat;
+  beat_samples_t                       rebuilt_samples;
+  bly_sample_t   [CTU_CHROMA_SIZE-1:0] bottom_cb;
+  bly_sample_t   [CTU_CHROMA_SIZE-1:0] bottom_cr;
+  bly_sample_t   [CTU_CHROMA_SIZE-1:0] right_cb;
+  bly_sample_t   [CTU_CHROMA_SIZE-1:0] right_cr;
+
+  assign rebuilt_valid        = recon_valid;
+  assign rebuilt_tu           = current_tu;
+  assign rebuilt_beat         = recon_beat;
+  assign rebuilt_samples      = recon_samples;
+  assign chroma_top_bottom_cb = bottom_cb;
+  assign chroma_top_bottom_cr = bottom_cr;
+  assign chroma_top_right_cb  = right_cb;
+  assign chroma_top_right_cr  = right_cr;
+
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
-      if (pred_valid && current_tu.comp == COMP_CR)
-        cr[int'(pred_beat[1:0])*BEAT_SAMPLES+lane] <= pred[lane];
-      if (pred_valid && current_tu.comp != COMP_CR)
-        cb[int'(pred_beat[1:0])*BEAT_SAMPLES+lane] <= pred[lane];
-      if (recon_valid && current_tu.comp == COMP_CR)
-        cr[int'(recon_beat[1:0])*BEAT_SAMPLES+lane] <= recon_samples[lane];
-      if (recon_valid && current_tu.comp != COMP_CR)
-        cb[int'(recon_beat[1:0])*BEAT_SAMPLES+lane] <= recon_samples[lane];
+    if (rebuilt_valid && rebuilt_tu.comp != COMP_CR) begin
+      if (rebuilt_beat[1:0] == 2'd3) bottom_cb <= rebuilt_samples[BEAT_SAMPLES-1:CTU_CHROMA_SIZE];
+      right_cb[{rebuilt_beat[1:0], 1'b0}] <= rebuilt_samples[CTU_CHROMA_SIZE-1];
+      right_cb[{rebuilt_beat[1:0], 1'b1}] <= rebuilt_samples[BEAT_SAMPLES-1];
+    end
+    if (rebuilt_valid && rebuilt_tu.comp == COMP_CR) begin
+      if (rebuilt_beat[1:0] == 2'd3) bottom_cr <= rebuilt_samples[BEAT_SAMPLES-1:CTU_CHROMA_SIZE];
+      right_cr[{rebuilt_beat[1:0], 1'b0}] <= rebuilt_samples[CTU_CHROMA_SIZE-1];
+      right_cr[{rebuilt_beat[1:0], 1'b1}] <= rebuilt_samples[BEAT_SAMPLES-1];
     end
   end
 
@@ -193,8 +202,7 @@ module bly_recon_chroma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{engine_done, top_chroma_token, decide_recon_decision, ctubuf_recon_entry,
-                    nbr_recon_above, current_tu, original_beat, pred_beat, parked_beat,
-                    recon_beat};
+  assign unused = ^{engine_done, top_chroma_token, decide_recon_decision, nbr_recon_above,
+                    current_tu, original_beat, recon_beat, rebuilt_beat, rebuilt_tu};
 
 endmodule

@@ -3,33 +3,36 @@ module bly_recon_fallback
   import bly_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    top_fallback_busy,
-    input  logic             [    SLOT_COUNT_W-1:0] top_fallback_count,
-    input  bly_depth_e                              top_fallback_depth,
-    input  logic                                    top_fallback_chroma_420,
-    input  logic                                    top_fallback_above_available,
-    input  logic                                    top_fallback_left_available,
-    input  bly_ctu_samples_t                        ctubuf_recon_entry,
-    input  bly_above_t                              nbr_recon_above,
-    input  bly_sample_t      [        CTU_SIZE-1:0] top_fallback_left_luma,
-    input  bly_sample_t      [ CTU_CHROMA_SIZE-1:0] top_fallback_left_cb,
-    input  bly_sample_t      [ CTU_CHROMA_SIZE-1:0] top_fallback_left_cr,
-    output logic                                    recon_ec_fallback_valid,
-    output bly_fallback_t                           recon_ec_fallback,
-    output bly_sample_t      [FALLBACK_OFFSETS-1:0] fallback_top_flat
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   top_fallback_busy,
+    input  logic            [    SLOT_COUNT_W-1:0] top_fallback_count,
+    input  bly_depth_e                             top_fallback_depth,
+    input  logic                                   top_fallback_chroma_420,
+    input  logic                                   top_fallback_above_available,
+    input  logic                                   top_fallback_left_available,
+    output logic                                   fallback_top_read,
+    output bly_plane_addr_t                        fallback_top_addr,
+    input  beat_samples_t                          top_fallback_original,
+    input  bly_above_t                             nbr_recon_above,
+    input  bly_sample_t     [        CTU_SIZE-1:0] top_fallback_left_luma,
+    input  bly_sample_t     [ CTU_CHROMA_SIZE-1:0] top_fallback_left_cb,
+    input  bly_sample_t     [ CTU_CHROMA_SIZE-1:0] top_fallback_left_cr,
+    output logic                                   recon_ec_fallback_valid,
+    output bly_fallback_t                          recon_ec_fallback,
+    output bly_sample_t     [FALLBACK_OFFSETS-1:0] fallback_top_flat
 );
 
   // SCHEDULE
-  localparam int BLOCK_ROWS = 8;
   localparam int EDGE_COUNT = NBR_READY_COUNT;
   localparam int DC_COUNT = EDGE_COUNT + 1;
-  localparam int MEAN_COUNT = EDGE_COUNT + 2;
-  localparam int QUANT_COUNT = EDGE_COUNT + 3;
-  localparam int FLAT_COUNT = EDGE_COUNT + 4;
+  localparam int SUMS_COUNT = FALLBACK_READ_ROWS + PLANE_READ_LATENCY + 1;  // block sums final
+  localparam int MEAN_COUNT = SUMS_COUNT;
+  localparam int QUANT_COUNT = MEAN_COUNT + 1;
+  localparam int FLAT_COUNT = MEAN_COUNT + 2;
 
   // WIDTHS
+  localparam int HALF_ROW = PLANE_LANES / 2;
   localparam int ROW_SUM_W = SAMPLE_W + 3;
   localparam int BLOCK_SUM_W = SAMPLE_W + 6;
   localparam int EDGE_SUM_W = SAMPLE_W + 5;
@@ -62,20 +65,6 @@ module bly_recon_fallback
     endcase
   endfunction
 
-  // Sample (row, column) of an 8x8 block: luma quadrants in z-order, then Cb and Cr.
-  function automatic bly_sample_t block_sample(input bly_sample_t [CTU_LUMA_SAMPLES-1:0] luma,
-                                               input bly_sample_t [CTU_CHROMA_SAMPLES-1:0] cb,
-                                               input bly_sample_t [CTU_CHROMA_SAMPLES-1:0] cr,
-                                               input int block, input int row, input int column);
-    int quadrant_x;
-    int quadrant_y;
-    quadrant_x = (block % 2) * CTU_CHROMA_SIZE;
-    quadrant_y = (block / 2) * CTU_CHROMA_SIZE;
-    if (block == CB_BLOCK) return cb[row*CTU_CHROMA_SIZE+column];
-    if (block == CR_BLOCK) return cr[row*CTU_CHROMA_SIZE+column];
-    return luma[(quadrant_y+row)*CTU_SIZE+quadrant_x+column];
-  endfunction
-
   // DC of one component after substitution of a missing side by the first sample of the other.
   function automatic bly_sample_t dc_value(
       input edge_sum_t above_sum, input edge_sum_t left_sum, input bly_sample_t above_first,
@@ -91,51 +80,62 @@ module bly_recon_fallback
     return bly_sample_t'(total >> (log2_size + 1));
   endfunction
 
-  // ROW SUMS OF THE ORIGINAL BLOCKS
-  logic                                row_valid_s1;
-  logic                                row_first_s1;
-  row_sum_t   [  FALLBACK_OFFSETS-1:0] row_sum_s1;
-  block_sum_t [  FALLBACK_OFFSETS-1:0] block_sum_s2;
-  logic       [$clog2(BLOCK_ROWS)-1:0] row_index;
+  // COPY READS
+  // Rows 0 to 23 of the entry are read at counts 0 to 23, before any other reader of the copy
+  // starts. A row holds one row of two luma blocks or of the Cb and Cr blocks.
+  logic [PLANE_READ_LATENCY-1:0] read_valid;
+  logic [PLANE_ROW_W-1:0] read_row[PLANE_READ_LATENCY];
 
-  assign row_index = top_fallback_count[$clog2(BLOCK_ROWS)-1:0];
+  assign fallback_top_read = top_fallback_busy &&
+      (top_fallback_count < SLOT_COUNT_W'(FALLBACK_READ_ROWS));
+  assign fallback_top_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(top_fallback_count), x: 4'd0};
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_valid_s1 <= 1'b0;
-      row_first_s1 <= 1'b0;
-    end else begin
-      row_valid_s1 <= top_fallback_busy && (top_fallback_count < SLOT_COUNT_W'(BLOCK_ROWS));
-      row_first_s1 <= top_fallback_busy && (top_fallback_count == '0);
-    end
+    if (!rst_n) read_valid <= '0;
+    else read_valid <= {read_valid[PLANE_READ_LATENCY-2:0], fallback_top_read};
   end
 
   always_ff @(posedge clk) begin
-    if (top_fallback_busy && (top_fallback_count < SLOT_COUNT_W'(BLOCK_ROWS))) begin
-      for (int block = 0; block < FALLBACK_OFFSETS; block++) begin
+    read_row[0] <= fallback_top_addr.y;
+    for (int stage = 1; stage < PLANE_READ_LATENCY; stage++) read_row[stage] <= read_row[stage-1];
+  end
+
+  // ROW SUMS
+  logic                              row_valid_s1;
+  logic       [     PLANE_ROW_W-1:0] row_s1;
+  row_sum_t   [                 1:0] row_sum_s1;  // left and right half of the row
+  block_sum_t [FALLBACK_OFFSETS-1:0] block_sum_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_valid_s1 <= 1'b0;
+    else row_valid_s1 <= read_valid[PLANE_READ_LATENCY-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid[PLANE_READ_LATENCY-1]) begin
+      for (int half = 0; half < 2; half++) begin
         row_sum_t sum;
         sum = '0;
-        for (int column = 0; column < BLOCK_ROWS; column++) begin
-          sum = sum + row_sum_t'(block_sample(
-            ctubuf_recon_entry.luma,
-            ctubuf_recon_entry.cb,
-            ctubuf_recon_entry.cr,
-            block,
-            int'(row_index),
-            column
-          ));
+        for (int lane = 0; lane < HALF_ROW; lane++) begin
+          sum = sum + row_sum_t'(top_fallback_original[half*HALF_ROW+lane]);
         end
-        row_sum_s1[block] <= sum;
+        row_sum_s1[half] <= sum;
       end
+      row_s1 <= read_row[PLANE_READ_LATENCY-1];
     end
   end
 
   // BLOCK SUMS
+  // Luma blocks are numbered in z-order, so row y feeds blocks 2 (y div 8) and 2 (y div 8) + 1,
+  // and a chroma row feeds Cb and Cr.
   always_ff @(posedge clk) begin
     if (row_valid_s1) begin
-      for (int block = 0; block < FALLBACK_OFFSETS; block++) begin
-        if (row_first_s1) block_sum_s2[block] <= block_sum_t'(row_sum_s1[block]);
-        else block_sum_s2[block] <= block_sum_s2[block] + block_sum_t'(row_sum_s1[block]);
+      for (int half = 0; half < 2; half++) begin
+        int block;
+        block = (row_s1 >= PLANE_ROW_W'(PLANE_CHROMA_ROW)) ? CB_BLOCK + half
+                                                          : 2 * int'(row_s1[3]) + half;
+        if (row_s1[2:0] == 3'd0) block_sum_s2[block] <= block_sum_t'(row_sum_s1[half]);
+        else block_sum_s2[block] <= block_sum_s2[block] + block_sum_t'(row_sum_s1[half]);
       end
     end
   end
@@ -317,10 +317,5 @@ module bly_recon_fallback
       recon_ec_fallback.offset[block] = offset_s4[block];
     end
   end
-
-  // The original left column of the entry is for search and decide only.
-  logic unused;
-  assign unused = ^{ctubuf_recon_entry.left_luma, ctubuf_recon_entry.left_cb,
-                    ctubuf_recon_entry.left_cr};
 
 endmodule

@@ -4,26 +4,26 @@ module bly_recon_loop4
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              luma_loop_issue,
-    input  bly_recon_tu_t                                     luma_loop_tu,
-    input  bly_token_t                                        luma_loop_token,
-    input  bly_depth_e                                        luma_loop_depth,
-    input  bly_sample_t   [CTU_LUMA_SAMPLES-1:0]              luma_loop_original,
-    input  bly_sample_t   [      3*CTU_SIZE-1:0]              luma_loop_above,
-    input  bly_sample_t   [        CTU_SIZE-1:0]              luma_loop_left,
-    input  bly_sample_t   [CTU_LUMA_SAMPLES-1:0]              luma_loop_recon,
-    output logic                                              loop_luma_busy,
-    output bly_recon_tu_t                                     loop_luma_tu,
-    output logic                                              loop_luma_write_valid,
-    output bly_sample_t   [  BLOCK4_SAMPLES-1:0]              loop_luma_write_samples,
-    output logic                                              loop_luma_level_valid,
-    output logic          [  BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] loop_luma_level,
-    output logic                                              loop_luma_done
+    input logic clk,
+    input logic rst_n,
+    input logic luma_loop_issue,
+    input bly_recon_tu_t luma_loop_tu,
+    input bly_token_t luma_loop_token,
+    input bly_depth_e luma_loop_depth,
+    input bly_sample_t [LOOP4_REFS-1:0] luma_loop_above,  // from (x0, y0 - 1)
+    input bly_sample_t [LOOP4_REFS-1:0] luma_loop_left,  // from (x0 - 1, y0)
+    input bly_sample_t luma_loop_corner,
+    input beat_samples_t luma_loop_original,  // cycle 2
+    output logic loop_luma_busy,
+    output bly_recon_tu_t loop_luma_tu,
+    output logic loop_luma_write_valid,
+    output bly_sample_t [BLOCK4_SAMPLES-1:0] loop_luma_write_samples,
+    output logic loop_luma_level_valid,
+    output logic [BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] loop_luma_level,
+    output logic loop_luma_done
 );
 
-  localparam int REF_COUNT = BLOCK4_SIZE + 1;  // near run and the first sample of the far run
+  localparam int REF_COUNT = LOOP4_REFS;
   localparam int DC_SUM_W = SAMPLE_W + 4;
   localparam int PRED_SUM_W = SAMPLE_W + 3;
   localparam int QUANT_SCALE_W = 15;
@@ -118,36 +118,18 @@ module bly_recon_loop4
 
   // REFERENCE GATHER
   // DC needs the near run of each side, and the first sample of each far run feeds substitution.
-  bly_sample_t [REF_COUNT-1:0] gather_above;
-  bly_sample_t [REF_COUNT-1:0] gather_left;
-  bly_sample_t                 gather_corner;
-  logic        [          1:0] gather_above_ok;  // near run, far run
-  logic        [          1:0] gather_left_ok;
-  logic                        gather_corner_ok;
+  // The lane hands over the samples, and the loop decides their availability.
+  logic [1:0] gather_above_ok;  // near run, far run
+  logic [1:0] gather_left_ok;
+  logic       gather_corner_ok;
 
   always_comb begin
     logic [1:0] block_x;
     logic [1:0] block_y;
     logic [BLOCK4_INDEX_W-1:0] own;
-    int x0;
-    int y0;
-    block_x       = luma_loop_tu.x0[3:2];
-    block_y       = luma_loop_tu.y0[3:2];
-    own           = block4_z(block_x, block_y);
-    x0            = int'(luma_loop_tu.x0);
-    y0            = int'(luma_loop_tu.y0);
-    gather_above  = '0;
-    gather_left   = '0;
-    gather_corner = '0;
-
-    for (int i = 0; i < REF_COUNT; i++) begin
-      if (block_y == '0) gather_above[i] = luma_loop_above[CTU_SIZE+x0+i];
-      else if (x0 + i < CTU_SIZE) gather_above[i] = luma_loop_recon[(y0-1)*CTU_SIZE+x0+i];
-      if (y0 + i < CTU_SIZE) begin
-        if (block_x == '0) gather_left[i] = luma_loop_left[y0+i];
-        else gather_left[i] = luma_loop_recon[(y0+i)*CTU_SIZE+x0-1];
-      end
-    end
+    block_x = luma_loop_tu.x0[3:2];
+    block_y = luma_loop_tu.y0[3:2];
+    own     = block4_z(block_x, block_y);
 
     if (block_y == '0) begin
       gather_above_ok[0] = luma_loop_token.above_available;
@@ -167,16 +149,12 @@ module bly_recon_loop4
     end
 
     if (block_x == '0 && block_y == '0) begin
-      gather_corner    = luma_loop_above[CTU_SIZE-1];
       gather_corner_ok = luma_loop_token.above_available && luma_loop_token.left_available;
     end else if (block_x == '0) begin
-      gather_corner    = luma_loop_left[y0-1];
       gather_corner_ok = luma_loop_token.left_available;
     end else if (block_y == '0) begin
-      gather_corner    = luma_loop_above[CTU_SIZE+x0-1];
       gather_corner_ok = luma_loop_token.above_available;
     end else begin
-      gather_corner    = luma_loop_recon[(y0-1)*CTU_SIZE+x0-1];
       gather_corner_ok = 1'b1;
     end
   end
@@ -190,9 +168,9 @@ module bly_recon_loop4
 
   always_ff @(posedge clk) begin
     if (luma_loop_issue) begin
-      above_s1     <= gather_above;
-      left_s1      <= gather_left;
-      corner_s1    <= gather_corner;
+      above_s1     <= luma_loop_above;
+      left_s1      <= luma_loop_left;
+      corner_s1    <= luma_loop_corner;
       above_ok_s1  <= gather_above_ok;
       left_ok_s1   <= gather_left_ok;
       corner_ok_s1 <= gather_corner_ok;
@@ -245,8 +223,9 @@ module bly_recon_loop4
 
   // PREDICTION AND RESIDUAL
   // Only DC is predicted in this release, so the luma mode in the TU record is not decoded yet.
-  // The prediction is parked in the block's own area of the reconstruction buffer.
+  // The prediction is parked in the loop until the residual returns.
   bly_sample_t [BLOCK4_SAMPLES-1:0] prediction;
+  bly_sample_t [BLOCK4_SAMPLES-1:0] parked_s3;
 
   always_comb begin
     logic [PRED_SUM_W-1:0] dc_times3;
@@ -265,15 +244,11 @@ module bly_recon_loop4
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
+      parked_s3 <= prediction;
       for (int y = 0; y < BLOCK4_SIZE; y++) begin
         for (int x = 0; x < BLOCK4_SIZE; x++) begin
-          bly_sample_t original;
-          original = luma_loop_original[(int'(tu.y0)+y)*CTU_SIZE+int'(tu.x0)+x];
-          residual_s3[y][x] <= RESID_W'($signed(
-              {1'b0, original}
-          ) - $signed(
-              {1'b0, prediction[y*BLOCK4_SIZE+x]}
-          ));
+          residual_s3[y][x] <= RESID_W'($signed({1'b0, luma_loop_original[y*BLOCK4_SIZE+x]}) -
+                                        $signed({1'b0, prediction[y*BLOCK4_SIZE+x]}));
         end
       end
     end
@@ -450,9 +425,8 @@ module bly_recon_loop4
     for (int y = 0; y < BLOCK4_SIZE; y++) begin
       for (int x = 0; x < BLOCK4_SIZE; x++) begin
         logic signed [RECON_SUM_W-1:0] sum;
-        bly_sample_t parked;
-        parked = luma_loop_recon[(int'(tu.y0)+y)*CTU_SIZE+int'(tu.x0)+x];
-        sum = $signed(RECON_SUM_W'(parked)) + RECON_SUM_W'($signed(residual_s17[y][x]));
+        sum = $signed(RECON_SUM_W'(parked_s3[y*BLOCK4_SIZE+x])) +
+            RECON_SUM_W'($signed(residual_s17[y][x]));
         if (sum < 0) rebuilt[y*BLOCK4_SIZE+x] = '0;
         else if (sum > $signed(RECON_SUM_W'(depth_max(depth))))
           rebuilt[y*BLOCK4_SIZE+x] = depth_max(depth);
@@ -461,8 +435,8 @@ module bly_recon_loop4
     end
   end
 
-  assign loop_luma_write_valid   = valid_s2 || valid_s17;
-  assign loop_luma_write_samples = valid_s17 ? rebuilt : prediction;
+  assign loop_luma_write_valid   = valid_s17;
+  assign loop_luma_write_samples = rebuilt;
   assign loop_luma_done          = valid_s17;
 
   // Only some fields of the token are read here.

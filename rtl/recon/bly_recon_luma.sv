@@ -4,32 +4,38 @@ module bly_recon_luma
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    top_luma_busy,
-    input  logic             [    SLOT_COUNT_W-1:0] top_luma_count,
-    input  bly_token_t                              top_luma_token,
-    input  bly_depth_e                              top_luma_depth,
-    input  logic                                    top_luma_mts_en,
-    input  bly_decision_t                           decide_recon_decision,
-    input  bly_ctu_samples_t                        ctubuf_recon_entry,
-    input  bly_above_t                              nbr_recon_above,
-    input  bly_sample_t      [        CTU_SIZE-1:0] top_luma_left,
-    input  logic                                    top_luma_rows_ready,
-    output logic                                    luma_top_level_valid,
-    output bly_level_row_t                          luma_top_level_row,
-    output logic                                    luma_top_tu_valid,
-    output bly_tu_desc_t                            luma_top_tu,
-    output bly_sample_t      [CTU_LUMA_SAMPLES-1:0] luma_top_recon,
-    output logic                                    luma_check_issue,
-    output logic                                    luma_check_engine_busy,
-    output logic                                    luma_check_rows_pending,
-    output logic                                    luma_check_stall,
-    output logic                                    luma_check_overflow,
-    output logic                                    luma_check_loop_issue,
-    output logic                                    luma_check_loop_done,
-    output bly_luma_mode_t                          luma_check_loop_mode,
-    output bly_mts_t                                luma_check_loop_mts
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               rst_warn,
+    input  logic                               top_luma_busy,
+    input  logic            [SLOT_COUNT_W-1:0] top_luma_count,
+    input  bly_token_t                         top_luma_token,
+    input  bly_depth_e                         top_luma_depth,
+    input  logic                               top_luma_mts_en,
+    input  bly_decision_t                      decide_recon_decision,
+    input  bly_above_t                         nbr_recon_above,
+    input  bly_sample_t     [    CTU_SIZE-1:0] top_luma_left,
+    input  logic                               top_luma_rows_ready,
+    output logic                               luma_top_loop_read,
+    output bly_plane_addr_t                    luma_top_loop_addr,
+    output logic                               luma_top_engine_read,
+    output bly_plane_addr_t                    luma_top_engine_addr,
+    input  beat_samples_t                      top_luma_original,
+    output logic                               luma_top_level_valid,
+    output bly_level_row_t                     luma_top_level_row,
+    output logic                               luma_top_tu_valid,
+    output bly_tu_desc_t                       luma_top_tu,
+    output bly_sample_t     [    CTU_SIZE-1:0] luma_top_bottom,
+    output bly_sample_t     [    CTU_SIZE-1:0] luma_top_right,
+    output logic                               luma_check_issue,
+    output logic                               luma_check_engine_busy,
+    output logic                               luma_check_rows_pending,
+    output logic                               luma_check_stall,
+    output logic                               luma_check_overflow,
+    output logic                               luma_check_loop_issue,
+    output logic                               luma_check_loop_done,
+    output bly_luma_mode_t                     luma_check_loop_mode,
+    output bly_mts_t                           luma_check_loop_mts
 );
 
   // BLOCK TIMER
@@ -63,7 +69,7 @@ module bly_recon_luma
   end
 
   // NEXT TU
-  logic                issue;
+  logic                window_open;
   bly_recon_tu_t       next_tu;
   logic          [1:0] quadrant;
 
@@ -74,17 +80,17 @@ module bly_recon_luma
     next_tu             = '0;
     next_tu.comp        = COMP_Y;
     next_tu.chroma_mode = CHROMA_DC;
-    issue               = 1'b0;
+    window_open         = 1'b0;
     if (!decide_recon_decision.split16) begin
-      issue                = (block == '0);
+      window_open          = (block == '0);
       next_tu.log2_size_m2 = SIZE_16;
     end else if (!decide_recon_decision.split8[quadrant]) begin
-      issue                = (block[1:0] == 2'd0);
+      window_open          = (block[1:0] == 2'd0);
       next_tu.log2_size_m2 = SIZE_8;
       next_tu.x0           = {quadrant[0], 3'd0};
       next_tu.y0           = {quadrant[1], 3'd0};
     end else begin
-      issue                = 1'b1;
+      window_open          = 1'b1;
       next_tu.log2_size_m2 = SIZE_4;
       next_tu.x0           = {block[2], block[0], 2'd0};
       next_tu.y0           = {block[3], block[1], 2'd0};
@@ -92,20 +98,31 @@ module bly_recon_luma
     cu_block          = block4_z(next_tu.x0[3:2], next_tu.y0[3:2]);
     next_tu.luma_mode = decide_recon_decision.luma_mode[cu_block];
     next_tu.mts       = top_luma_mts_en ? decide_recon_decision.mts[cu_block] : '0;
-    issue             = issue && running && (tick == '0);
   end
 
-  // 4x4 CUs go to the dedicated loop, larger TUs to the TU engine.
+  // 4x4 CUs go to the dedicated loop, larger TUs to the TU engine. The engine starts
+  // ENGINE_ISSUE_DELAY cycles into its window, so that its original reads come after those of the
+  // Cb TU issued at the same count.
+  logic issue;
   logic engine_issue;
   logic loop_issue;
 
-  assign engine_issue = issue && (next_tu.log2_size_m2 != SIZE_4);
-  assign loop_issue   = issue && (next_tu.log2_size_m2 == SIZE_4);
+  assign loop_issue = running && window_open && (tick == '0) && (next_tu.log2_size_m2 == SIZE_4);
+  assign engine_issue = running && window_open && (tick == TICK_W'(ENGINE_ISSUE_DELAY)) &&
+      (next_tu.log2_size_m2 != SIZE_4);
+  assign issue = loop_issue || engine_issue;
 
-  // RECONSTRUCTION BUFFER
-  bly_sample_t [CTU_LUMA_SAMPLES-1:0] recon;
+  // BOUNDARY REGISTERS
+  // In z-order the row above a block inside the CTU is the bottom row of the last block rebuilt in
+  // its columns, and the column to its left is the right column of the last block rebuilt in its
+  // rows. Both registers overwrite the above-left corner of an inner block before the block is
+  // predicted, so the bottom-right sample of every inner 4x4 unit is kept separately.
+  bly_sample_t [   CTU_SIZE-1:0]                  bottom_row;
+  bly_sample_t [   CTU_SIZE-1:0]                  right_column;
+  bly_sample_t [CORNER_GRID-1:0][CORNER_GRID-1:0] corners;  // [j][i] holds (4 i + 3, 4 j + 3)
 
-  assign luma_top_recon = recon;
+  assign luma_top_bottom = bottom_row;
+  assign luma_top_right  = right_column;
 
   // RAW REFERENCES
   // Samples inside the CTU are available when their 4x4 block precedes the TU in z-order. Above
@@ -135,7 +152,7 @@ module bly_recon_luma
         above_ok[i] = top_luma_token.above_available &&
             ((x < CTU_SIZE) || ((x < 2 * CTU_SIZE) && !top_luma_token.last_col));
       end else if (x < CTU_SIZE) begin
-        next_ref.above[i] = recon[(int'(next_tu.y0)-1)*CTU_SIZE+x];
+        next_ref.above[i] = bottom_row[x];
         above_ok[i] = (i < size) || (block4_z(2'(x / 4), above_block_y) < own_z);
       end
       if (i >= 2 * size) above_ok[i] = 1'b0;
@@ -151,7 +168,7 @@ module bly_recon_luma
           next_ref.left[i] = top_luma_left[y];
           left_ok[i] = top_luma_token.left_available;
         end else begin
-          next_ref.left[i] = recon[y*CTU_SIZE+int'(next_tu.x0)-1];
+          next_ref.left[i] = right_column[y];
           left_ok[i] = (i < size) || (block4_z(left_block_x, 2'(y / 4)) < own_z);
         end
       end
@@ -168,7 +185,7 @@ module bly_recon_luma
       next_ref.corner   = nbr_recon_above.luma[CTU_SIZE+int'(next_tu.x0)-1];
       next_avail.corner = top_luma_token.above_available;
     end else begin
-      next_ref.corner   = recon[(int'(next_tu.y0)-1)*CTU_SIZE+int'(next_tu.x0)-1];
+      next_ref.corner   = corners[next_tu.y0[3:2]-2'd1][next_tu.x0[3:2]-2'd1];
       next_avail.corner = 1'b1;
     end
 
@@ -180,32 +197,29 @@ module bly_recon_luma
 
   // TU ENGINE
   bly_recon_tu_t                                 current_tu;
+  logic                                          original_read;
   beat_index_t                                   original_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              original;
-  logic                                          pred_valid;
-  beat_index_t                                   pred_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              pred;
-  beat_index_t                                   parked_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              parked;
   logic                                          recon_valid;
   beat_index_t                                   recon_beat;
-  bly_sample_t   [BEAT_SAMPLES-1:0]              recon_samples;
+  beat_samples_t                                 recon_samples;
   logic                                          level_valid;
   logic                                          level_last;
   beat_index_t                                   level_beat;
   bly_recon_tu_t                                 level_tu;
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
   logic                                          engine_done;
-
   logic                                          engine_busy;
 
   always_ff @(posedge clk) begin
     if (engine_issue) current_tu <= next_tu;
   end
 
-  bly_recon_tu u_tu (
+  bly_recon_tu #(
+      .PARK_BEATS(LUMA_PARK_BEATS)
+  ) u_tu (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .rst_warn             (rst_warn),
       .lane_tu_issue        (engine_issue),
       .lane_tu_tu           (next_tu),
       .lane_tu_ref          (next_ref),
@@ -214,13 +228,9 @@ module bly_recon_luma
       .lane_tu_depth        (top_luma_depth),
       .tu_lane_busy         (engine_busy),
       .tu_lane_done         (engine_done),
+      .tu_lane_original_read(original_read),
       .tu_lane_original_beat(original_beat),
-      .lane_tu_original     (original),
-      .tu_lane_pred_valid   (pred_valid),
-      .tu_lane_pred_beat    (pred_beat),
-      .tu_lane_pred         (pred),
-      .tu_lane_parked_beat  (parked_beat),
-      .lane_tu_parked       (parked),
+      .lane_tu_original     (top_luma_original),
       .tu_lane_recon_valid  (recon_valid),
       .tu_lane_recon_beat   (recon_beat),
       .tu_lane_recon        (recon_samples),
@@ -231,6 +241,18 @@ module bly_recon_luma
       .tu_lane_level        (level),
       .tu_lane_stall        (luma_check_stall)
   );
+
+  // A 16x16 beat is one plane row, an 8x8 beat two rows of eight.
+  assign luma_top_engine_read = original_read;
+
+  always_comb begin
+    luma_top_engine_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(original_beat), x: 4'd0};
+    if (current_tu.log2_size_m2 == SIZE_8) begin
+      luma_top_engine_addr.shape = PLANE_BEAT8;
+      luma_top_engine_addr.x = current_tu.x0;
+      luma_top_engine_addr.y = PLANE_ROW_W'(current_tu.y0) + PLANE_ROW_W'({original_beat, 1'b0});
+    end
+  end
 
   // 4X4 LOOP
   logic                                            loop_busy;
@@ -247,10 +269,10 @@ module bly_recon_luma
       .luma_loop_tu           (next_tu),
       .luma_loop_token        (top_luma_token),
       .luma_loop_depth        (top_luma_depth),
-      .luma_loop_original     (ctubuf_recon_entry.luma),
-      .luma_loop_above        (nbr_recon_above.luma),
-      .luma_loop_left         (top_luma_left),
-      .luma_loop_recon        (recon),
+      .luma_loop_above        (next_ref.above[LOOP4_REFS-1:0]),
+      .luma_loop_left         (next_ref.left[LOOP4_REFS-1:0]),
+      .luma_loop_corner       (next_ref.corner),
+      .luma_loop_original     (top_luma_original),
       .loop_luma_busy         (loop_busy),
       .loop_luma_tu           (loop_tu),
       .loop_luma_write_valid  (loop_write_valid),
@@ -260,76 +282,55 @@ module bly_recon_luma
       .loop_luma_done         (luma_check_loop_done)
   );
 
-  assign luma_check_engine_busy = engine_busy || loop_busy;
-  assign luma_check_loop_issue  = loop_issue;
-  assign luma_check_loop_mode   = next_tu.luma_mode;
-  assign luma_check_loop_mts    = next_tu.mts;
+  // The block is read from the copy at its issue and arrives in cycle 2, where the residual forms.
+  assign luma_top_loop_read = loop_issue;
+  assign luma_top_loop_addr = '{shape: PLANE_BLOCK4, y: PLANE_ROW_W'(next_tu.y0), x: next_tu.x0};
 
-  // BEAT ACCESS
-  function automatic int unsigned sample_index(input logic [3:0] x0, input logic [3:0] y0,
-                                               input logic [1:0] log2_size_m2,
-                                               input beat_index_t beat, input int lane);
-    return (int'(y0) + int'(beat_row(log2_size_m2, beat, lane))) * CTU_SIZE + int'(x0) +
-        int'(beat_column(log2_size_m2, lane));
-  endfunction
+  assign luma_check_engine_busy = engine_busy || loop_busy;
+  assign luma_check_loop_issue = loop_issue;
+  assign luma_check_loop_mode = next_tu.luma_mode;
+  assign luma_check_loop_mts = next_tu.mts;
+
+  // REBUILT BEATS
+  // The loop and the TU engine never rebuild in the same cycle, because their windows do not
+  // overlap. A 4x4 block is one beat.
+  logic          rebuilt_valid;
+  bly_recon_tu_t rebuilt_tu;
+  beat_index_t   rebuilt_beat;
+  beat_samples_t rebuilt_samples;
 
   always_comb begin
-    for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
-      original[lane] = ctubuf_recon_entry.luma[
-          sample_index(current_tu.x0, current_tu.y0, current_tu.log2_size_m2, original_beat, lane)];
-      parked[lane] = recon[
-          sample_index(current_tu.x0, current_tu.y0, current_tu.log2_size_m2, parked_beat, lane)];
+    rebuilt_valid   = loop_write_valid || recon_valid;
+    rebuilt_tu      = current_tu;
+    rebuilt_beat    = recon_beat;
+    rebuilt_samples = recon_samples;
+    if (loop_write_valid) begin
+      rebuilt_tu      = loop_tu;
+      rebuilt_beat    = '0;
+      rebuilt_samples = loop_write_samples;
     end
   end
 
-  // The prediction is parked in the TU's own area, which no reference of this TU reads. Each
-  // sample decodes its own write enable, because a beat always feeds it from the same lane.
-  function automatic logic tu_beat_covers(input logic [3:0] x0, input logic [3:0] y0,
-                                          input logic [1:0] log2_size_m2, input beat_index_t beat,
-                                          input int x, input int y);
-    int size;
-    int row;
-    size = int'(tu_size(log2_size_m2));
-    row  = y - int'(y0);
-    if (x < int'(x0) || x >= int'(x0) + size) return 1'b0;
-    if (row < 0 || row >= size) return 1'b0;
-    case (log2_size_m2)
-      SIZE_4:  return beat == '0;
-      SIZE_8:  return beat == beat_index_t'(row >> 1);
-      default: return beat == beat_index_t'(row);
-    endcase
-  endfunction
-
-  function automatic int beat_lane(input logic [1:0] log2_size_m2, input int x, input int y);
-    case (log2_size_m2)
-      SIZE_4:  return (y % 4) * 4 + x % 4;
-      SIZE_8:  return (y % 2) * 8 + x % 8;
-      default: return x;
-    endcase
-  endfunction
-
   always_ff @(posedge clk) begin
-    for (int y = 0; y < CTU_SIZE; y++) begin
-      for (int x = 0; x < CTU_SIZE; x++) begin
-        if (loop_write_valid && (x / BLOCK4_SIZE == int'(loop_tu.x0[3:2])) &&
-            (y / BLOCK4_SIZE == int'(loop_tu.y0[3:2]))) begin
-          recon[y*CTU_SIZE+x] <= loop_write_samples[(y%BLOCK4_SIZE)*BLOCK4_SIZE+x%BLOCK4_SIZE];
-        end else if (recon_valid && tu_beat_covers(
-                current_tu.x0, current_tu.y0, current_tu.log2_size_m2, recon_beat, x, y
-            )) begin
-          recon[y*CTU_SIZE+x] <= recon_samples[beat_lane(current_tu.log2_size_m2, x, y)];
-        end else if (pred_valid && tu_beat_covers(
-                current_tu.x0, current_tu.y0, current_tu.log2_size_m2, pred_beat, x, y
-            )) begin
-          recon[y*CTU_SIZE+x] <= pred[beat_lane(current_tu.log2_size_m2, x, y)];
+    if (rebuilt_valid) begin
+      for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
+        logic [3:0] x;
+        logic [3:0] y;
+        logic [3:0] last;
+        x    = rebuilt_tu.x0 + beat_column(rebuilt_tu.log2_size_m2, lane);
+        y    = rebuilt_tu.y0 + beat_row(rebuilt_tu.log2_size_m2, rebuilt_beat, lane);
+        last = 4'(tu_size(rebuilt_tu.log2_size_m2) - 1);
+        if (y == rebuilt_tu.y0 + last) bottom_row[x] <= rebuilt_samples[lane];
+        if (x == rebuilt_tu.x0 + last) right_column[y] <= rebuilt_samples[lane];
+        if (x[1:0] == 2'd3 && y[1:0] == 2'd3 && x[3:2] != 2'd3 && y[3:2] != 2'd3) begin
+          corners[y[3:2]][x[3:2]] <= rebuilt_samples[lane];
         end
       end
     end
   end
 
   // LEVEL ROWS
-  // The loop and the TU engine never hold levels in the same cycle, because their windows do not
-  // overlap.
+  // The loop and the TU engine never hold levels in the same cycle either.
   logic                                          rows_valid;
   logic                                          rows_last;
   bly_recon_tu_t                                 rows_tu;
@@ -373,7 +374,7 @@ module bly_recon_luma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{engine_done, top_luma_token, decide_recon_decision, ctubuf_recon_entry,
-                    nbr_recon_above, current_tu};
+  assign unused = ^{engine_done, top_luma_token, decide_recon_decision, nbr_recon_above,
+                    next_ref, rebuilt_tu};
 
 endmodule

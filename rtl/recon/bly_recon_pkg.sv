@@ -7,10 +7,16 @@ package bly_recon_pkg;
   localparam int LUMA_START_COUNT = NBR_READY_COUNT;
   localparam int BLOCK4_CYCLES = 20;
   localparam int LOOP4_CYCLES = 18;  // 4x4 loop issue to rebuilt block, both cycles counted
+  localparam int ENGINE_ISSUE_DELAY = 4;  // luma TU engine issue after its window opens
   localparam int CB_ISSUE_COUNT = NBR_READY_COUNT;
   localparam int CHROMA_TU_CYCLES = 60;
   localparam int CR_ISSUE_COUNT = CB_ISSUE_COUNT + CHROMA_TU_CYCLES;
   localparam int FALLBACK_COUNT = 32;
+  localparam int FALLBACK_READ_ROWS = PLANE_ROWS;  // one copy row per count from 0
+
+  // PREDICTION PARKS
+  localparam int LUMA_PARK_BEATS = 16;
+  localparam int CHROMA_PARK_BEATS = 4;
 
   // BEATS
   // A TU moves through the transform units in beats of 16 samples in raster order, so a beat holds
@@ -20,8 +26,14 @@ package bly_recon_pkg;
   localparam int BLOCK4_INDEX_W = 4;
   localparam int BLOCK4_SIZE = 4;
   localparam int BLOCK4_SAMPLES = BLOCK4_SIZE * BLOCK4_SIZE;
+  localparam int LOOP4_REFS = BLOCK4_SIZE + 1;  // near run and the first sample of the far run
+
+  // BOUNDARY CORNERS
+  // Bottom-right samples of the 4x4 units that a later block can take as its above-left corner.
+  localparam int CORNER_GRID = CTU_SIZE / BLOCK4_SIZE - 1;
 
   typedef logic [BEAT_INDEX_W-1:0] beat_index_t;
+  typedef bly_sample_t [BEAT_SAMPLES-1:0] beat_samples_t;
 
   // one TU of a lane, as issued
   typedef struct packed {

@@ -1,34 +1,30 @@
 // Reconstruct stage: closed-loop coding of one CTU per slot and the commit hand-off.
 module bly_recon_stage
   import bly_pkg::*;
+  import bly_recon_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  bly_slot_t                                 seq_recon_slot,
-    input  bly_frame_ctx_t   [                   1:0] ctrl_all_frame_ctx,
-    input  bly_ctu_samples_t                          ctubuf_recon_entry,
-    input  bly_above_t                                nbr_recon_above,
-    input  bly_decision_t                             decide_recon_decision,
-    input  logic                                      ec_recon_commit_valid,
-    input  bly_commit_t                               ec_recon_commit,
-    output logic                                      recon_ec_level_valid,
-    output bly_level_row_t                            recon_ec_level_row,
-    output logic                                      recon_ec_tu_valid,
-    output bly_tu_desc_t                              recon_ec_tu,
-    output logic                                      recon_ec_fallback_valid,
-    output bly_fallback_t                             recon_ec_fallback,
-    output logic                                      recon_nbr_bottom_valid,
-    output logic             [         CTU_COL_W-1:0] recon_nbr_bottom_col,
-    output bly_bottom_t                               recon_nbr_bottom,
-    output logic                                      recon_obs_valid,
-    output bly_token_t                                recon_obs_token,
-    output logic                                      recon_obs_fallback,
-    output bly_sample_t      [  CTU_LUMA_SAMPLES-1:0] recon_obs_luma,
-    output bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] recon_obs_cb,
-    output bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] recon_obs_cr
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           rst_warn,
+    input  bly_slot_t                      seq_recon_slot,
+    input  bly_frame_ctx_t [          1:0] ctrl_all_frame_ctx,
+    input  logic                           fetch_recon_row_valid,
+    input  bly_ctu_row_t                   fetch_recon_row,
+    input  bly_above_t                     nbr_recon_above,
+    input  bly_decision_t                  decide_recon_decision,
+    input  logic                           ec_recon_commit_valid,
+    input  bly_commit_t                    ec_recon_commit,
+    output logic                           recon_ec_level_valid,
+    output bly_level_row_t                 recon_ec_level_row,
+    output logic                           recon_ec_tu_valid,
+    output bly_tu_desc_t                   recon_ec_tu,
+    output logic                           recon_ec_fallback_valid,
+    output bly_fallback_t                  recon_ec_fallback,
+    output logic                           recon_nbr_bottom_valid,
+    output logic           [CTU_COL_W-1:0] recon_nbr_bottom_col,
+    output bly_bottom_t                    recon_nbr_bottom
 );
 
-  localparam int LUMA_BLOCK_SIZE = CTU_CHROMA_SIZE;  // fallback block
   localparam int CB_BLOCK = 4;
   localparam int CR_BLOCK = 5;
 
@@ -46,56 +42,106 @@ module bly_recon_stage
   assign commit_now = busy && (count == SLOT_COUNT_W'(COMMIT_COUNT));
 
   // COMMITTED LEFT COLUMN
-  bly_sample_t    [          CTU_SIZE-1:0] left_luma;
-  bly_sample_t    [   CTU_CHROMA_SIZE-1:0] left_cb;
-  bly_sample_t    [   CTU_CHROMA_SIZE-1:0] left_cr;
+  bly_sample_t     [       CTU_SIZE-1:0] left_luma;
+  bly_sample_t     [CTU_CHROMA_SIZE-1:0] left_cb;
+  bly_sample_t     [CTU_CHROMA_SIZE-1:0] left_cr;
+
+  // CTU COPY
+  // Four readers share the one read port of the copy. Their schedules keep them apart, and the
+  // port still serves them by fixed priority so that the checker can see a beat that is late.
+  logic                                  luma_top_loop_read;
+  bly_plane_addr_t                       luma_top_loop_addr;
+  logic                                  luma_top_engine_read;
+  bly_plane_addr_t                       luma_top_engine_addr;
+  logic                                  chroma_top_read;
+  bly_plane_addr_t                       chroma_top_addr;
+  logic                                  fallback_top_read;
+  bly_plane_addr_t                       fallback_top_addr;
+  logic                                  copy_read;
+  bly_plane_addr_t                       copy_read_addr;
+  beat_samples_t                         copy_samples;
+  bly_sample_t     [                1:0] copy_left;
+
+  assign copy_read = luma_top_loop_read || fallback_top_read || chroma_top_read ||
+      luma_top_engine_read;
+
+  always_comb begin
+    if (luma_top_loop_read) copy_read_addr = luma_top_loop_addr;
+    else if (fallback_top_read) copy_read_addr = fallback_top_addr;
+    else if (chroma_top_read) copy_read_addr = chroma_top_addr;
+    else copy_read_addr = luma_top_engine_addr;
+  end
+
+  bly_ctu_copy u_copy (
+      .clk                  (clk),
+      .rst_warn             (rst_warn),
+      .fetch_stage_row_valid(fetch_recon_row_valid),
+      .fetch_stage_row      (fetch_recon_row),
+      .stage_copy_read      (copy_read),
+      .stage_copy_read_entry(token.ctu_buf),
+      .stage_copy_read_addr (copy_read_addr),
+      .copy_stage_samples   (copy_samples),
+      .stage_copy_left_read (1'b0),
+      .stage_copy_left_entry('0),
+      .stage_copy_left_row  ('0),
+      .copy_stage_left      (copy_left)
+  );
 
   // LANES
-  bly_sample_t    [  CTU_LUMA_SAMPLES-1:0] luma_top_recon;
-  bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] chroma_top_cb;
-  bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] chroma_top_cr;
-  bly_sample_t    [  FALLBACK_OFFSETS-1:0] fallback_top_flat;
-  logic                                    luma_top_level_valid;
-  bly_level_row_t                          luma_top_level_row;
-  logic                                    luma_top_tu_valid;
-  bly_tu_desc_t                            luma_top_tu;
-  logic                                    chroma_top_level_valid;
-  bly_level_row_t                          chroma_top_level_row;
-  logic                                    chroma_top_tu_valid;
-  bly_tu_desc_t                            chroma_top_tu;
-  logic                                    luma_check_issue;
-  logic                                    luma_check_engine_busy;
-  logic                                    luma_check_rows_pending;
-  logic                                    luma_check_stall;
-  logic                                    luma_check_overflow;
-  logic                                    luma_check_loop_issue;
-  logic                                    luma_check_loop_done;
-  bly_luma_mode_t                          luma_check_loop_mode;
-  bly_mts_t                                luma_check_loop_mts;
-  logic                                    chroma_check_issue;
-  logic                                    chroma_check_engine_busy;
-  logic                                    chroma_check_rows_pending;
-  logic                                    chroma_check_stall;
-  logic                                    chroma_check_overflow;
+  bly_sample_t    [        CTU_SIZE-1:0] luma_top_bottom;
+  bly_sample_t    [        CTU_SIZE-1:0] luma_top_right;
+  bly_sample_t    [ CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cb;
+  bly_sample_t    [ CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cr;
+  bly_sample_t    [ CTU_CHROMA_SIZE-1:0] chroma_top_right_cb;
+  bly_sample_t    [ CTU_CHROMA_SIZE-1:0] chroma_top_right_cr;
+  bly_sample_t    [FALLBACK_OFFSETS-1:0] fallback_top_flat;
+  logic                                  luma_top_level_valid;
+  bly_level_row_t                        luma_top_level_row;
+  logic                                  luma_top_tu_valid;
+  bly_tu_desc_t                          luma_top_tu;
+  logic                                  chroma_top_level_valid;
+  bly_level_row_t                        chroma_top_level_row;
+  logic                                  chroma_top_tu_valid;
+  bly_tu_desc_t                          chroma_top_tu;
+  logic                                  luma_check_issue;
+  logic                                  luma_check_engine_busy;
+  logic                                  luma_check_rows_pending;
+  logic                                  luma_check_stall;
+  logic                                  luma_check_overflow;
+  logic                                  luma_check_loop_issue;
+  logic                                  luma_check_loop_done;
+  bly_luma_mode_t                        luma_check_loop_mode;
+  bly_mts_t                              luma_check_loop_mts;
+  logic                                  chroma_check_issue;
+  logic                                  chroma_check_engine_busy;
+  logic                                  chroma_check_rows_pending;
+  logic                                  chroma_check_stall;
+  logic                                  chroma_check_overflow;
 
   bly_recon_luma u_luma (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .rst_warn               (rst_warn),
       .top_luma_busy          (busy),
       .top_luma_count         (count),
       .top_luma_token         (token),
       .top_luma_depth         (frame_ctx.depth),
       .top_luma_mts_en        (frame_ctx.mts_en),
       .decide_recon_decision  (decide_recon_decision),
-      .ctubuf_recon_entry     (ctubuf_recon_entry),
       .nbr_recon_above        (nbr_recon_above),
       .top_luma_left          (left_luma),
       .top_luma_rows_ready    (1'b1),
+      .luma_top_loop_read     (luma_top_loop_read),
+      .luma_top_loop_addr     (luma_top_loop_addr),
+      .luma_top_engine_read   (luma_top_engine_read),
+      .luma_top_engine_addr   (luma_top_engine_addr),
+      .top_luma_original      (copy_samples),
       .luma_top_level_valid   (luma_top_level_valid),
       .luma_top_level_row     (luma_top_level_row),
       .luma_top_tu_valid      (luma_top_tu_valid),
       .luma_top_tu            (luma_top_tu),
-      .luma_top_recon         (luma_top_recon),
+      .luma_top_bottom        (luma_top_bottom),
+      .luma_top_right         (luma_top_right),
       .luma_check_issue       (luma_check_issue),
       .luma_check_engine_busy (luma_check_engine_busy),
       .luma_check_rows_pending(luma_check_rows_pending),
@@ -110,23 +156,28 @@ module bly_recon_stage
   bly_recon_chroma u_chroma (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .rst_warn                 (rst_warn),
       .top_chroma_busy          (busy),
       .top_chroma_count         (count),
       .top_chroma_token         (token),
       .top_chroma_depth         (frame_ctx.depth),
       .top_chroma_420           (frame_ctx.chroma_420),
       .decide_recon_decision    (decide_recon_decision),
-      .ctubuf_recon_entry       (ctubuf_recon_entry),
       .nbr_recon_above          (nbr_recon_above),
       .top_chroma_left_cb       (left_cb),
       .top_chroma_left_cr       (left_cr),
       .top_chroma_rows_ready    (!luma_top_level_valid),
+      .chroma_top_read          (chroma_top_read),
+      .chroma_top_addr          (chroma_top_addr),
+      .top_chroma_original      (copy_samples),
       .chroma_top_level_valid   (chroma_top_level_valid),
       .chroma_top_level_row     (chroma_top_level_row),
       .chroma_top_tu_valid      (chroma_top_tu_valid),
       .chroma_top_tu            (chroma_top_tu),
-      .chroma_top_cb            (chroma_top_cb),
-      .chroma_top_cr            (chroma_top_cr),
+      .chroma_top_bottom_cb     (chroma_top_bottom_cb),
+      .chroma_top_bottom_cr     (chroma_top_bottom_cr),
+      .chroma_top_right_cb      (chroma_top_right_cb),
+      .chroma_top_right_cr      (chroma_top_right_cr),
       .chroma_check_issue       (chroma_check_issue),
       .chroma_check_engine_busy (chroma_check_engine_busy),
       .chroma_check_rows_pending(chroma_check_rows_pending),
@@ -143,7 +194,9 @@ module bly_recon_stage
       .top_fallback_chroma_420     (frame_ctx.chroma_420),
       .top_fallback_above_available(token.above_available),
       .top_fallback_left_available (token.left_available),
-      .ctubuf_recon_entry          (ctubuf_recon_entry),
+      .fallback_top_read           (fallback_top_read),
+      .fallback_top_addr           (fallback_top_addr),
+      .top_fallback_original       (copy_samples),
       .nbr_recon_above             (nbr_recon_above),
       .top_fallback_left_luma      (left_luma),
       .top_fallback_left_cb        (left_cb),
@@ -216,75 +269,42 @@ module bly_recon_stage
   end
 
   // COMMIT
-  bly_sample_t [  CTU_LUMA_SAMPLES-1:0] flat_luma;
-  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] flat_cb;
-  bly_sample_t [CTU_CHROMA_SAMPLES-1:0] flat_cr;
-  logic                                 commit_fallback;
-
-  always_comb begin
-    for (int y = 0; y < CTU_SIZE; y++) begin
-      for (int x = 0; x < CTU_SIZE; x++) begin
-        flat_luma[y*CTU_SIZE+x] = fallback_top_flat[(y/LUMA_BLOCK_SIZE)*2+(x/LUMA_BLOCK_SIZE)];
-      end
-    end
-    for (int i = 0; i < CTU_CHROMA_SAMPLES; i++) begin
-      flat_cb[i] = fallback_top_flat[CB_BLOCK];
-      flat_cr[i] = fallback_top_flat[CR_BLOCK];
-    end
-  end
+  // The boundary registers hold the bottom row and the right column of the normal reconstruction,
+  // and the fallback reconstruction is flat in each 8x8 block.
+  logic commit_fallback;
 
   assign commit_fallback = ec_recon_commit.fallback;
 
   always_ff @(posedge clk) begin
     if (commit_now) begin
       for (int y = 0; y < CTU_SIZE; y++) begin
-        left_luma[y] <= commit_fallback ? flat_luma[y*CTU_SIZE+CTU_SIZE-1]
-                                        : luma_top_recon[y*CTU_SIZE+CTU_SIZE-1];
-      end
-      for (int y = 0; y < CTU_CHROMA_SIZE; y++) begin
-        left_cb[y] <= commit_fallback ? flat_cb[y*CTU_CHROMA_SIZE+CTU_CHROMA_SIZE-1]
-                                      : chroma_top_cb[y*CTU_CHROMA_SIZE+CTU_CHROMA_SIZE-1];
-        left_cr[y] <= commit_fallback ? flat_cr[y*CTU_CHROMA_SIZE+CTU_CHROMA_SIZE-1]
-                                      : chroma_top_cr[y*CTU_CHROMA_SIZE+CTU_CHROMA_SIZE-1];
+        left_luma[y] <= commit_fallback ? fallback_top_flat[2*(y/CTU_CHROMA_SIZE)+1]
+                                        : luma_top_right[y];
       end
       for (int x = 0; x < CTU_SIZE; x++) begin
-        recon_nbr_bottom.luma[x] <= commit_fallback
-            ? flat_luma[(CTU_SIZE-1)*CTU_SIZE+x] : luma_top_recon[(CTU_SIZE-1)*CTU_SIZE+x];
+        recon_nbr_bottom.luma[x] <= commit_fallback ? fallback_top_flat[2+x/CTU_CHROMA_SIZE]
+                                                    : luma_top_bottom[x];
       end
-      for (int x = 0; x < CTU_CHROMA_SIZE; x++) begin
-        recon_nbr_bottom.cb[x] <= commit_fallback
-            ? flat_cb[(CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x]
-            : chroma_top_cb[(CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x];
-        recon_nbr_bottom.cr[x] <= commit_fallback
-            ? flat_cr[(CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x]
-            : chroma_top_cr[(CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x];
+      for (int i = 0; i < CTU_CHROMA_SIZE; i++) begin
+        left_cb[i] <= commit_fallback ? fallback_top_flat[CB_BLOCK] : chroma_top_right_cb[i];
+        left_cr[i] <= commit_fallback ? fallback_top_flat[CR_BLOCK] : chroma_top_right_cr[i];
+        recon_nbr_bottom.cb[i] <= commit_fallback ? fallback_top_flat[CB_BLOCK]
+                                                  : chroma_top_bottom_cb[i];
+        recon_nbr_bottom.cr[i] <= commit_fallback ? fallback_top_flat[CR_BLOCK]
+                                                  : chroma_top_bottom_cr[i];
       end
       recon_nbr_bottom_col <= token.col;
-      recon_obs_token      <= token;
-      recon_obs_fallback   <= commit_fallback;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recon_nbr_bottom_valid <= 1'b0;
-      recon_obs_valid        <= 1'b0;
-    end else begin
-      recon_nbr_bottom_valid <= commit_now;
-      recon_obs_valid        <= commit_now;
-    end
+    if (!rst_n) recon_nbr_bottom_valid <= 1'b0;
+    else recon_nbr_bottom_valid <= commit_now;
   end
-
-  // OBSERVATION PORT
-  // The lanes hold the CTU until the next slot reaches its first TU, so the port reads them in
-  // place one cycle after the commit instead of keeping a copy.
-  assign recon_obs_luma = recon_obs_fallback ? flat_luma : luma_top_recon;
-  assign recon_obs_cb   = recon_obs_fallback ? flat_cb : chroma_top_cb;
-  assign recon_obs_cr   = recon_obs_fallback ? flat_cr : chroma_top_cr;
 
   // The commit record also goes to rate control, and the checker reads the lane flags.
   logic unused;
-  assign unused = ^{ec_recon_commit, frame_ctx, luma_check_issue, luma_check_engine_busy,
+  assign unused = ^{ec_recon_commit, frame_ctx, copy_left, luma_check_issue, luma_check_engine_busy,
                     luma_check_rows_pending, luma_check_stall, luma_check_overflow,
                     luma_check_loop_issue, luma_check_loop_done, luma_check_loop_mode,
                     luma_check_loop_mts,

@@ -3,9 +3,12 @@ module bly_recon_tu
   import bly_pkg::*;
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
-(
+#(
+    parameter int PARK_BEATS = LUMA_PARK_BEATS
+) (
     input logic clk,
     input logic rst_n,
+    input logic rst_warn,
 
     // issue
     input  logic                      lane_tu_issue,
@@ -17,21 +20,15 @@ module bly_recon_tu
     output logic                      tu_lane_busy,
     output logic                      tu_lane_done,
 
-    // original samples of the beat named
-    output beat_index_t                    tu_lane_original_beat,
-    input  bly_sample_t [BEAT_SAMPLES-1:0] lane_tu_original,
-
-    // prediction parked in the lane buffer until the residual returns
-    output logic                           tu_lane_pred_valid,
-    output beat_index_t                    tu_lane_pred_beat,
-    output bly_sample_t [BEAT_SAMPLES-1:0] tu_lane_pred,
-    output beat_index_t                    tu_lane_parked_beat,
-    input  bly_sample_t [BEAT_SAMPLES-1:0] lane_tu_parked,
+    // original beat read from the CTU copy, returned PLANE_READ_LATENCY cycles later
+    output logic          tu_lane_original_read,
+    output beat_index_t   tu_lane_original_beat,
+    input  beat_samples_t lane_tu_original,
 
     // reconstruction
-    output logic                           tu_lane_recon_valid,
-    output beat_index_t                    tu_lane_recon_beat,
-    output bly_sample_t [BEAT_SAMPLES-1:0] tu_lane_recon,
+    output logic          tu_lane_recon_valid,
+    output beat_index_t   tu_lane_recon_beat,
+    output beat_samples_t tu_lane_recon,
 
     // levels
     output logic                                          tu_lane_level_valid,
@@ -154,10 +151,70 @@ module bly_recon_tu
     else if (pred_valid) pred_beat_count <= pred_beat + 1'b1;
   end
 
-  assign tu_lane_pred_valid    = pred_valid;
-  assign tu_lane_pred_beat     = pred_beat;
-  assign tu_lane_pred          = pred_samples;
+  // ORIGINAL READ
+  // The original beat is read when its prediction appears, so the prediction waits for it in a
+  // delay line of PLANE_READ_LATENCY beats.
+  localparam int PARK_ADDR_W = $clog2(PARK_BEATS);
+
+  logic          [PLANE_READ_LATENCY-1:0] delay_valid;
+  logic          [PLANE_READ_LATENCY-1:0] delay_first;
+  beat_index_t   [PLANE_READ_LATENCY-1:0] delay_beat;
+  beat_samples_t [PLANE_READ_LATENCY-1:0] delay_pred;
+  logic                                   aligned_valid;
+  logic                                   aligned_first;
+  beat_index_t                            aligned_beat;
+  beat_samples_t                          aligned_pred;
+
+  assign tu_lane_original_read = pred_valid;
   assign tu_lane_original_beat = pred_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_valid <= '0;
+      delay_first <= '0;
+    end else begin
+      delay_valid <= {delay_valid[PLANE_READ_LATENCY-2:0], pred_valid};
+      delay_first <= {delay_first[PLANE_READ_LATENCY-2:0], pred_valid && pred_first};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pred_valid) begin
+      delay_beat[0] <= pred_beat;
+      delay_pred[0] <= pred_samples;
+    end
+    for (int stage = 1; stage < PLANE_READ_LATENCY; stage++) begin
+      if (delay_valid[stage-1]) begin
+        delay_beat[stage] <= delay_beat[stage-1];
+        delay_pred[stage] <= delay_pred[stage-1];
+      end
+    end
+  end
+
+  assign aligned_valid = delay_valid[PLANE_READ_LATENCY-1];
+  assign aligned_first = delay_first[PLANE_READ_LATENCY-1];
+  assign aligned_beat  = delay_beat[PLANE_READ_LATENCY-1];
+  assign aligned_pred  = delay_pred[PLANE_READ_LATENCY-1];
+
+  // PREDICTION PARK
+  // One TU of prediction beats waits here for its residual.
+  logic          park_read;
+  beat_index_t   park_read_beat;
+  beat_samples_t park_read_data;
+
+  bly_sram_1r1w #(
+      .DEPTH(PARK_BEATS),
+      .WIDTH(BEAT_SAMPLES * SAMPLE_W)
+  ) u_park (
+      .clk          (clk),
+      .rst_warn     (rst_warn),
+      .read_enable  (park_read),
+      .read_address (PARK_ADDR_W'(park_read_beat)),
+      .read_data    (park_read_data),
+      .write_enable (aligned_valid),
+      .write_address(PARK_ADDR_W'(aligned_beat)),
+      .write_data   (aligned_pred)
+  );
 
   // RESIDUAL
   logic                                        residual_valid_s1;
@@ -170,16 +227,16 @@ module bly_recon_tu
       residual_valid_s1 <= 1'b0;
       residual_first_s1 <= 1'b0;
     end else begin
-      residual_valid_s1 <= pred_valid;
-      residual_first_s1 <= pred_valid && pred_first;
+      residual_valid_s1 <= aligned_valid;
+      residual_first_s1 <= aligned_valid && aligned_first;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pred_valid) begin
+    if (aligned_valid) begin
       for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
         residual_s1[lane] <=
-            RESID_W'($signed({1'b0, lane_tu_original[lane]}) - $signed({1'b0, pred_samples[lane]}));
+            RESID_W'($signed({1'b0, lane_tu_original[lane]}) - $signed({1'b0, aligned_pred[lane]}));
       end
     end
   end
@@ -304,19 +361,43 @@ module bly_recon_tu
   end
 
   // RECONSTRUCTION
-  assign tu_lane_parked_beat = inv_beat;
+  // The parked beat is read with the residual and added in the cycle after.
+  logic                                        add_valid;
+  logic                                        add_last;
+  beat_index_t                                 add_beat;
+  logic signed [BEAT_SAMPLES-1:0][RESID_W-1:0] add_residual;
+
+  assign park_read      = inv_valid;
+  assign park_read_beat = inv_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_valid <= 1'b0;
+      add_last  <= 1'b0;
+    end else begin
+      add_valid <= inv_valid;
+      add_last  <= inv_valid && inv_last;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (inv_valid) begin
+      add_beat     <= inv_beat;
+      add_residual <= inv_residual;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (add_valid) begin
       for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
         logic signed [RESID_W+1:0] sum;
-        sum = $signed({3'b0, lane_tu_parked[lane]}) + (RESID_W + 2)'($signed(inv_residual[lane]));
+        sum = $signed({3'b0, park_read_data[lane]}) + (RESID_W + 2)'($signed(add_residual[lane]));
         if (sum < 0) tu_lane_recon[lane] <= '0;
         else if (sum > $signed({3'b0, depth_max(depth_s0)}))
           tu_lane_recon[lane] <= depth_max(depth_s0);
         else tu_lane_recon[lane] <= bly_sample_t'(sum);
       end
-      tu_lane_recon_beat <= inv_beat;
+      tu_lane_recon_beat <= add_beat;
     end
   end
 
@@ -325,8 +406,8 @@ module bly_recon_tu
       tu_lane_recon_valid <= 1'b0;
       tu_lane_done        <= 1'b0;
     end else begin
-      tu_lane_recon_valid <= inv_valid;
-      tu_lane_done        <= inv_valid && inv_last;
+      tu_lane_recon_valid <= add_valid;
+      tu_lane_done        <= add_valid && add_last;
     end
   end
 
@@ -334,6 +415,7 @@ module bly_recon_tu
       (dequant_valid && !inv_ready);
 
   logic unused;
-  assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, pred_last};
+  assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, pred_last, aligned_beat,
+                    park_read_beat};
 
 endmodule

@@ -265,9 +265,11 @@ def reconstruct(ctu):
                 chroma_refs(ctu, ctu.above_cb, ctu.left_cb), bits, ctu.qp)
         code_tu(ctu, COMP_CR, 0, 0, 8, cr, ctu.cr, 8,
                 chroma_refs(ctu, ctu.above_cr, ctu.left_cr), bits, ctu.qp)
+    ctu.luma_refs = []
     for x0, y0, size in luma_tus(ctu.split16, ctu.split8):
-        code_tu(ctu, COMP_Y, x0, y0, size, luma, ctu.luma, 16,
-                luma_refs(ctu, luma, x0, y0, size), bits, ctu.qp)
+        refs = luma_refs(ctu, luma, x0, y0, size)
+        ctu.luma_refs.append((x0, y0, int(math.log2(size)) - 2, refs))
+        code_tu(ctu, COMP_Y, x0, y0, size, luma, ctu.luma, 16, refs, bits, ctu.qp)
     ctu.offsets, flats = fallback(ctu, bits)
     if ctu.fallback:
         luma = [flats[(y // 8) * 2 + x // 8] for y in range(16) for x in range(16)]
@@ -383,6 +385,12 @@ def write(ctus, path):
                 line(list(notice))
             line(ctu.offsets)
             line(ctu.recon_luma + ctu.recon_cb + ctu.recon_cr)
+            # raw references of every luma TU before substitution, as the lane gathers them
+            line([len(ctu.luma_refs)])
+            for x0, y0, log2_size_m2, refs in ctu.luma_refs:
+                corner, above, left, ok_corner, ok_above, ok_left = refs
+                line([x0, y0, log2_size_m2, int(ok_corner), corner] + above +
+                     [int(ok) for ok in ok_above] + left + [int(ok) for ok in ok_left])
 
 
 def main():

@@ -4,42 +4,46 @@ module bly_recon_tb;
 
   localparam int ABOVE_SAMPLES = 3 * CTU_SIZE + 6 * CTU_CHROMA_SIZE;
   localparam int RECON_SAMPLES = CTU_LUMA_SAMPLES + 2 * CTU_CHROMA_SAMPLES;
+  localparam int REF_RUN = 2 * CTU_SIZE;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
   // DUT
-  logic                                      clk = 1'b0;
-  logic                                      rst_n;
-  bly_slot_t                                 slot;
-  bly_frame_ctx_t   [                   1:0] frame_ctx;
-  bly_ctu_samples_t                          entry;
-  bly_above_t                                above;
-  bly_decision_t                             decision;
-  logic                                      commit_valid;
-  bly_commit_t                               commit;
-  logic                                      level_valid;
-  bly_level_row_t                            level_row;
-  logic                                      tu_valid;
-  bly_tu_desc_t                              tu;
-  logic                                      fallback_valid;
-  bly_fallback_t                             fallback;
-  logic                                      bottom_valid;
-  logic             [         CTU_COL_W-1:0] bottom_col;
-  bly_bottom_t                               bottom;
-  logic                                      obs_valid;
-  bly_token_t                                obs_token;
-  logic                                      obs_fallback;
-  bly_sample_t      [  CTU_LUMA_SAMPLES-1:0] obs_luma;
-  bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] obs_cb;
-  bly_sample_t      [CTU_CHROMA_SAMPLES-1:0] obs_cr;
+  logic                                    clk = 1'b0;
+  logic                                    rst_n;
+  bly_slot_t                               slot;
+  bly_frame_ctx_t [                   1:0] frame_ctx;
+  logic                                    row_valid;
+  bly_ctu_row_t                            row;
+  bly_above_t                              above;
+  bly_decision_t                           decision;
+  logic                                    commit_valid;
+  bly_commit_t                             commit;
+  logic                                    level_valid;
+  bly_level_row_t                          level_row;
+  logic                                    tu_valid;
+  bly_tu_desc_t                            tu;
+  logic                                    fallback_valid;
+  bly_fallback_t                           fallback;
+  logic                                    bottom_valid;
+  logic           [         CTU_COL_W-1:0] bottom_col;
+  bly_bottom_t                             bottom;
+  logic                                    obs_valid;
+  bly_token_t                              obs_token;
+  logic                                    obs_fallback;
+  bly_sample_t    [  CTU_LUMA_SAMPLES-1:0] obs_luma;
+  bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] obs_cb;
+  bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] obs_cr;
 
   always #1 clk = !clk;
 
   bly_recon_stage dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .rst_warn               (1'b0),
       .seq_recon_slot         (slot),
       .ctrl_all_frame_ctx     (frame_ctx),
-      .ctubuf_recon_entry     (entry),
+      .fetch_recon_row_valid  (row_valid),
+      .fetch_recon_row        (row),
       .nbr_recon_above        (above),
       .decide_recon_decision  (decision),
       .ec_recon_commit_valid  (commit_valid),
@@ -52,34 +56,72 @@ module bly_recon_tb;
       .recon_ec_fallback      (fallback),
       .recon_nbr_bottom_valid (bottom_valid),
       .recon_nbr_bottom_col   (bottom_col),
-      .recon_nbr_bottom       (bottom),
-      .recon_obs_valid        (obs_valid),
-      .recon_obs_token        (obs_token),
-      .recon_obs_fallback     (obs_fallback),
-      .recon_obs_luma         (obs_luma),
-      .recon_obs_cb           (obs_cb),
-      .recon_obs_cr           (obs_cr)
+      .recon_nbr_bottom       (bottom)
+  );
+
+  // The committed CTU is rebuilt by the same monitor as in the top-level testbench.
+  bly_tb_recon_monitor recon_monitor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot          (slot),
+      .commit        (commit),
+      .luma_valid    (dut.u_luma.rebuilt_valid),
+      .luma_tu       (dut.u_luma.rebuilt_tu),
+      .luma_beat     (dut.u_luma.rebuilt_beat),
+      .luma_samples  (dut.u_luma.rebuilt_samples),
+      .chroma_valid  (dut.u_chroma.rebuilt_valid),
+      .chroma_tu     (dut.u_chroma.rebuilt_tu),
+      .chroma_beat   (dut.u_chroma.rebuilt_beat),
+      .chroma_samples(dut.u_chroma.rebuilt_samples),
+      .flat          (dut.fallback_top_flat),
+      .obs_valid     (obs_valid),
+      .obs_token     (obs_token),
+      .obs_fallback  (obs_fallback),
+      .obs_luma      (obs_luma),
+      .obs_cb        (obs_cb),
+      .obs_cr        (obs_cr)
   );
 
   // VECTORS
-  int             file;
-  int             passed = 0;
-  int             failed = 0;
-  int             errors;
-  int             cycle = 0;
-  int unsigned    header          [                16];
-  int unsigned    luma            [  CTU_LUMA_SAMPLES];
-  int unsigned    cb              [CTU_CHROMA_SAMPLES];
-  int unsigned    cr              [CTU_CHROMA_SAMPLES];
-  int unsigned    above_samples   [     ABOVE_SAMPLES];
-  int unsigned    offsets         [  FALLBACK_OFFSETS];
-  int unsigned    recon           [     RECON_SAMPLES];
-  bly_level_row_t expected_rows   [int];
-  bly_tu_desc_t   expected_tus    [                 $];
-  int             rows_seen;
-  bly_token_t     token;
-  logic           chroma_420;
-  logic           commit_fallback;
+  // Raw references of one luma TU as the reference gathers them, with one flag per sample.
+  class tu_refs;
+    int unsigned x0;
+    int unsigned y0;
+    int unsigned log2_size_m2;
+    int unsigned corner_ok;
+    int unsigned corner;
+    int unsigned above[REF_RUN];
+    int unsigned above_ok[REF_RUN];
+    int unsigned left[REF_RUN];
+    int unsigned left_ok[REF_RUN];
+  endclass
+
+  class ctu_vectors;
+    int unsigned    header             [                16];
+    int unsigned    luma               [  CTU_LUMA_SAMPLES];
+    int unsigned    cb                 [CTU_CHROMA_SAMPLES];
+    int unsigned    cr                 [CTU_CHROMA_SAMPLES];
+    int unsigned    above_samples      [     ABOVE_SAMPLES];
+    bly_level_row_t expected_rows[int];
+    bly_tu_desc_t   expected_tus       [                 $];
+    int unsigned    offsets            [  FALLBACK_OFFSETS];
+    int unsigned    recon              [     RECON_SAMPLES];
+    tu_refs         refs               [                 $];
+  endclass
+
+  int         file;
+  int         passed = 0;
+  int         failed = 0;
+  int         errors;
+  int         cycle = 0;
+  ctu_vectors vectors                   [$];
+  ctu_vectors current;
+  int         rows_seen;
+  int         refs_checked = 0;
+  int         inner_corners_checked = 0;
+  bly_token_t token;
+  logic       chroma_420;
+  logic       commit_fallback;
 
   function automatic int unsigned read_value();
     int unsigned value;
@@ -91,26 +133,26 @@ module bly_recon_tb;
     return int'(comp) * 256 + int'(y) * 16 + int'(x0);
   endfunction
 
-  task automatic read_ctu();
+  function automatic ctu_vectors read_ctu();
+    ctu_vectors ctu;
     int count;
-    foreach (header[i]) header[i] = read_value();
-    foreach (luma[i]) luma[i] = read_value();
-    foreach (cb[i]) cb[i] = read_value();
-    foreach (cr[i]) cr[i] = read_value();
-    foreach (above_samples[i]) above_samples[i] = read_value();
-    expected_rows.delete();
+    ctu = new();
+    foreach (ctu.header[i]) ctu.header[i] = read_value();
+    foreach (ctu.luma[i]) ctu.luma[i] = read_value();
+    foreach (ctu.cb[i]) ctu.cb[i] = read_value();
+    foreach (ctu.cr[i]) ctu.cr[i] = read_value();
+    foreach (ctu.above_samples[i]) ctu.above_samples[i] = read_value();
     count = int'(read_value());
     for (int n = 0; n < count; n++) begin
-      bly_level_row_t row;
-      row              = '0;
-      row.comp         = bly_comp_e'(read_value());
-      row.y            = 4'(read_value());
-      row.x0           = 4'(read_value());
-      row.log2_size_m2 = 2'(read_value());
-      for (int u = 0; u < CTU_SIZE; u++) row.level[u] = LEVEL_W'(read_value());
-      expected_rows[row_key(row.comp, row.y, row.x0)] = row;
+      bly_level_row_t level;
+      level              = '0;
+      level.comp         = bly_comp_e'(read_value());
+      level.y            = 4'(read_value());
+      level.x0           = 4'(read_value());
+      level.log2_size_m2 = 2'(read_value());
+      for (int u = 0; u < CTU_SIZE; u++) level.level[u] = LEVEL_W'(read_value());
+      ctu.expected_rows[row_key(level.comp, level.y, level.x0)] = level;
     end
-    expected_tus.delete();
     count = int'(read_value());
     for (int n = 0; n < count; n++) begin
       bly_tu_desc_t notice;
@@ -119,20 +161,76 @@ module bly_recon_tb;
       notice.y0           = 4'(read_value());
       notice.log2_size_m2 = 2'(read_value());
       notice.mts          = 3'(read_value());
-      expected_tus.push_back(notice);
+      ctu.expected_tus.push_back(notice);
     end
-    foreach (offsets[i]) offsets[i] = read_value();
-    foreach (recon[i]) recon[i] = read_value();
-  endtask
+    foreach (ctu.offsets[i]) ctu.offsets[i] = read_value();
+    foreach (ctu.recon[i]) ctu.recon[i] = read_value();
+    count = int'(read_value());
+    for (int n = 0; n < count; n++) begin
+      tu_refs refs;
+      refs              = new();
+      refs.x0           = read_value();
+      refs.y0           = read_value();
+      refs.log2_size_m2 = read_value();
+      refs.corner_ok    = read_value();
+      refs.corner       = read_value();
+      foreach (refs.above[i]) refs.above[i] = read_value();
+      foreach (refs.above_ok[i]) refs.above_ok[i] = read_value();
+      foreach (refs.left[i]) refs.left[i] = read_value();
+      foreach (refs.left_ok[i]) refs.left_ok[i] = read_value();
+      ctu.refs.push_back(refs);
+    end
+    return ctu;
+  endfunction
+
+  // FETCH
+  // CTU k goes to entry k mod 4 once the slot of CTU k - 4 is over, one plane row per cycle, as
+  // fetch writes it. Luma rows come first, then the Cb and Cr rows side by side.
+  int fetched = 0;
+  int finished = 0;
+
+  initial begin
+    row_valid = 1'b0;
+    row       = '0;
+    forever begin
+      @(negedge clk);
+      row_valid = 1'b0;
+      if (fetched < vectors.size() && fetched < finished + CTU_BUF_ENTRIES) begin
+        for (int plane_row = 0; plane_row < PLANE_ROWS; plane_row++) begin
+          row_valid = 1'b1;
+          row       = '0;
+          row.entry = 2'(fetched);
+          row.row   = PLANE_ROW_W'(plane_row);
+          for (int x = 0; x < CTU_SIZE; x++) begin
+            if (plane_row < CTU_SIZE) begin
+              row.samples[x] = SAMPLE_W'(vectors[fetched].luma[plane_row*CTU_SIZE+x]);
+            end else if (x < CTU_CHROMA_SIZE) begin
+              row.samples[x] =
+                  SAMPLE_W'(vectors[fetched].cb[(plane_row-CTU_SIZE)*CTU_CHROMA_SIZE+x]);
+            end else begin
+              row.samples[x] = SAMPLE_W'(vectors[fetched].cr[
+                  (plane_row-CTU_SIZE)*CTU_CHROMA_SIZE+x-CTU_CHROMA_SIZE]);
+            end
+          end
+          @(negedge clk);
+        end
+        row_valid = 1'b0;
+        fetched++;
+      end
+    end
+  end
 
   // STIMULUS OF ONE CTU
-  task automatic load_inputs();
+  task automatic load_inputs(int index);
+    int unsigned header[16];
+    current                         = vectors[index];
+    header                          = current.header;
     token                           = '0;
     token.ctx                       = header[1][0];
     token.row                       = CTU_ROW_W'(header[2]);
     token.col                       = CTU_COL_W'(header[3]);
     token.qp                        = QP_W'(header[4]);
-    token.ctu_buf                   = 2'(header[3]);
+    token.ctu_buf                   = 2'(index);
     token.first_col                 = header[5][0];
     token.last_col                  = header[6][0];
     token.above_available           = header[7][0];
@@ -147,20 +245,16 @@ module bly_recon_tb;
     for (int b = 0; b < CTU_SIZE; b++) decision.luma_mode[b].index = MODE_DC;
     decision.chroma_mode = bly_chroma_mode_e'(header[13]);
     decision.qp          = token.qp;
-    for (int i = 0; i < CTU_LUMA_SAMPLES; i++) entry.luma[i] = SAMPLE_W'(luma[i]);
-    for (int i = 0; i < CTU_CHROMA_SAMPLES; i++) begin
-      entry.cb[i] = SAMPLE_W'(cb[i]);
-      entry.cr[i] = SAMPLE_W'(cr[i]);
-    end
   endtask
 
   task automatic drive_above(logic real_data);
     for (int i = 0; i < 3 * CTU_SIZE; i++) begin
-      above.luma[i] = real_data ? SAMPLE_W'(above_samples[i]) : SAMPLE_W'($urandom);
+      above.luma[i] = real_data ? SAMPLE_W'(current.above_samples[i]) : SAMPLE_W'($urandom);
     end
     for (int i = 0; i < 3 * CTU_CHROMA_SIZE; i++) begin
-      above.cb[i] = real_data ? SAMPLE_W'(above_samples[3*CTU_SIZE+i]) : SAMPLE_W'($urandom);
-      above.cr[i] = real_data ? SAMPLE_W'(above_samples[3*CTU_SIZE+3*CTU_CHROMA_SIZE+i])
+      above.cb[i] = real_data ? SAMPLE_W'(current.above_samples[3*CTU_SIZE+i])
+                              : SAMPLE_W'($urandom);
+      above.cr[i] = real_data ? SAMPLE_W'(current.above_samples[3*CTU_SIZE+3*CTU_CHROMA_SIZE+i])
                               : SAMPLE_W'($urandom);
     end
   endtask
@@ -175,38 +269,38 @@ module bly_recon_tb;
     if (level_valid) begin
       int key;
       key = row_key(level_row.comp, level_row.y, level_row.x0);
-      if (!expected_rows.exists(key)) begin
+      if (!current.expected_rows.exists(key)) begin
         fail($sformatf(
              "unexpected level row comp %0d y %0d x0 %0d", level_row.comp, level_row.y, level_row.x0
              ));
       end else begin
-        if (level_row != expected_rows[key]) begin
+        if (level_row != current.expected_rows[key]) begin
           fail($sformatf(
                "level row comp %0d y %0d x0 %0d is %h, expected %h",
                level_row.comp,
                level_row.y,
                level_row.x0,
                level_row.level,
-               expected_rows[key].level
+               current.expected_rows[key].level
                ));
         end
-        expected_rows.delete(key);
+        current.expected_rows.delete(key);
         rows_seen++;
       end
     end
     if (tu_valid) begin
-      if (expected_tus.size() == 0) fail("unexpected TU notice");
+      if (current.expected_tus.size() == 0) fail("unexpected TU notice");
       else begin
-        if (tu != expected_tus[0]) begin
-          fail($sformatf("TU notice %p, expected %p", tu, expected_tus[0]));
+        if (tu != current.expected_tus[0]) begin
+          fail($sformatf("TU notice %p, expected %p", tu, current.expected_tus[0]));
         end
-        void'(expected_tus.pop_front());
+        void'(current.expected_tus.pop_front());
       end
     end
     if (fallback_valid) begin
       if (count != 32) fail($sformatf("fallback record at count %0d", count));
       for (int i = 0; i < FALLBACK_OFFSETS; i++) begin
-        if (fallback.offset[i] != FALLBACK_OFFSET_W'(offsets[i])) begin
+        if (fallback.offset[i] != FALLBACK_OFFSET_W'(current.offsets[i])) begin
           fail($sformatf(
                "fallback offset %0d is %0d, expected %0d",
                i,
@@ -214,7 +308,7 @@ module bly_recon_tb;
                    fallback.offset[i]
                ),
                $signed(
-                   FALLBACK_OFFSET_W'(offsets[i])
+                   FALLBACK_OFFSET_W'(current.offsets[i])
                )
                ));
         end
@@ -223,13 +317,15 @@ module bly_recon_tb;
     if (bottom_valid) begin
       if (bottom_col != token.col) fail("bottom row column");
       for (int x = 0; x < CTU_SIZE; x++) begin
-        if (bottom.luma[x] != SAMPLE_W'(recon[(CTU_SIZE-1)*CTU_SIZE+x])) fail("bottom luma");
+        if (bottom.luma[x] != SAMPLE_W'(current.recon[(CTU_SIZE-1)*CTU_SIZE+x]))
+          fail("bottom luma");
       end
       for (int x = 0; x < CTU_CHROMA_SIZE && chroma_420; x++) begin
-        if (bottom.cb[x] != SAMPLE_W'(recon[CTU_LUMA_SAMPLES+(CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x]))
+        if (bottom.cb[x] != SAMPLE_W'(current.recon[CTU_LUMA_SAMPLES+
+                                                    (CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x]))
           fail("bottom cb");
-        if (bottom.cr[x] != SAMPLE_W'(recon[CTU_LUMA_SAMPLES+CTU_CHROMA_SAMPLES+
-                                            (CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x]))
+        if (bottom.cr[x] != SAMPLE_W'(current.recon[CTU_LUMA_SAMPLES+CTU_CHROMA_SAMPLES+
+                                                    (CTU_CHROMA_SIZE-1)*CTU_CHROMA_SIZE+x]))
           fail("bottom cr");
       end
     end
@@ -238,31 +334,34 @@ module bly_recon_tb;
       if (obs_token != token) fail("observation token");
       if (obs_fallback != commit_fallback) fail("observation fallback flag");
       for (int i = 0; i < CTU_LUMA_SAMPLES; i++) begin
-        if (obs_luma[i] != SAMPLE_W'(recon[i])) begin
-          fail(
-              $sformatf(
-              "luma %0d,%0d is %0d, expected %0d", i % CTU_SIZE, i / CTU_SIZE, obs_luma[i], recon[i]
-              ));
+        if (obs_luma[i] != SAMPLE_W'(current.recon[i])) begin
+          fail($sformatf(
+               "luma %0d,%0d is %0d, expected %0d",
+               i % CTU_SIZE,
+               i / CTU_SIZE,
+               obs_luma[i],
+               current.recon[i]
+               ));
         end
       end
       if (chroma_420) begin
         for (int i = 0; i < CTU_CHROMA_SAMPLES; i++) begin
-          if (obs_cb[i] != SAMPLE_W'(recon[CTU_LUMA_SAMPLES+i])) begin
+          if (obs_cb[i] != SAMPLE_W'(current.recon[CTU_LUMA_SAMPLES+i])) begin
             fail($sformatf(
                  "cb %0d,%0d is %0d, expected %0d",
                  i % CTU_CHROMA_SIZE,
                  i / CTU_CHROMA_SIZE,
                  obs_cb[i],
-                 recon[CTU_LUMA_SAMPLES+i]
+                 current.recon[CTU_LUMA_SAMPLES+i]
                  ));
           end
-          if (obs_cr[i] != SAMPLE_W'(recon[CTU_LUMA_SAMPLES+CTU_CHROMA_SAMPLES+i])) begin
+          if (obs_cr[i] != SAMPLE_W'(current.recon[CTU_LUMA_SAMPLES+CTU_CHROMA_SAMPLES+i])) begin
             fail($sformatf(
                  "cr %0d,%0d is %0d, expected %0d",
                  i % CTU_CHROMA_SIZE,
                  i / CTU_CHROMA_SIZE,
                  obs_cr[i],
-                 recon[CTU_LUMA_SAMPLES+CTU_CHROMA_SAMPLES+i]
+                 current.recon[CTU_LUMA_SAMPLES+CTU_CHROMA_SAMPLES+i]
                  ));
           end
         end
@@ -293,14 +392,16 @@ module bly_recon_tb;
     passed++;
   endtask
 
-  task automatic run_ctu();
+  task automatic run_ctu(int index);
     errors    = 0;
     rows_seen = 0;
-    load_inputs();
+    wait (fetched > index);
+    load_inputs(index);
     for (int count = 0; count < SLOT_CYCLES; count++) begin
       @(negedge clk);
-      if (header[15] != 0 && count == int'(header[15])) begin
+      if (current.header[15] != 0 && count == int'(current.header[15])) begin
         reset_in_slot();
+        finished++;
         return;
       end
       check_outputs(count);
@@ -313,11 +414,84 @@ module bly_recon_tb;
       commit.fallback = commit_fallback;
       drive_above(count >= NBR_READY_COUNT);
     end
-    if (expected_rows.size() != 0) fail($sformatf("%0d level rows missing", expected_rows.size()));
-    if (expected_tus.size() != 0) fail($sformatf("%0d TU notices missing", expected_tus.size()));
+    if (current.expected_rows.size() != 0) begin
+      fail($sformatf("%0d level rows missing", current.expected_rows.size()));
+    end
+    if (current.expected_tus.size() != 0) begin
+      fail($sformatf("%0d TU notices missing", current.expected_tus.size()));
+    end
+    if (current.refs.size() != 0) fail($sformatf("%0d luma TUs not issued", current.refs.size()));
     if (errors == 0) passed++;
     else failed++;
+    finished++;
   endtask
+
+  // LUMA REFERENCES
+  // At each luma issue the lane's raw references must equal the reconstruction wherever the
+  // reference marks them available, corners of inner blocks included, although DC reads no corner.
+  always @(posedge clk) begin
+    if (rst_n && slot.busy && dut.u_luma.luma_check_issue) begin
+      if (current.refs.size() == 0) begin
+        fail("luma TU issued beyond the partition");
+      end else begin
+        tu_refs expected;
+        expected = current.refs.pop_front();
+        refs_checked++;
+        if (dut.u_luma.next_tu.x0 != 4'(expected.x0) || dut.u_luma.next_tu.y0 != 4'(expected.y0) ||
+            dut.u_luma.next_tu.log2_size_m2 != 2'(expected.log2_size_m2)) begin
+          fail($sformatf(
+               "luma TU at (%0d, %0d), expected (%0d, %0d)",
+               dut.u_luma.next_tu.x0,
+               dut.u_luma.next_tu.y0,
+               expected.x0,
+               expected.y0
+               ));
+        end
+        if (dut.u_luma.next_avail.corner != expected.corner_ok[0]) fail("corner availability");
+        if (expected.corner_ok != 0 &&
+            dut.u_luma.next_ref.corner != SAMPLE_W'(expected.corner)) begin
+          fail($sformatf(
+               "corner of (%0d, %0d) is %0d, expected %0d",
+               expected.x0,
+               expected.y0,
+               dut.u_luma.next_ref.corner,
+               expected.corner
+               ));
+        end
+        if (expected.x0 != 0 && expected.y0 != 0) inner_corners_checked++;
+        for (int i = 0; i < REF_RUN; i++) begin
+          if (dut.u_luma.next_avail.above[i/4] != expected.above_ok[i][0]) begin
+            fail($sformatf("above availability %0d of (%0d, %0d)", i, expected.x0, expected.y0));
+          end
+          if (dut.u_luma.next_avail.left[i/4] != expected.left_ok[i][0]) begin
+            fail($sformatf("left availability %0d of (%0d, %0d)", i, expected.x0, expected.y0));
+          end
+          if (expected.above_ok[i] != 0 &&
+              dut.u_luma.next_ref.above[i] != SAMPLE_W'(expected.above[i])) begin
+            fail($sformatf(
+                 "above %0d of (%0d, %0d) is %0d, expected %0d",
+                 i,
+                 expected.x0,
+                 expected.y0,
+                 dut.u_luma.next_ref.above[i],
+                 expected.above[i]
+                 ));
+          end
+          if (expected.left_ok[i] != 0 &&
+              dut.u_luma.next_ref.left[i] != SAMPLE_W'(expected.left[i])) begin
+            fail($sformatf(
+                 "left %0d of (%0d, %0d) is %0d, expected %0d",
+                 i,
+                 expected.x0,
+                 expected.y0,
+                 dut.u_luma.next_ref.left[i],
+                 expected.left[i]
+                 ));
+          end
+        end
+      end
+    end
+  end
 
   // 4X4 LOOP CYCLES
   // Measured from the issue of a 4x4 block to the write of its reconstruction, both cycles
@@ -352,12 +526,12 @@ module bly_recon_tb;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors=FILE");
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
-    ctus         = int'(read_value());
+    ctus = int'(read_value());
+    for (int n = 0; n < ctus; n++) vectors.push_back(read_ctu());
     slot         = '0;
     frame_ctx    = '0;
     commit_valid = 1'b0;
     commit       = '0;
-    entry        = '0;
     above        = '0;
     decision     = '0;
     rst_n        = 1'b0;
@@ -365,13 +539,15 @@ module bly_recon_tb;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
     for (int n = 0; n < ctus; n++) begin
-      read_ctu();
-      idle_slots(int'(header[0]));
-      run_ctu();
+      idle_slots(int'(vectors[n].header[0]));
+      run_ctu(n);
     end
     idle_slots(1);
     $display("4x4 loop: %0d blocks, at most %0d cycles from issue to reconstruction, window %0d",
              loop_blocks, loop_cycles_max, BLOCK4_CYCLES);
+    $display("luma references: %0d TUs checked, %0d of them at x0 > 0 and y0 > 0", refs_checked,
+             inner_corners_checked);
+    if (refs_checked == 0) failed++;
     if (loop_cycles_max > BLOCK4_CYCLES || loop_issues.size() != 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "reconstruct unit test failed");

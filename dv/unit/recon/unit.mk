@@ -2,7 +2,10 @@
 # 8x8 CUs only, the second every partition.
 RECON_UNIT_DIR   := $(BUILD)/unit/recon
 RECON_UNIT_SEEDS := 1 2 3
-RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/recon/bly_recon_pkg.sv \
+RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
+                    rtl/recon/bly_recon_pkg.sv \
+                    rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv \
+                    rtl/mem/bly_plane_ram.sv rtl/mem/bly_ctu_copy.sv $(wildcard rtl/mem/model/*.sv) \
                     $(wildcard rtl/pred/*.sv) \
                     $(filter-out rtl/xform/bly_xform_pkg.sv,$(wildcard rtl/xform/*.sv)) \
                     $(wildcard rtl/quant/*.sv) \
@@ -16,7 +19,8 @@ RECON_UNIT_RUN   := $(RECON_UNIT_DIR)/obj/Vbly_recon_tb +verilator+rand+reset+2
 
 unit-recon:
 	@mkdir -p $(RECON_UNIT_DIR)
-	$(VERILATOR) $(RECON_UNIT_FLAGS) $(RECON_UNIT_RTL) dv/unit/recon/bly_recon_tb.sv
+	$(VERILATOR) $(RECON_UNIT_FLAGS) $(RECON_UNIT_RTL) dv/tb/bly_tb_recon_monitor.sv \
+	  dv/unit/recon/bly_recon_tb.sv
 	@for seed in $(RECON_UNIT_SEEDS); do \
 	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed --no-split4 \
 	    --out $(RECON_UNIT_DIR)/large_$$seed.txt || exit 1; \
