@@ -556,14 +556,17 @@ fails the run if a block takes more than 20 cycles. The make target runs three s
      - CTUs
      - 4x4 blocks
      - longest 4x4 loop
+     - luma TUs with checked references (inner blocks)
      - result
    * - seeds 1 to 3, 16x16 and 8x8 CUs
      - 72
      - 0
      - none
+     - 241 (56)
      - pass
    * - seeds 1 to 3, every partition
      - 72
      - 622
      - 18 cycles
+     - 708 (375)
      - pass

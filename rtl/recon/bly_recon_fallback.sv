@@ -96,8 +96,10 @@ module bly_recon_fallback
   end
 
   always_ff @(posedge clk) begin
-    read_row[0] <= fallback_top_addr.y;
-    for (int stage = 1; stage < PLANE_READ_LATENCY; stage++) read_row[stage] <= read_row[stage-1];
+    if (fallback_top_read) read_row[0] <= fallback_top_addr.y;
+    for (int stage = 1; stage < PLANE_READ_LATENCY; stage++) begin
+      if (read_valid[stage-1]) read_row[stage] <= read_row[stage-1];
+    end
   end
 
   // ROW SUMS
