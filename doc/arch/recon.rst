@@ -35,8 +35,8 @@ Storage
 ^^^^^^^
 
 The stage instances its own copy of the CTU buffer (``bly_ctu_copy``, four entries in the plane
-map). Fetch writes it one row per cycle on ``fetch_recon_row``, and the entry named by the token
-was complete three slots before reconstruct receives it. The copy has one read port, which returns
+map). Fetch writes it one row per cycle on ``fetch_recon_row``, and it wrote the entry named by the
+token in the slot three slots before reconstruct receives it. The copy has one read port, which returns
 one row, 4x4 block or 8x8 beat ``PLANE_READ_LATENCY`` (2) cycles after the request. Four readers
 share it:
 
