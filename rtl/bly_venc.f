@@ -13,8 +13,12 @@ rtl/ctrl/bly_frame_ctx.sv
 rtl/ctrl/bly_reg_file.sv
 rtl/ctrl/bly_reset_sync.sv
 rtl/decide/bly_cand_buffer.sv
+rtl/decide/bly_decide_cost.sv
+rtl/decide/bly_decide_distortion.sv
 rtl/decide/bly_decide_fifo.sv
+rtl/decide/bly_decide_predict.sv
 rtl/decide/bly_decide_rate.sv
+rtl/decide/bly_decide_residual.sv
 rtl/decide/bly_decide_stage.sv
 rtl/decide/bly_decision_buffer.sv
 rtl/ec/bly_ec_binarizer.sv

@@ -1,23 +1,31 @@
 // Assertions of the decide stage: work finished on schedule and a well-formed decision.
 module bly_decide_checker
   import bly_pkg::*;
+  import bly_search_pkg::*;
+  import bly_decide_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             busy,
-    input logic          [SLOT_COUNT_W-1:0] count,
-    input logic                             request_pending,
-    input logic                             fwd_running,
-    input logic          [    BLOCK_ID_W:0] tus_rated,
-    input logic          [    BLOCK_ID_W:0] tus_measured,
-    input logic                             queue_push,
-    input logic                             queue_pop,
-    input logic          [             5:0] queue_fill,
-    input logic                             decision_valid,
-    input bly_decision_t                    decision
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                busy,
+    input logic             [SLOT_COUNT_W-1:0] count,
+    input logic                                request_pending,
+    input bly_luma_mode_t                      request_mode,
+    input logic                                beats_pending,
+    input logic             [  BLOCK_ID_W:0]   tus_rated,
+    input logic             [  BLOCK_ID_W:0]   tus_measured,
+    input logic                                predict_copy_read,
+    input logic                                residual_copy_read,
+    input logic                                cand_write,
+    input logic             [BLOCK_ID_W-1:0]   cand_block,
+    input logic                                cand_write_half,
+    input logic                                cand_read_half,
+    input logic                                queue_push,
+    input logic                                queue_pop,
+    input logic             [             5:0] queue_fill,
+    input logic                                decision_valid,
+    input bly_decision_t                       decision
 );
 
-  localparam int COST_COUNT = 300;
   localparam int QUEUE_DEPTH = 32;
   localparam int HANDOFF_COUNT = SLOT_CYCLES - 1;
 
@@ -25,8 +33,31 @@ module bly_decide_checker
   a_tus_done_before_costs :
   assert property (@(posedge clk) disable iff (!rst_n)
       busy && count == SLOT_COUNT_W'(COST_COUNT) |->
-      !request_pending && !fwd_running && tus_rated == (BLOCK_ID_W + 1)'(NUM_BLOCKS) &&
+      !request_pending && !beats_pending && tus_rated == (BLOCK_ID_W + 1)'(NUM_BLOCKS) &&
       tus_measured == (BLOCK_ID_W + 1)'(NUM_BLOCKS));
+
+  // CTU COPY PORT
+  a_copy_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(predict_copy_read && residual_copy_read));
+
+  // CANDIDATE BUFFER
+  // Blocks arrive in order, one per cycle, and never in the half that decide is reading.
+  a_cand_blocks_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_write && cand_block != '0 |->
+      $past(cand_write) && $past(cand_block) == cand_block - 1'b1);
+
+  a_cand_block_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_write |-> cand_block < BLOCK_ID_W'(NUM_BLOCKS));
+
+  a_cand_other_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_write && busy && count != '0 |-> cand_write_half != cand_read_half);
+
+  // The stage implements the DC subset, so every first candidate must be DC.
+  a_request_dc :
+  assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> request_mode == LUMA_DC);
 
   // COEFFICIENT QUEUE
   a_queue_no_overflow :
@@ -81,12 +112,19 @@ bind bly_decide_stage bly_decide_checker u_decide_checker (
     .busy(seq_decide_slot.busy),
     .count(seq_decide_slot.count),
     .request_pending(request_pending),
-    .fwd_running(fwd_running),
+    .request_mode(cand_list[0].mode),
+    .beats_pending(beats_pending),
     .tus_rated(tus_rated),
     .tus_measured(tus_measured),
-    .queue_push(dequant_valid),
-    .queue_pop(inverse_issue),
-    .queue_fill(queue_fill),
+    .predict_copy_read(predict_copy_read),
+    .residual_copy_read(residual_copy_read),
+    .cand_write(search_decide_cand_valid),
+    .cand_block(search_decide_cand_block),
+    .cand_write_half(cand_write_half),
+    .cand_read_half(cand_read_half),
+    .queue_push(u_residual.dequant_valid),
+    .queue_pop(u_residual.inverse_issue),
+    .queue_fill(u_residual.queue_fill),
     .decision_valid (seq_decide_slot.busy && seq_decide_slot.count == SLOT_COUNT_W'(SLOT_CYCLES - 1)),
     .decision(decision)
 );

@@ -3,6 +3,7 @@ package bly_decide_pkg;
 
   import bly_pkg::*;
   import bly_xform_pkg::*;
+  import bly_search_pkg::*;
 
   // WIDTHS
   localparam int RATE_W = 20;  // sixteenths of a bit
@@ -107,6 +108,89 @@ package bly_decide_pkg;
     end
     return 6'(4 + 2 * top);
   endfunction
+
+  // SCHEDULE
+  localparam int LEFT_READ_LAST_COUNT = CTU_SIZE - 1;
+  localparam int RUN_READ_COUNT = 0;
+  localparam int CAND_READ_COUNT = NBR_READY_COUNT - 1;
+  localparam int BEAT_READ_COUNT = 32;
+  localparam int COST_COUNT = 300;
+  localparam int PARTITION_COUNT = COST_COUNT + NUM_BLOCKS + 6;
+  localparam int DECISION_COUNT = PARTITION_COUNT + 8;
+
+  // REFERENCE RUNS
+  // Inside the CTU every reference run lies on row or column 3, 7 or 11, so run k covers
+  // coordinate 4 k + 3 and the six runs are read once per CTU.
+  localparam int REF_RUNS = 3;
+
+  typedef bly_sample_t [REF_RUNS-1:0][CTU_SIZE-1:0] bly_ref_runs_t;
+
+  function automatic logic [PLANE_ROW_W-1:0] run_coordinate(input int run);
+    return PLANE_ROW_W'(4 * run + 3);
+  endfunction
+
+  // Only the luma part of the row above is read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bly_sample_t run_sample(
+      input bly_ref_source_t source, input logic from_column, input bly_ref_runs_t rows,
+      input bly_ref_runs_t columns, input bly_sample_t [CTU_SIZE-1:0] left,
+      input bly_above_t above);
+    case (source.kind)
+      SOURCE_ABOVE: return above.luma[source.index[5:0]];
+      SOURCE_LEFT:  return left[source.index[3:0]];
+      SOURCE_CTU: begin
+        if (from_column) return columns[source.index[3:2]][source.index[7:4]];
+        return rows[source.index[7:6]][source.index[3:0]];
+      end
+      default:      return '0;
+    endcase
+  endfunction
+
+  function automatic bly_ref_t run_reference(
+      input logic [BLOCK_ID_W-1:0] block, input bly_ref_runs_t rows, input bly_ref_runs_t columns,
+      input bly_sample_t [CTU_SIZE-1:0] left, input bly_above_t above);
+    bly_ref_t reference;
+    reference.corner = run_sample(REF_SOURCE[block][0], 1'b0, rows, columns, left, above);
+    for (int index = 0; index < REF_SIDE; index++) begin
+      reference.above[index] =
+          run_sample(REF_SOURCE[block][1+index], 1'b0, rows, columns, left, above);
+      reference.left[index] =
+          run_sample(REF_SOURCE[block][1+REF_SIDE+index], 1'b1, rows, columns, left, above);
+    end
+    return reference;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // BEAT READS
+  // Plane read of the original samples of each beat, in the lane order of the beat.
+  typedef bly_plane_addr_t [CTU_BEATS-1:0] bly_beat_addr_table_t;
+
+  function automatic bly_beat_addr_table_t build_beat_addresses();
+    bly_beat_addr_table_t table_entries;
+    bly_block_geom_t geometry;
+    for (int beat = 0; beat < CTU_BEATS; beat++) begin
+      geometry = block_geometry(order_block(beat_order(beat)));
+      table_entries[beat].x = geometry.x0;
+      case (geometry.log2_size_m2)
+        SIZE_16: begin
+          table_entries[beat].shape = PLANE_ROW;
+          table_entries[beat].y = PLANE_ROW_W'(beat_in_block(beat));
+        end
+        SIZE_8: begin
+          table_entries[beat].shape = PLANE_BEAT8;
+          table_entries[beat].y =
+              PLANE_ROW_W'(geometry.y0) + PLANE_ROW_W'(2 * int'(beat_in_block(beat)));
+        end
+        default: begin
+          table_entries[beat].shape = PLANE_BLOCK4;
+          table_entries[beat].y = PLANE_ROW_W'(geometry.y0);
+        end
+      endcase
+    end
+    return table_entries;
+  endfunction
+
+  localparam bly_beat_addr_table_t BEAT_ADDRESS = build_beat_addresses();
 
   // LAMBDA
   // Lambda with 8 fractional bits by QP', as the Decoding process tabulates it.

@@ -38,7 +38,6 @@ module bly_decide_tb;
   bly_slot_t decide_slot;
   bly_frame_ctx_t [1:0] frame_ctx;
   bly_ctu_samples_t search_entry;
-  bly_ctu_samples_t decide_entry;
   bly_above_t search_above;
   bly_above_t decide_above;
   bly_ctx_states_t decide_states;
@@ -62,17 +61,28 @@ module bly_decide_tb;
       .search_rc_complexity      (complexity)
   );
 
+  logic fetch_row_valid;
+  bly_ctu_row_t fetch_row;
+  logic cand_write;
+  logic [BLOCK_ID_W-1:0] cand_write_block;
+  bly_cand_list_t cand_write_list;
+  bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] cand_write_chroma;
+
   bly_decide_stage u_decide (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .seq_decide_slot         (decide_slot),
-      .ctrl_all_frame_ctx      (frame_ctx),
-      .ctubuf_decide_entry     (decide_entry),
-      .nbr_decide_above        (decide_above),
-      .ec_decide_ctx_states    (decide_states),
-      .search_decide_cand_valid(cand_valid),
-      .search_decide_cand      (cand),
-      .decide_recon_decision   (decision)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rst_warn                 (1'b0),
+      .seq_decide_slot          (decide_slot),
+      .ctrl_all_frame_ctx       (frame_ctx),
+      .nbr_decide_above         (decide_above),
+      .ec_decide_ctx_states     (decide_states),
+      .fetch_decide_row_valid   (fetch_row_valid),
+      .fetch_decide_row         (fetch_row),
+      .search_decide_cand_valid (cand_write),
+      .search_decide_cand_block (cand_write_block),
+      .search_decide_cand_list  (cand_write_list),
+      .search_decide_cand_chroma(cand_write_chroma),
+      .decide_recon_decision    (decision)
   );
 
   function automatic int word(input int ctu, input int index);
@@ -132,6 +142,8 @@ module bly_decide_tb;
   int slot;
   int cycle;
   int errors;
+  int rates_checked;
+  int distortions_checked;
   int gap_after;
 
   function automatic int search_slot_of(input int ctu);
@@ -145,6 +157,47 @@ module bly_decide_tb;
     return -1;
   endfunction
 
+  // The CTU in search is written into decide's copy at the fetch counts, entry k mod 4, and its
+  // candidate lists reach decide one block per cycle from CAND_WRITE_COUNT. Search still hands
+  // over its whole set at count 447, so the lists are written here from the reference costs.
+  localparam int FETCH_ROW_COUNT = 3;
+
+  task automatic drive_copy_and_candidates(input int ctu, input int count_value);
+    int row;
+    int block;
+    fetch_row_valid = 1'b0;
+    fetch_row = '0;
+    cand_write = 1'b0;
+    cand_write_block = '0;
+    cand_write_list = '0;
+    cand_write_chroma = '0;
+    if (ctu < 0) return;
+    row = count_value - FETCH_ROW_COUNT;
+    if (row >= 0 && row < PLANE_ROWS) begin
+      fetch_row_valid = 1'b1;
+      fetch_row.entry = 2'(ctu);
+      fetch_row.row = PLANE_ROW_W'(row);
+      if (row < CTU_SIZE) begin
+        for (int x = 0; x < CTU_SIZE; x++) begin
+          fetch_row.samples[x] = SAMPLE_W'(word(ctu, WORD_LUMA + row * CTU_SIZE + x));
+        end
+        fetch_row.left[0] = SAMPLE_W'(word(ctu, WORD_LEFT + row));
+      end
+    end
+    block = count_value - CAND_WRITE_COUNT;
+    if (block >= 0 && block < NUM_BLOCKS) begin
+      cand_write = 1'b1;
+      cand_write_block = BLOCK_ID_W'(block);
+      cand_write_list[0].mode = bly_search_pkg::LUMA_DC;
+      cand_write_list[0].cost = COST_W'(word(ctu, WORD_CAND_COST + block));
+      for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
+        cand_write_list[rank].mode = '0;
+        cand_write_list[rank].cost = '1;
+      end
+      for (int rank = 0; rank < CANDS_PER_BLOCK; rank++) cand_write_chroma[rank] = CHROMA_DC;
+    end
+  endtask
+
   task automatic drive_slot(input int slot_index, input int count_value);
     int search_ctu;
     int decide_ctu;
@@ -152,6 +205,7 @@ module bly_decide_tb;
     decide_ctu  = ctu_in_search(slot_index - 1);
     search_slot = '0;
     decide_slot = '0;
+    drive_copy_and_candidates(search_ctu, count_value);
     if (search_ctu >= 0) begin
       search_slot.busy = 1'b1;
       search_slot.start = count_value == 0;
@@ -166,7 +220,6 @@ module bly_decide_tb;
       decide_slot.start = count_value == 0;
       decide_slot.count = SLOT_COUNT_W'(count_value);
       decide_slot.token = make_token(decide_ctu);
-      decide_entry = make_entry(decide_ctu);
       decide_above = count_value >= NBR_READY_COUNT ? make_above(decide_ctu) : '1;
       for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
         decide_states[context_id] = CTX_STATE_W'(word(decide_ctu, WORD_STATES + context_id));
@@ -199,8 +252,8 @@ module bly_decide_tb;
     end
   end
 
-  // Block distortions and rates are compared inside decide before the costs are formed, so a
-  // wrong decision can be traced to its block.
+  // Block distortions and rates are compared as decide stores them, so a wrong decision can be
+  // traced to its block.
   localparam int BLOCK_ORDER[NUM_BLOCKS] = '{
       20,
       16,
@@ -226,22 +279,25 @@ module bly_decide_tb;
   };
 
   always @(posedge clk) begin
-    if (rst_n && decide_slot.busy && decide_slot.count == SLOT_COUNT_W'(300)) begin
-      for (int order = 0; order < NUM_BLOCKS; order++) begin
-        int block;
-        int ctu;
-        block = BLOCK_ORDER[order];
-        ctu   = ctu_in_search(slot - 1);
-        if (32'(u_decide.distortion_by_order[order]) != 32'(word(
-                ctu, WORD_DISTORTION + block
-            )) || int'(u_decide.rate_by_order[order]) != word(
-                ctu, WORD_RATE + block
-            )) begin
-          $display("BLY_TB ERROR ctu %0d block %0d distortion %0d rate %0d expected %0d %0d", ctu,
-                   block, u_decide.distortion_by_order[order], u_decide.rate_by_order[order], word(
-                   ctu, WORD_DISTORTION + block), word(ctu, WORD_RATE + block));
-          errors++;
-        end
+    int block;
+    int ctu;
+    ctu = ctu_in_search(slot - 1);
+    if (rst_n && u_decide.tu_rate_valid) begin
+      rates_checked++;
+      block = BLOCK_ORDER[u_decide.u_cost.rate_order];
+      if (int'(u_decide.tu_rate) != word(ctu, WORD_RATE + block)) begin
+        $display("BLY_TB ERROR ctu %0d block %0d rate %0d expected %0d", ctu, block,
+                 u_decide.tu_rate, word(ctu, WORD_RATE + block));
+        errors++;
+      end
+    end
+    if (rst_n && u_decide.tu_distortion_valid) begin
+      distortions_checked++;
+      block = BLOCK_ORDER[u_decide.u_cost.distortion_order];
+      if (32'(u_decide.tu_distortion) != 32'(word(ctu, WORD_DISTORTION + block))) begin
+        $display("BLY_TB ERROR ctu %0d block %0d distortion %0d expected %0d", ctu, block,
+                 u_decide.tu_distortion, word(ctu, WORD_DISTORTION + block));
+        errors++;
       end
     end
   end
@@ -275,14 +331,16 @@ module bly_decide_tb;
     end
     if (!$value$plusargs("gap=%d", gap_after)) gap_after = -1;
     errors = 0;
+    rates_checked = 0;
+    distortions_checked = 0;
     search_slot = '0;
     decide_slot = '0;
     frame_ctx = '0;
     search_entry = '0;
-    decide_entry = '0;
     search_above = '0;
     decide_above = '0;
     decide_states = '0;
+    drive_copy_and_candidates(-1, 0);
     // The reset is raised first so that its assertion is an edge for every asynchronous flop.
     rst_n = 1'b1;
     #1;
@@ -307,9 +365,15 @@ module bly_decide_tb;
     end
     search_slot = '0;
     decide_slot = '0;
+    drive_copy_and_candidates(-1, 0);
     repeat (2) @(posedge clk);
     check_decision(ctus - 1);
 
+    if (rates_checked != ctus * NUM_BLOCKS || distortions_checked != ctus * NUM_BLOCKS) begin
+      $display("BLY_TB ERROR %0d rates and %0d distortions compared, expected %0d each",
+               rates_checked, distortions_checked, ctus * NUM_BLOCKS);
+      errors++;
+    end
     if (errors == 0) $display("BLY_TB PASS %0d CTUs", ctus);
     else $display("BLY_TB FAIL %0d errors", errors);
     $finish;

@@ -1,8 +1,10 @@
 # Search and decide stages against the Python reference, on fixed seeds.
 DECIDE_UNIT_DIR   := $(BUILD)/unit/decide
 DECIDE_UNIT_SEEDS := 1 2 3 4 5
-DECIDE_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/ec/bly_ec_tables_pkg.sv \
-                     rtl/search/bly_search_pkg.sv rtl/decide/bly_decide_pkg.sv \
+DECIDE_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
+                     rtl/ec/bly_ec_tables_pkg.sv rtl/search/bly_search_pkg.sv \
+                     rtl/decide/bly_decide_pkg.sv \
+                     $(filter-out rtl/mem/bly_mem_pkg.sv,$(wildcard rtl/mem/*.sv rtl/mem/model/*.sv)) \
                      $(wildcard rtl/pred/*.sv) \
                      $(filter-out rtl/xform/bly_xform_pkg.sv,$(wildcard rtl/xform/*.sv)) \
                      $(wildcard rtl/quant/*.sv) \

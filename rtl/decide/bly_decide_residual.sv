@@ -1,0 +1,339 @@
+// Residual beats, forward transform, quantizer, dequantizer and inverse transform of the decide stage.
+module bly_decide_residual
+  import bly_pkg::*;
+  import bly_xform_pkg::*;
+  import bly_search_pkg::*;
+  import bly_decide_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rst_warn,
+
+    // Only the count, the busy flag and the QP of the token are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bly_slot_t  seq_decide_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input bly_depth_e frame_depth,
+
+    // original beats from the CTU copy
+    output logic                              residual_copy_read,
+    output bly_plane_addr_t                   residual_copy_addr,
+    input  bly_sample_t     [PLANE_LANES-1:0] copy_residual_samples,
+
+    // predicted beats from the prediction store
+    input  logic           [BEAT_INDEX_W:0]          pred_beats_stored,
+    output logic                                     residual_pred_read,
+    output logic           [BEAT_INDEX_W-1:0]        residual_pred_beat,
+    input  logic           [LANES-1:0][SAMPLE_W-1:0] pred_residual_samples,
+
+    // original and predicted samples of each beat for the distortion
+    output logic                                     residual_park_valid,
+    output logic           [BEAT_INDEX_W-1:0]        residual_park_beat,
+    output logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_original,
+    output logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_pred,
+
+    // quantized levels of every TU in the work order
+    output logic                                residual_level_valid,
+    output logic                                residual_level_first,
+    output logic                                residual_level_last,
+    output logic        [      1:0]             residual_level_size,
+    output logic signed [LANES-1:0][LEVEL_W-1:0] residual_level_rows,
+
+    // reconstructed residual of every TU in the work order
+    output logic                                 residual_inverse_valid,
+    output logic                                 residual_inverse_last,
+    output logic signed [LANES-1:0][RESID_W-1:0] residual_inverse_rows,
+
+    output logic beats_pending
+);
+
+  localparam int QUEUE_ENTRIES = 3;  // read latency plus one, for one beat per cycle
+  localparam int QUEUE_COUNT_W = 2;
+
+  logic [SLOT_COUNT_W-1:0] count;
+  logic slot_active;
+  logic slot_start;
+
+  assign count = seq_decide_slot.count;
+  assign slot_active = seq_decide_slot.busy;
+  assign slot_start = slot_active && count == '0;
+
+  // BEAT READS
+  // Beat j is read from the copy and the prediction store together, once its prediction is
+  // stored and the residual queue has room for it when it lands two cycles later.
+  logic reading;
+  logic [BEAT_INDEX_W-1:0] read_beat;
+  logic read_issue;
+  logic [1:0] issued;  // reads of the last two cycles
+  logic [1:0][BEAT_INDEX_W-1:0] issued_beat;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic queue_pop;
+  logic [LANES-1:0][SAMPLE_W-1:0] landed_pred;
+
+  assign read_issue = reading && (BEAT_INDEX_W + 1)'(read_beat) < pred_beats_stored &&
+      (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(issued[0]) +
+      (QUEUE_COUNT_W + 1)'(issued[1]) < (QUEUE_COUNT_W + 1)'(QUEUE_ENTRIES) +
+      (QUEUE_COUNT_W + 1)'(queue_pop);
+
+  assign residual_copy_read = read_issue;
+  assign residual_copy_addr = BEAT_ADDRESS[read_beat];
+  assign residual_pred_read = read_issue;
+  assign residual_pred_beat = read_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading   <= 1'b0;
+      read_beat <= '0;
+      issued    <= '0;
+    end else begin
+      issued <= {issued[0], read_issue};
+      if (slot_active && count == SLOT_COUNT_W'(BEAT_READ_COUNT)) begin
+        reading   <= 1'b1;
+        read_beat <= '0;
+      end else if (read_issue) begin
+        read_beat <= read_beat + 1'b1;
+        reading   <= read_beat != BEAT_INDEX_W'(CTU_BEATS - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) issued_beat[0] <= read_beat;
+    if (issued[0]) begin
+      issued_beat[1] <= issued_beat[0];
+      landed_pred    <= pred_residual_samples;
+    end
+  end
+
+  // PARK AND RESIDUAL
+  logic signed [LANES-1:0][RESID_W-1:0] landed_residual;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      landed_residual[lane] = $signed({1'b0, copy_residual_samples[lane]}) -
+          $signed({1'b0, landed_pred[lane]});
+    end
+  end
+
+  assign residual_park_valid    = issued[1];
+  assign residual_park_beat     = issued_beat[1];
+  assign residual_park_original = copy_residual_samples;
+  assign residual_park_pred     = landed_pred;
+
+  // RESIDUAL QUEUE
+  // The head stays at entry 0, so the transform input is never selected by a pointer.
+  logic [QUEUE_ENTRIES-1:0][BEAT_INDEX_W-1:0] queue_beat;
+  logic signed [QUEUE_ENTRIES-1:0][LANES-1:0][RESID_W-1:0] queue_residual;
+  logic fwd_ready;
+  logic [QUEUE_COUNT_W-1:0] queue_tail;
+
+  assign queue_pop  = queue_count != '0 && fwd_ready;
+  assign queue_tail = queue_count - QUEUE_COUNT_W'(queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= queue_tail + QUEUE_COUNT_W'(issued[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_ENTRIES; entry++) begin
+      if (issued[1] && queue_tail == QUEUE_COUNT_W'(entry)) begin
+        queue_beat[entry]     <= issued_beat[1];
+        queue_residual[entry] <= landed_residual;
+      end else if (queue_pop && entry < QUEUE_ENTRIES - 1) begin
+        queue_beat[entry]     <= queue_beat[entry+1];
+        queue_residual[entry] <= queue_residual[entry+1];
+      end
+    end
+  end
+
+  assign beats_pending = reading || issued != '0 || queue_count != '0;
+
+  // FORWARD TRANSFORM AND QUANTIZER
+  bly_xform_tu_t fwd_tu;
+
+  always_comb begin
+    fwd_tu = '0;
+    fwd_tu.log2_size_m2 = block_geometry(order_block(beat_order(int'(queue_beat[0])))).log2_size_m2;
+    fwd_tu.hor = KERNEL_DCT2;
+    fwd_tu.ver = KERNEL_DCT2;
+    fwd_tu.depth = frame_depth;
+  end
+
+  logic coef_valid;
+  logic coef_first;
+  logic coef_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  bly_xform_tu_t coef_tu;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [LANES-1:0][COEF_W-1:0] coef_rows;
+  bly_quant_tu_t quant_tu;
+
+  bly_fwd_xform #(
+      .SAMPLES_PER_CYCLE(LANES)
+  ) u_fwd_xform (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_fwd_valid   (queue_pop),
+      .stage_fwd_first   (beat_in_block(int'(queue_beat[0])) == '0),
+      .stage_fwd_tu      (fwd_tu),
+      .stage_fwd_residual(queue_residual[0]),
+      .fwd_stage_ready   (fwd_ready),
+      .fwd_stage_valid   (coef_valid),
+      .fwd_stage_first   (coef_first),
+      .fwd_stage_last    (coef_last),
+      .fwd_stage_tu      (coef_tu),
+      .fwd_stage_coef    (coef_rows)
+  );
+
+  always_comb begin
+    quant_tu = '0;
+    quant_tu.log2_size_m2 = coef_tu.log2_size_m2;
+    quant_tu.qp = seq_decide_slot.token.qp;
+    quant_tu.depth = coef_tu.depth;
+  end
+
+  bly_quant #(
+      .SAMPLES_PER_CYCLE(LANES)
+  ) u_quant (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stage_quant_valid(coef_valid),
+      .stage_quant_first(coef_first),
+      .stage_quant_last (coef_last),
+      .stage_quant_tu   (quant_tu),
+      .stage_quant_coef (coef_rows),
+      .quant_stage_valid(residual_level_valid),
+      .quant_stage_first(residual_level_first),
+      .quant_stage_last (residual_level_last),
+      .quant_stage_level(residual_level_rows)
+  );
+
+  // The quantizer returns no TU descriptor, so the level side counts TUs itself.
+  logic [WORK_ORDER_W-1:0] level_order;
+
+  assign residual_level_size = block_geometry(order_block(level_order)).log2_size_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_order <= '0;
+    end else if (slot_start) begin
+      level_order <= '0;
+    end else if (residual_level_valid && residual_level_last) begin
+      level_order <= level_order + 1'b1;
+    end
+  end
+
+  // DEQUANTIZER
+  bly_quant_tu_t dequant_tu;
+  logic dequant_valid;
+  logic dequant_first;
+  logic dequant_last;
+  logic signed [LANES-1:0][COEF_W-1:0] dequant_rows;
+
+  always_comb begin
+    dequant_tu = '0;
+    dequant_tu.log2_size_m2 = residual_level_size;
+    dequant_tu.qp = seq_decide_slot.token.qp;
+    dequant_tu.depth = frame_depth;
+  end
+
+  bly_dequant #(
+      .SAMPLES_PER_CYCLE(LANES)
+  ) u_dequant (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .stage_dequant_valid(residual_level_valid),
+      .stage_dequant_first(residual_level_first),
+      .stage_dequant_last (residual_level_last),
+      .stage_dequant_tu   (dequant_tu),
+      .stage_dequant_dq_en(1'b0),
+      .stage_dequant_q1   ('0),
+      .stage_dequant_level(residual_level_rows),
+      .dequant_stage_valid(dequant_valid),
+      .dequant_stage_first(dequant_first),
+      .dequant_stage_last (dequant_last),
+      .dequant_stage_coef (dequant_rows)
+  );
+
+  // COEFFICIENT QUEUE
+  // The inverse transform holds its input between TUs of different sizes while the dequantizer
+  // cannot wait, so the coefficient beats queue here.
+  localparam int FIFO_DEPTH = 32;
+  localparam int BEAT_W = 2 + LANES * COEF_W;
+
+  logic queue_valid;
+  logic queue_first;
+  logic queue_last;
+  logic signed [LANES-1:0][COEF_W-1:0] queue_rows;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FIFO_DEPTH):0] queue_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic inverse_ready;
+  logic inverse_issue;
+
+  bly_decide_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rst_warn        (rst_warn),
+      .stage_fifo_valid(dequant_valid),
+      .stage_fifo_data ({dequant_first, dequant_last, dequant_rows}),
+      .fifo_stage_valid(queue_valid),
+      .fifo_stage_data ({queue_first, queue_last, queue_rows}),
+      .stage_fifo_ready(inverse_ready),
+      .fifo_fill       (queue_fill)
+  );
+
+  assign inverse_issue = queue_valid && inverse_ready;
+
+  // INVERSE TRANSFORM
+  logic [WORK_ORDER_W-1:0] inverse_order;
+  bly_xform_tu_t inverse_tu;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inverse_order <= '0;
+    end else if (slot_start) begin
+      inverse_order <= '0;
+    end else if (inverse_issue && queue_last) begin
+      inverse_order <= inverse_order + 1'b1;
+    end
+  end
+
+  always_comb begin
+    inverse_tu = '0;
+    inverse_tu.log2_size_m2 = block_geometry(order_block(inverse_order)).log2_size_m2;
+    inverse_tu.hor = KERNEL_DCT2;
+    inverse_tu.ver = KERNEL_DCT2;
+    inverse_tu.depth = frame_depth;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic residual_first;
+  bly_xform_tu_t residual_tu;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bly_inv_xform #(
+      .SAMPLES_PER_CYCLE(LANES)
+  ) u_inv_xform (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_inv_valid   (inverse_issue),
+      .stage_inv_first   (queue_first),
+      .stage_inv_tu      (inverse_tu),
+      .stage_inv_coef    (queue_rows),
+      .inv_stage_ready   (inverse_ready),
+      .inv_stage_valid   (residual_inverse_valid),
+      .inv_stage_first   (residual_first),
+      .inv_stage_last    (residual_inverse_last),
+      .inv_stage_tu      (residual_tu),
+      .inv_stage_residual(residual_inverse_rows)
+  );
+
+endmodule
