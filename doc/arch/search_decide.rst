@@ -28,18 +28,34 @@ Ports
      - in
      - ``bly_frame_ctx_t [2]``
      - frame contexts, the entry named by the token is used
-   * - ``ctubuf_search_entry``, ``ctubuf_decide_entry``
+   * - ``ctubuf_search_entry``
      - in
      - ``bly_ctu_samples_t``
      - original samples of the CTU, stable through the slot
+   * - ``fetch_decide_row_valid``, ``fetch_decide_row``
+     - in
+     - ``bly_ctu_row_t``
+     - one row of a CTU buffer entry from fetch, written into decide's own copy
    * - ``nbr_search_above``, ``nbr_decide_above``
      - in
      - ``bly_above_t``
      - reconstructed row above, valid from ``NBR_READY_COUNT`` (24)
-   * - ``search_decide_cand_valid``, ``search_decide_cand``
+   * - ``search_decide_cand_valid``
      - search out
-     - ``bly_cand_set_t``
-     - final candidate set, one cycle at search count 447
+     - logic
+     - one block's candidates, at search counts ``CAND_WRITE_COUNT`` + b (424 to 444)
+   * - ``search_decide_cand_block``
+     - search out
+     - ``logic [BLOCK_ID_W-1:0]``
+     - block b, 0 to 20 in order
+   * - ``search_decide_cand_list``
+     - search out
+     - ``bly_cand_list_t``
+     - the block's three luma candidates, sorted by cost
+   * - ``search_decide_cand_chroma``
+     - search out
+     - ``bly_chroma_mode_e [CANDS_PER_BLOCK-1:0]``
+     - the CTU's chroma candidates, the same on every write
    * - ``search_rc_complexity_valid``, ``search_rc_complexity``
      - search out
      - ``logic [23:0]``
@@ -56,12 +72,23 @@ Ports
 Candidate and decision buffers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Both buffers are double-buffered in flops. Search builds the candidate set of CTU ``k`` in its own
-working registers and presents it at count 447. The candidate buffer (``bly_cand_buffer``) takes it
-in that cycle and holds it through decide's slot of CTU ``k``, while search fills its working
-registers for CTU ``k + 1``. The decision buffer (``bly_decision_buffer``) works the same way between
-decide and reconstruct. Neither buffer loads in a slot without a token, so a gap in the token stream
-leaves the last record in place.
+The candidate buffer (``bly_cand_buffer``) sits in decide and holds the lists of two CTUs in two
+halves. Each half is its own ``bly_sram_1r1w`` of 21 words of 120 bits (2,520 bits, a flop
+register file), addressed by block, plus a 9-bit chroma list in flops. Search writes the lists of
+CTU ``k + 1`` into one half, one block per cycle at its counts 424 to 444, while decide reads the
+lists of CTU ``k`` from the other half.
+
+- The write of block 20 completes a half, so the write half toggles and the completed half becomes
+  the ready half.
+- Decide takes the ready half as its read half at count 0 of its slot and keeps it through the
+  slot, so the writes of the next CTU at counts 424 to 444 never touch it.
+- A read presents a block index and returns the list one cycle later. The chroma list of the read
+  half is always visible.
+- Reset sets the write half to 0 and the ready and read halves to 1.
+
+The decision buffer (``bly_decision_buffer``) is a flop register that takes the decision record at
+decide count 447 and holds it through reconstruct's slot of the same CTU. Neither buffer loads in a
+slot without a token, so a gap in the token stream leaves the last record in place.
 
 Search schedule
 ^^^^^^^^^^^^^^^
@@ -155,9 +182,8 @@ Both stages request the 21 DC predictions from count 24 in the work order 20, 16
 The predictor, transforms and quantizer move 16 samples per beat in raster order inside the block,
 so a 4x4 block is one beat, an 8x8 block four beats and the 16x16 block sixteen beats. The 48 beats
 of a CTU therefore have fixed numbers, and the CTU position of every lane of every beat is a
-constant. Predictions are stored under their beat number, and the original samples are selected
-by the same constant map, so no sample is addressed through a computed index. The Hadamard unit of search already takes 64 samples
-per cycle, while its predictor runs at 16, which is enough for DC alone.
+constant. The Hadamard unit of search already takes 64 samples per cycle, while its predictor runs
+at 16, which is enough for DC alone.
 
 .. list-table::
    :header-rows: 1
@@ -167,46 +193,118 @@ per cycle, while its predictor runs at 16, which is enough for DC alone.
      - decide
    * - 0
      - search lambda
-     - snapshot costs and lambda
+     - snapshot costs and lambda, read half of the candidate buffer
    * - 0 to 3
      - complexity jobs on the original samples
      -
+   * - 0 to 5
+     -
+     - reference runs read from the CTU copy
+   * - 0 to 15
+     -
+     - original left column read, one row per cycle
    * - 1 to 2
      -
      - ``rho0`` table and split flag costs
+   * - 23
+     -
+     - candidate list of block 20 read
    * - 24
      - first prediction request
      - first prediction request
    * - 32
      -
-     - residual beats into the forward transform as their predictions land
+     - original and predicted beats read as their predictions are stored
    * - 200 to 211
      - Hadamard jobs of the three levels
      -
    * - 299
      -
      - every TU rated and measured (asserted at 300)
-   * - 300 to 324
+   * - 301 to 325
      -
-     - block costs, one per cycle through a four-register pipeline
+     - block costs, one per cycle through a five-register pipeline
    * - 327 to 334
      -
      - partition choice, one addition per count
    * - 335
      -
      - decision record final
+   * - 424 to 444
+     - candidate lists to the candidate buffer
+     -
    * - 436
      - complexity to rate control
      -
    * - 447
-     - candidate set to the candidate buffer
+     -
      - decision to the decision buffer
+
+Decide dataflow
+^^^^^^^^^^^^^^^
+
+Decide keeps no CTU-sized array in flops. Its own CTU copy (``bly_ctu_copy``, four entries) is
+written by fetch and read one beat, row or column per cycle with a latency of two, the entry being
+the token's ``ctu_buf``. The work is split over four modules:
+
+- ``bly_decide_predict`` reads the references, issues the requests and stores the predictions,
+- ``bly_decide_residual`` forms the residual beats and runs the forward transform, quantizer,
+  dequantizer and inverse transform,
+- ``bly_decide_distortion`` measures the squared reconstruction error of every TU,
+- ``bly_decide_cost`` holds the snapshot costs, the TU rates and distortions, the block costs,
+  the partition choice and the decision record.
+
+Inside the CTU every reference run of a block lies on row or column 3, 7 or 11. These six runs are
+read once per CTU at counts 0 to 5 (rows first, data at counts 2 to 7) and held, together with the
+original left column, which is read from the copy's left-column port at counts 0 to 15. The row
+above comes from the line store from count 24. The reference of each block is selected from these
+registers by a constant map, so every block reads its references once and keeps them for all its
+candidates. The list of the block presented to the predictor is read from the candidate buffer one
+cycle ahead, and the first candidate's mode is the mode of the request and of the decision.
+
+Decide stores its arrays in RAM wrappers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - organization
+     - written
+     - read
+   * - prediction store
+     - 48 words of 192 bits, by beat number
+     - by the predictor, one beat per cycle
+     - once per beat by the residual reader
+   * - beat park
+     - 48 words of 384 bits, original and prediction of a beat
+     - by the residual reader as each beat lands
+     - once per beat as the inverse transform returns it
+   * - coefficient queue
+     - 32 words of 258 bits and a two-word head in flops
+     - by the dequantizer
+     - by the inverse transform
+   * - TU rates, TU distortions
+     - 21 words of 20 and of 34 bits, by work order
+     - as each TU is rated and measured
+     - once each from count 301
+   * - candidate buffer halves
+     - 21 words of 120 bits each
+     - by search
+     - by the request side
+
+The residual reader issues beat ``j`` to the CTU copy and the prediction store in the same cycle,
+once beat ``j`` is stored and a three-entry residual queue has room for it two cycles later. The
+queue's head is fixed at entry 0, so the transform input is never selected by a pointer, and beats
+reach the forward transform at one per cycle. The park lets the distortion take the original and
+the prediction of a beat again without a second read of the copy, which is idle after the last beat.
 
 Block costs are 64 bits wide. Every addition of two costs has a register of its own, and the
 product of lambda and the rate is split into two halves of the rate, so no multiplier is wider
-than 29 by 11 bits. The inverse transform holds its input for a few cycles between TUs of
-different sizes, so the dequantized beats wait in a 32-entry queue in front of it. Its fill is
-asserted empty by count 300.
+than 29 by 11 bits. The 21 block costs stay in flops because the partition choice reads them at
+constant positions. The inverse transform holds its input for a few cycles between TUs of
+different sizes, so the dequantized beats wait in the coefficient queue in front of it. A beat
+skips the queue's RAM when nothing older is in it, and the queue's fill is asserted empty by
+count 300.
 
 Checkers
 ^^^^^^^^
@@ -217,5 +315,9 @@ The checkers are bound to the stages and assert:
   token,
 - every prediction has returned by search count 200 and every Hadamard result by count 220,
 - every luma candidate list is sorted by cost, so empty entries come last,
-- every TU of decide is rated and measured by count 300 and the inverse transform never stalls,
+- candidate blocks are written in order, one per cycle, and never into the half that decide reads,
+- every first candidate that decide predicts is DC, the only luma mode the stage implements,
+- the reference reads and the beat reads never meet on the CTU copy's port,
+- every TU of decide is rated and measured and every beat has left the residual reader by count 300,
+  and the coefficient queue neither overflows nor underflows and is empty then,
 - the decision record holds no mode or MTS entry at a position that starts no CU.
