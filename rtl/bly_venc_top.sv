@@ -168,7 +168,6 @@ module bly_venc_top
   bly_slot_t                        seq_recon_slot;
   bly_slot_t                        seq_code_slot;
   bly_ctu_samples_t                 ctubuf_search_entry;
-  bly_ctu_samples_t                 ctubuf_decide_entry;
   bly_ctu_samples_t                 ctubuf_recon_entry;
   logic                             fetch_stage_row_valid;
   bly_ctu_row_t                     fetch_stage_row;
@@ -206,7 +205,7 @@ module bly_venc_top
       .seq_decide_slot      (seq_decide_slot),
       .seq_recon_slot       (seq_recon_slot),
       .ctubuf_search_entry  (ctubuf_search_entry),
-      .ctubuf_decide_entry  (ctubuf_decide_entry),
+      .ctubuf_decide_entry  (),
       .ctubuf_recon_entry   (ctubuf_recon_entry),
       .fetch_stage_row_valid(fetch_stage_row_valid),
       .fetch_stage_row      (fetch_stage_row)
@@ -358,10 +357,12 @@ module bly_venc_top
   );
 
   // SEARCH AND DECIDE
-  logic            search_decide_cand_valid;
-  bly_cand_set_t   search_decide_cand;
-  bly_ctx_states_t ec_decide_ctx_states;
-  bly_decision_t   decide_recon_decision;
+  logic                                   search_decide_cand_valid;
+  logic             [     BLOCK_ID_W-1:0] search_decide_cand_block;
+  bly_cand_list_t                         search_decide_cand_list;
+  bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] search_decide_cand_chroma;
+  bly_ctx_states_t                        ec_decide_ctx_states;
+  bly_decision_t                          decide_recon_decision;
 
   bly_search_stage u_search_stage (
       .clk                       (clk),
@@ -377,16 +378,20 @@ module bly_venc_top
   );
 
   bly_decide_stage u_decide_stage (
-      .clk                     (clk),
-      .rst_n                   (core_rst_n),
-      .seq_decide_slot         (seq_decide_slot),
-      .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
-      .ctubuf_decide_entry     (ctubuf_decide_entry),
-      .nbr_decide_above        (nbr_decide_above),
-      .ec_decide_ctx_states    (ec_decide_ctx_states),
-      .search_decide_cand_valid(search_decide_cand_valid),
-      .search_decide_cand      (search_decide_cand),
-      .decide_recon_decision   (decide_recon_decision)
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .rst_warn                 (core_rst_warn),
+      .seq_decide_slot          (seq_decide_slot),
+      .ctrl_all_frame_ctx       (ctrl_all_frame_ctx),
+      .nbr_decide_above         (nbr_decide_above),
+      .ec_decide_ctx_states     (ec_decide_ctx_states),
+      .fetch_decide_row_valid   (fetch_stage_row_valid),
+      .fetch_decide_row         (fetch_stage_row),
+      .search_decide_cand_valid (search_decide_cand_valid),
+      .search_decide_cand_block (search_decide_cand_block),
+      .search_decide_cand_list  (search_decide_cand_list),
+      .search_decide_cand_chroma(search_decide_cand_chroma),
+      .decide_recon_decision    (decide_recon_decision)
   );
 
   // RECONSTRUCT

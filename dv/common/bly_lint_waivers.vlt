@@ -13,3 +13,7 @@ lint_off -rule SYNCASYNCNET -file "*_checker.sv"
 
 // The MIP table size serves bly_mip_table as well.
 lint_off -rule UNUSEDPARAM -file "*rtl/bly_pkg.sv" -match "*MIP_TABLE_BYTES*"
+
+// Decide reads its own CTU copy, so the input unit's whole-entry output for decide is left open
+// until fetch drives only the stage copies.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bly_venc_top.sv" -match "*ctubuf_decide_entry*"
