@@ -295,8 +295,11 @@ Decide stores its arrays in RAM wrappers:
 The residual reader issues beat ``j`` to the CTU copy and the prediction store in the same cycle,
 once beat ``j`` is stored and a three-entry residual queue has room for it two cycles later. The
 queue's head is fixed at entry 0, so the transform input is never selected by a pointer, and beats
-reach the forward transform at one per cycle. The park lets the distortion take the original and
-the prediction of a beat again without a second read of the copy, which is idle after the last beat.
+reach the forward transform at one per cycle. The distortion is taken in the sample domain, between
+the original and the clipped reconstruction. The park gives it the original and the prediction of
+each beat again, so the CTU copy and the prediction store are each read once per beat. The
+prediction store, the park and the queue are above 4,096 bits and become macros, and the other
+arrays are flop register files.
 
 Block costs are 64 bits wide. Every addition of two costs has a register of its own, and the
 product of lambda and the rate is split into two halves of the rate, so no multiplier is wider
