@@ -124,26 +124,26 @@ Buffers
        at counts 19 to 26
      - one beat, row or column per cycle by the stage named in the copy
    * - CTU buffer, search copy
-     - 64 lanes per read, two entries selected by bit 0 of the token's entry, organized by the search
-       designers for aligned 8x8 blocks, four-row strips and left runs
+     - four plane maps split by ``y mod 4``, each 16 banks of 12 words of 12 bits: two entries of
+       six local rows, selected by bit 0 of the token's entry
      - fetch, as above
-     - search, 64 samples per cycle
+     - search, a four-row strip, four columns or an 8x8 block (64 samples) per cycle
    * - CTU buffer left columns
      - one 384-bit word per entry and copy (16 luma, 8 Cb, 8 Cr samples), flop register file
      - fetch, at counts 3 to 26
      - each stage once at the start of its slot
    * - candidate buffer
      - two halves of 21 words (one block's three candidates, 120 bits), flop register file
-     - search, one block per cycle from count 421
+     - search, one block per cycle at counts 424 to 444
      - decide, by block index
    * - decide prediction store
      - beats of the candidates under their beat number, 192 bits a word
      - decide's predictor
      - decide's residual path, one beat per cycle
    * - search prediction store
-     - predictions under their beat number, width chosen for the 64-lane Hadamard unit
-     - search's predictor
-     - search's Hadamard unit
+     - four plane maps split by ``y mod 4`` as in the search copy, one 16x16 plane per level
+     - search's predictor, one beat per cycle
+     - search's Hadamard unit, one 8x8 block (64 samples) per cycle
    * - coefficient buffer
      - plane map with 16-bit words, luma in rows 0 to 15, chroma rows in 16 to 23 as in the CTU buffer
      - reconstruct, one TU row or 4x4 block per cycle
@@ -322,11 +322,12 @@ counts of the named stage.
      - rate control
      - ``logic [COMPLEXITY_W-1:0]``
      - CTU complexity at search count ``SEARCH_COMPLEXITY_COUNT`` (436)
-   * - ``search_decide_cand_valid``, ``search_decide_cand``
+   * - ``search_decide_cand_valid``, ``search_decide_cand_block``, ``search_decide_cand_list``,
+       ``search_decide_cand_chroma``
      - search
      - decide (candidate buffer)
-     - ``bly_cand_set_t``
-     - the CTU's candidates, written at search count 447
+     - ``bly_cand_list_t``
+     - one block's candidates per cycle, block ``b`` at search count ``CAND_WRITE_COUNT`` + ``b``
    * - ``rc_seq_qp``
      - rate control
      - sequencer

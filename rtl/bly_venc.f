@@ -37,6 +37,7 @@ rtl/mem/bly_sram_1r1w_macro.sv
 rtl/mem/bly_sram_sp.sv
 rtl/mem/bly_sram_sp_macro.sv
 rtl/mem/bly_plane_ram.sv
+rtl/mem/bly_wide_plane_ram.sv
 rtl/mem/bly_ctu_copy.sv
 rtl/mem/model/bly_macro_rf_model.sv
 rtl/mem/model/bly_macro_sp_model.sv
@@ -73,6 +74,7 @@ rtl/sched/bly_seq_slot.sv
 rtl/sched/bly_slice_buffer.sv
 rtl/sched/bly_slot_sched.sv
 rtl/search/bly_satd.sv
+rtl/search/bly_search_copy.sv
 rtl/search/bly_search_stage.sv
 rtl/xform/bly_fwd_xform.sv
 rtl/xform/bly_inv_xform.sv

@@ -363,15 +363,23 @@ module bly_venc_top
   bly_ctx_states_t ec_decide_ctx_states;
   bly_decision_t   decide_recon_decision;
 
+  logic             [     BLOCK_ID_W-1:0] search_decide_cand_block;
+  bly_cand_list_t                         search_decide_cand_list;
+  bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] search_decide_cand_chroma;
+
   bly_search_stage u_search_stage (
       .clk                       (clk),
       .rst_n                     (core_rst_n),
+      .rst_warn                  (core_rst_warn),
       .seq_search_slot           (seq_search_slot),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
-      .ctubuf_search_entry       (ctubuf_search_entry),
       .nbr_search_above          (nbr_search_above),
+      .fetch_search_row_valid    (fetch_stage_row_valid),
+      .fetch_search_row          (fetch_stage_row),
       .search_decide_cand_valid  (search_decide_cand_valid),
-      .search_decide_cand        (search_decide_cand),
+      .search_decide_cand_block  (search_decide_cand_block),
+      .search_decide_cand_list   (search_decide_cand_list),
+      .search_decide_cand_chroma (search_decide_cand_chroma),
       .search_rc_complexity_valid(search_rc_complexity_valid),
       .search_rc_complexity      (search_rc_complexity)
   );

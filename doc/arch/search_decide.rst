@@ -28,18 +28,34 @@ Ports
      - in
      - ``bly_frame_ctx_t [2]``
      - frame contexts, the entry named by the token is used
-   * - ``ctubuf_search_entry``, ``ctubuf_decide_entry``
-     - in
+   * - ``fetch_search_row_valid``, ``fetch_search_row``
+     - search in
+     - ``bly_ctu_row_t``
+     - one row of a CTU buffer entry as fetch writes it, into the search copy
+   * - ``ctubuf_decide_entry``
+     - decide in
      - ``bly_ctu_samples_t``
      - original samples of the CTU, stable through the slot
    * - ``nbr_search_above``, ``nbr_decide_above``
      - in
      - ``bly_above_t``
      - reconstructed row above, valid from ``NBR_READY_COUNT`` (24)
-   * - ``search_decide_cand_valid``, ``search_decide_cand``
+   * - ``search_decide_cand_valid``
      - search out
-     - ``bly_cand_set_t``
-     - final candidate set, one cycle at search count 447
+     - logic
+     - one block's list, block ``b`` at search count ``CAND_WRITE_COUNT`` + ``b`` (424 to 444)
+   * - ``search_decide_cand_block``
+     - search out
+     - ``logic [BLOCK_ID_W-1:0]``
+     - block number ``b`` of the list
+   * - ``search_decide_cand_list``
+     - search out
+     - ``bly_cand_list_t``
+     - the block's three luma candidates, sorted by cost
+   * - ``search_decide_cand_chroma``
+     - search out
+     - ``bly_chroma_mode_e [CANDS_PER_BLOCK-1:0]``
+     - the CTU's chroma candidates, repeated on every write
    * - ``search_rc_complexity_valid``, ``search_rc_complexity``
      - search out
      - ``logic [23:0]``
@@ -56,10 +72,9 @@ Ports
 Candidate and decision buffers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Both buffers are double-buffered in flops. Search builds the candidate set of CTU ``k`` in its own
-working registers and presents it at count 447. The candidate buffer (``bly_cand_buffer``) takes it
-in that cycle and holds it through decide's slot of CTU ``k``, while search fills its working
-registers for CTU ``k + 1``. The decision buffer (``bly_decision_buffer``) works the same way between
+Both buffers are double-buffered in flops. Search writes the candidate lists of CTU ``k`` into
+the candidate buffer (``bly_cand_buffer``) one block per cycle from count 424, and the buffer holds
+them through decide's slot of CTU ``k``, while search works on CTU ``k + 1``. The decision buffer (``bly_decision_buffer``) works the same way between
 decide and reconstruct. Neither buffer loads in a slot without a token, so a gap in the token stream
 leaves the last record in place.
 
@@ -106,14 +121,14 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      - every candidate list final
      -
      -
+   * - 424 to 444
+     -
+     -
+     - candidate lists to the candidate buffer, one block per cycle
    * - 436
      -
      -
      - complexity to rate control
-   * - 447
-     -
-     -
-     - candidate set to the candidate buffer
 
 Steps 2 and 3 of a level depend on the previous step of the same level. Because the levels run in
 the order 4x4, 8x8, 16x16 within each step, every result that a step needs is at least 20 cycles old
@@ -155,9 +170,10 @@ Both stages request the 21 DC predictions from count 24 in the work order 20, 16
 The predictor, transforms and quantizer move 16 samples per beat in raster order inside the block,
 so a 4x4 block is one beat, an 8x8 block four beats and the 16x16 block sixteen beats. The 48 beats
 of a CTU therefore have fixed numbers, and the CTU position of every lane of every beat is a
-constant. Predictions are stored under their beat number, and the original samples are selected
-by the same constant map, so no sample is addressed through a computed index. The Hadamard unit of search already takes 64 samples
-per cycle, while its predictor runs at 16, which is enough for DC alone.
+constant. Decide stores its predictions under their beat number and selects the original samples
+by the same constant map, so no sample is addressed through a computed index. The Hadamard unit of
+search already takes 64 samples per cycle, while its predictor runs at 16, which is enough for DC
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -169,19 +185,28 @@ per cycle, while its predictor runs at 16, which is enough for DC alone.
      - search lambda
      - snapshot costs and lambda
    * - 0 to 3
-     - complexity jobs on the original samples
+     - complexity reads of the originals, jobs at 2 to 5
+     -
+   * - 0 to 15
+     - left column reads
      -
    * - 1 to 2
      -
      - ``rho0`` table and split flag costs
+   * - 20 to 83
+     - reference reads, two per block
+     -
    * - 24
      - first prediction request
      - first prediction request
+   * - 24 to 86
+     - prediction requests
+     -
    * - 32
      -
      - residual beats into the forward transform as their predictions land
-   * - 200 to 211
-     - Hadamard jobs of the three levels
+   * - 198 to 209
+     - Hadamard reads, jobs of the three levels at 200 to 211
      -
    * - 299
      -
@@ -195,11 +220,17 @@ per cycle, while its predictor runs at 16, which is enough for DC alone.
    * - 335
      -
      - decision record final
+   * - 421 to 441
+     - SATD reads, one block per cycle
+     -
+   * - 424 to 444
+     - candidate lists to the candidate buffer
+     -
    * - 436
      - complexity to rate control
      -
    * - 447
-     - candidate set to the candidate buffer
+     -
      - decision to the decision buffer
 
 Block costs are 64 bits wide. Every addition of two costs has a register of its own, and the
@@ -208,14 +239,80 @@ than 29 by 11 bits. The inverse transform holds its input for a few cycles betwe
 different sizes, so the dequantized beats wait in a 32-entry queue in front of it. Its fill is
 asserted empty by count 300.
 
+Search storage
+^^^^^^^^^^^^^^
+
+Search keeps its own copy of the CTU buffer (``bly_search_copy``) and no CTU-sized array outside the
+RAM wrappers. The copy has two entries, selected by bit 0 of the token's entry, so fetch writes the
+next CTU into one while search reads the other. An entry is split over four plane maps
+(``bly_wide_plane_ram``), one for each value of ``y mod 4``. Each map is a ``bly_plane_ram`` of 16
+banks with local row ``y div 4``, and a read gives one 16-lane shape in each map, so the 64-lane
+shapes below are one access with a latency of two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - read shape
+     - samples
+     - lane ``l``
+     - used for
+   * - ``PLANE_ROW``, ``y`` a multiple of 4
+     - rows ``y`` to ``y + 3``
+     - ``(x + l mod 16, y + l div 16)``
+     - the row above a block, row 3 of the strip above it
+   * - ``PLANE_BLOCK4``, ``y`` a multiple of 4
+     - the same strip as four 4x4 blocks side by side
+     - ``(x + 4 (l div 16) + l mod 4, y + (l mod 16) div 4)``
+     - not used yet
+   * - ``PLANE_COLUMN``, ``y`` = 0, ``x`` a multiple of 4
+     - columns ``x`` to ``x + 3`` of the 16 luma rows
+     - ``(x + l div 16, l mod 16)``
+     - the column left of a block, column 3 of the four
+   * - ``PLANE_BEAT8``, ``x`` and ``y`` multiples of 8
+     - the 8x8 block as four 4x4 blocks in z-order, each in raster order
+     - 4x4 block ``l div 16``
+     - originals and predictions of a Hadamard job
+
+A write takes the 16-lane shapes of ``bly_plane_ram`` (a row, an aligned 4x4 block or an 8x8 beat)
+and becomes a masked row write in every map it touches. Every bank holds 12 words of 12 bits, so
+the wrappers build it in flops. The left-column words of the copy hold one plane row each, as in
+the other copies. The rest of the search data is kept as follows:
+
+- the luma column left of the CTU, 16 samples in registers, read from the left-column words at
+  counts 0 to 15,
+- the predictions, in a second ``bly_wide_plane_ram`` with one 16x16 plane per level, written beat
+  by beat in the predictor's shapes,
+- the SATD of every block, in four ``bly_sram_1r1w`` banks of five words, where bank ``p`` holds
+  4x4 block ``4q + p`` at word ``q`` and 8x8 block ``16 + p`` at word 4, so a 4x4 job writes one
+  word in every bank. The 16x16 sum is a register.
+
+The references of a block inside the CTU are the row above it and the column left of it. Search
+reads the row at issue count ``t`` and the column at ``t + 1``, registers each when it lands and
+requests the prediction at ``t + 4`` with the left column register and the row above from the line
+store. The first issue is at count 20, so the first request is at 24. The next block is issued
+after the beat count of the current one, or after two cycles for a 4x4 block, which needs two
+reads. Requests are therefore at 24 (16x16), 40 to 52 (8x8) and 56 to 86 in steps of two (4x4).
+
+The copy's single read port serves the complexity reads, the reference reads and the Hadamard reads
+at disjoint counts. The Hadamard jobs take the 16x16 quadrants, the 8x8 blocks and then the 4x4
+quadrants. The SATD of block ``b`` is read at count 421 + ``b``, selected in the next cycle and
+added to the DC weight in the one after, so its list leaves at 424 + ``b``. A list holds DC at rank
+0 and two empty entries (mode 0, cost all ones), and the chroma candidates are DC three times.
+
+The unit test (``make unit-search``) runs the stage over a picture of 5 x 3 CTUs at each bit depth,
+with slots without a token and without a fetch, and compares every list and the complexity with the
+C model. It also checks every read and write shape of ``bly_wide_plane_ram`` against a plain array.
+
 Checkers
 ^^^^^^^^
 
 The checkers are bound to the stages and assert:
 
-- the candidate set and the complexity are presented only at counts 447 and 436 of a slot with a
-  token,
-- every prediction has returned by search count 200 and every Hadamard result by count 220,
+- the list of block ``b`` is written at search count 424 + ``b`` of a slot with a token, every
+  block's list is written, and the complexity is presented only at count 436,
+- every prediction request finds the predictor ready, the reference reads are over and every
+  prediction has returned by search count 198 (the first Hadamard read), and every Hadamard result
+  by count 220,
 - every luma candidate list is sorted by cost, so empty entries come last,
 - every TU of decide is rated and measured by count 300 and the inverse transform never stalls,
 - the decision record holds no mode or MTS entry at a position that starts no CU.

@@ -6,30 +6,38 @@ module bly_search_stage
 (
     input logic clk,
     input logic rst_n,
+    input logic rst_warn,
 
-    // Only some fields of the slot and the frame contexts are read.
+    // Only some fields of the slot, the frame contexts and the row above are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input bly_slot_t              seq_search_slot,
-    input bly_frame_ctx_t   [1:0] ctrl_all_frame_ctx,
+    input bly_slot_t            seq_search_slot,
+    input bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
+    input bly_above_t           nbr_search_above,
     /* verilator lint_on UNUSEDSIGNAL */
-    input bly_ctu_samples_t       ctubuf_search_entry,
-    input bly_above_t             nbr_search_above,
+    input logic                 fetch_search_row_valid,
+    input bly_ctu_row_t         fetch_search_row,
 
-    output logic          search_decide_cand_valid,
-    output bly_cand_set_t search_decide_cand,
+    output logic                                   search_decide_cand_valid,
+    output logic             [     BLOCK_ID_W-1:0] search_decide_cand_block,
+    output bly_cand_list_t                         search_decide_cand_list,
+    output bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] search_decide_cand_chroma,
 
     output logic                    search_rc_complexity_valid,
     output logic [COMPLEXITY_W-1:0] search_rc_complexity
 );
 
+  localparam int SEARCH_LANES = 4 * PLANE_LANES;
   localparam int COMPLEXITY_JOBS = 4;
   localparam int SATD_JOBS = 12;
-  localparam int PRED_REQUESTS = NUM_BLOCKS;
   localparam int SATD_ISSUE_COUNT = 200;
-  localparam int HANDOFF_COUNT = SLOT_CYCLES - 1;
+  localparam int JOB_READ_COUNT = SATD_ISSUE_COUNT - PLANE_READ_LATENCY;
   localparam int JOB_W = 4;
   localparam int SAMPLE_DIFF_W = RESID_W;
   localparam int SEARCH_SAMPLES_PER_CYCLE = LANES;
+  localparam int REQUEST_DELAY = 4;  // above row read to prediction request
+  localparam int GATHER_COUNT = NBR_READY_COUNT - REQUEST_DELAY - 1;  // first issue one later
+  localparam int CAND_READ_COUNT = CAND_WRITE_COUNT - 3;
+  localparam int WAIT_W = 4;
 
   typedef enum logic [1:0] {
     LEVEL_16 = 2'd0,
@@ -49,6 +57,17 @@ module bly_search_stage
   assign slot_active = seq_search_slot.busy;
   assign frame_ctx = ctrl_all_frame_ctx[token.ctx];
 
+  // Counts are compared at the slot counter's width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic at_count(input int value);
+    return slot_active && count == SLOT_COUNT_W'(value);
+  endfunction
+
+  function automatic logic in_counts(input int first, input int number);
+    return slot_active && count >= SLOT_COUNT_W'(first) && count < SLOT_COUNT_W'(first + number);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // SEARCH WEIGHT OF THE DC MODE
   logic [SEARCH_LAMBDA_W-1:0] frame_search_lambda;
   logic [SEARCH_LAMBDA_W-1:0] search_lambda_s0;
@@ -57,68 +76,246 @@ module bly_search_stage
   assign frame_search_lambda = search_lambda(frame_ctx.base_qp);
 
   always_ff @(posedge clk) begin
-    if (slot_active && count == SLOT_COUNT_W'(0)) begin
+    if (at_count(0)) begin
       search_lambda_s0 <= frame_search_lambda;
     end
-    if (slot_active && count == SLOT_COUNT_W'(1)) begin
+    if (at_count(1)) begin
       dc_bits_cost <= COST_W'((search_lambda_s0 * SEARCH_LAMBDA_W'(MODE_BITS_DC)) >>
           SEARCH_LAMBDA_SHIFT);
     end
   end
 
-  // PREDICTION REQUESTS
-  // Requests go out in the work order so that the larger blocks finish first.
-  logic [WORK_ORDER_W-1:0] request_index;
-  logic request_pending;
-  logic [1:0] request_size;
-  bly_pred_req_t pred_request;
-  logic pred_ready;
+  // CTU COPY
+  logic copy_read;
+  bly_plane_addr_t copy_read_addr;
+  bly_sample_t [SEARCH_LANES-1:0] copy_samples;
+  logic left_read;
+  logic [PLANE_ROW_W-1:0] left_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  bly_sample_t [1:0] left_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign request_size = block_geometry(order_block(request_index)).log2_size_m2;
+  bly_search_copy u_copy (
+      .clk                   (clk),
+      .rst_warn              (rst_warn),
+      .fetch_search_row_valid(fetch_search_row_valid),
+      .fetch_search_row      (fetch_search_row),
+      .search_copy_read      (copy_read),
+      .search_copy_read_entry(token.ctu_buf[0]),
+      .search_copy_read_addr (copy_read_addr),
+      .copy_search_samples   (copy_samples),
+      .search_copy_left_read (left_read),
+      .search_copy_left_entry(token.ctu_buf[0]),
+      .search_copy_left_row  (left_row),
+      .copy_search_left      (left_word)
+  );
 
-  always_comb begin
-    pred_request = '0;
-    pred_request.log2_size_m2 = request_size;
-    pred_request.chroma = 1'b0;
-    pred_request.mode = LUMA_DC;
-    pred_request.depth = frame_ctx.depth;
+  // LEFT COLUMN
+  // The luma column left of the CTU is loaded once, one row per cycle from count 0.
+  bly_sample_t [CTU_SIZE-1:0] left_column;
+  logic left_valid_q;
+  logic [3:0] left_row_q;
+
+  assign left_read = slot_active && count < SLOT_COUNT_W'(CTU_SIZE);
+  assign left_row  = PLANE_ROW_W'(count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_valid_q <= 1'b0;
+    end else begin
+      left_valid_q <= left_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (left_read) left_row_q <= left_row[3:0];
+    if (left_valid_q) left_column[left_row_q] <= left_word[0];
+  end
+
+  // REFERENCE GATHER
+  // Each block reads the row above it and the column left of it from the copy, in two cycles, so
+  // requests are at least two cycles apart. Block geometry picks the samples at the request.
+  logic gather_active;
+  logic [WORK_ORDER_W-1:0] gather_order;
+  logic [WAIT_W-1:0] gather_wait;
+  logic gather_issue;
+  logic [3:0] gather_valid_pipe;  // row read, column read, row data, column data
+  logic [3:0][BLOCK_ID_W-1:0] gather_block_pipe;
+  logic [3:0] issue_y0;
+  logic [1:0] issue_size;
+  logic [3:0] column_x0;
+
+  assign gather_issue = gather_active && gather_wait == '0;
+  assign issue_y0 = block_geometry(order_block(gather_order)).y0;
+  assign issue_size = block_geometry(order_block(gather_order)).log2_size_m2;
+  assign column_x0 = block_geometry(gather_block_pipe[0]).x0;
+
+  // Cycles between a block's issue and the next one, less one.
+  function automatic logic [WAIT_W-1:0] request_wait(input logic [1:0] log2_size_m2);
+    case (log2_size_m2)
+      SIZE_4:  return WAIT_W'(1);
+      SIZE_8:  return WAIT_W'(3);
+      default: return WAIT_W'(CTU_SIZE - 1);
+    endcase
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_active <= 1'b0;
+      gather_order  <= '0;
+      gather_wait   <= '0;
+    end else if (at_count(GATHER_COUNT)) begin
+      gather_active <= 1'b1;
+      gather_order  <= '0;
+      gather_wait   <= '0;
+    end else if (gather_issue) begin
+      gather_active <= gather_order != WORK_ORDER_W'(NUM_BLOCKS - 1);
+      gather_order  <= gather_order + 1'b1;
+      gather_wait   <= request_wait(issue_size);
+    end else if (gather_wait != '0) begin
+      gather_wait <= gather_wait - 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_pending <= 1'b0;
-      request_index   <= '0;
-    end else if (slot_active && count == SLOT_COUNT_W'(NBR_READY_COUNT)) begin
-      request_pending <= 1'b1;
-      request_index   <= '0;
-    end else if (request_pending && pred_ready) begin
-      request_index   <= request_index + 1'b1;
-      request_pending <= request_index != WORK_ORDER_W'(PRED_REQUESTS - 1);
+      gather_valid_pipe <= '0;
+    end else begin
+      gather_valid_pipe <= {gather_valid_pipe[2:0], gather_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gather_issue) gather_block_pipe[0] <= order_block(gather_order);
+    for (int stage = 1; stage < 4; stage++) begin
+      if (gather_valid_pipe[stage-1]) gather_block_pipe[stage] <= gather_block_pipe[stage-1];
+    end
+  end
+
+  // The row above a block is row 3 of the strip above it, and the column left of it is the last of
+  // the four columns read.
+  bly_sample_t [CTU_SIZE-1:0] row_above;
+  bly_sample_t [CTU_SIZE-1:0] column_left;
+
+  always_ff @(posedge clk) begin
+    if (gather_valid_pipe[1]) row_above <= copy_samples[3*CTU_SIZE+:CTU_SIZE];
+    if (gather_valid_pipe[2]) column_left <= copy_samples[3*CTU_SIZE+:CTU_SIZE];
+  end
+
+  function automatic bly_ref_t block_reference(
+      input logic [BLOCK_ID_W-1:0] block, input bly_sample_t [CTU_SIZE-1:0] row,
+      input bly_sample_t [CTU_SIZE-1:0] column, input bly_sample_t [CTU_SIZE-1:0] left,
+      input bly_sample_t [3*CTU_SIZE-1:0] above);
+    bly_ref_t reference;
+    bly_block_geom_t geometry;
+    logic [1:0] unit_x;
+    logic [1:0] unit_y;
+    int size;
+    geometry = block_geometry(block);
+    unit_x = geometry.x0[3:2];
+    unit_y = geometry.y0[3:2];
+    size = 4 << geometry.log2_size_m2;
+    reference = '0;
+    for (int x = 0; x < 4; x++) begin
+      for (int y = 0; y < 4; y++) begin
+        if (unit_x == 2'(x) && unit_y == 2'(y)) begin
+          if (y == 0) reference.corner = above[CTU_SIZE+4*x-1];
+          else if (x == 0) reference.corner = left[4*y-1];
+          else reference.corner = row[4*x-1];
+          for (int index = 0; index < REF_SIDE; index++) begin
+            if (index < 2 * size) begin
+              if (y == 0) begin
+                if (4 * x + index < 2 * CTU_SIZE)
+                  reference.above[index] = above[CTU_SIZE+4*x+index];
+              end else if (4 * x + index < CTU_SIZE) begin
+                reference.above[index] = row[4*x+index];
+              end
+              if (4 * y + index < CTU_SIZE) begin
+                reference.left[index] = (x == 0) ? left[4*y+index] : column[4*y+index];
+              end
+            end
+          end
+        end
+      end
+    end
+    return reference;
+  endfunction
+
+  // Copy reads: originals for the jobs, otherwise the gather's row and column.
+  logic job_read;
+  logic job_read_complexity;
+  logic [JOB_W-1:0] job_read_index;
+
+  always_comb begin
+    job_read = 1'b0;
+    job_read_complexity = 1'b0;
+    job_read_index = '0;
+    if (slot_active && count < SLOT_COUNT_W'(COMPLEXITY_JOBS)) begin
+      job_read = 1'b1;
+      job_read_complexity = 1'b1;
+      job_read_index = JOB_W'(count);
+    end else if (in_counts(JOB_READ_COUNT, SATD_JOBS)) begin
+      job_read = 1'b1;
+      job_read_index = JOB_W'(count - SLOT_COUNT_W'(JOB_READ_COUNT));
+    end
+  end
+
+  always_comb begin
+    copy_read = 1'b0;
+    copy_read_addr = '{
+        shape: PLANE_BEAT8,
+        y: {1'b0, job_read_index[1], 3'd0},
+        x: {job_read_index[0], 3'd0}
+    };
+    if (job_read) begin
+      copy_read = 1'b1;
+    end else if (gather_issue) begin
+      copy_read = issue_y0 != '0;
+      copy_read_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(issue_y0 - 4'd4), x: 4'd0};
+    end else if (gather_valid_pipe[0]) begin
+      copy_read = column_x0 != '0;
+      copy_read_addr = '{shape: PLANE_COLUMN, y: '0, x: column_x0 - 4'd4};
     end
   end
 
   // PREDICTOR
+  logic pred_request;
+  logic [BLOCK_ID_W-1:0] pred_block;
+  bly_pred_req_t pred_request_fields;
   logic pred_valid;
   logic pred_last;
   bly_sample_t [SEARCH_SAMPLES_PER_CYCLE-1:0] pred_samples;
-  // The search runs DC only, so the predictor gets no MIP table copy yet.
+  // The schedule spaces requests by their beat count, so ready is only checked. The search runs
+  // DC only, so the predictor gets no MIP table copy yet.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic pred_ready;
   logic [MIP_ROW_ADDR_W-1:0] pred_table_row;
   logic pred_table_read;
   logic pred_first;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pred_request = gather_valid_pipe[3];
+  assign pred_block   = gather_block_pipe[3];
+
+  always_comb begin
+    pred_request_fields = '0;
+    pred_request_fields.log2_size_m2 = block_geometry(pred_block).log2_size_m2;
+    pred_request_fields.chroma = 1'b0;
+    pred_request_fields.mode = LUMA_DC;
+    pred_request_fields.depth = frame_ctx.depth;
+  end
 
   bly_pred #(
       .SAMPLES_PER_CYCLE(SEARCH_SAMPLES_PER_CYCLE)
   ) u_pred (
       .clk(clk),
       .rst_n(rst_n),
-      .stage_pred_valid(request_pending),
-      .stage_pred_req(pred_request),
-      .stage_pred_ref(luma_reference(
-          order_block(request_index), ctubuf_search_entry, nbr_search_above
+      .stage_pred_valid(pred_request),
+      .stage_pred_req(pred_request_fields),
+      .stage_pred_ref(block_reference(
+          pred_block, row_above, column_left, left_column, nbr_search_above.luma
       )),
-      .stage_pred_avail(luma_availability(order_block(request_index), token)),
+      .stage_pred_avail(luma_availability(pred_block, token)),
       .pred_stage_ready(pred_ready),
       .pred_table_read(pred_table_read),
       .pred_table_row(pred_table_row),
@@ -129,17 +326,20 @@ module bly_search_stage
       .pred_stage_samples(pred_samples)
   );
 
-  // PREDICTED BEATS
-  // Beats come back in the work order and are kept under their CTU beat number.
+  // PREDICTION STORE
+  // Beats come back in the work order and are written into the plane of their level at their
+  // place in the CTU, so a job reads an 8x8 block of one level in one access.
   logic [BEAT_INDEX_W-1:0] pred_beat;
-  logic [CTU_BEATS-1:0][SEARCH_SAMPLES_PER_CYCLE-1:0][SAMPLE_W-1:0] pred_beats;
   logic [BLOCK_ID_W:0] blocks_predicted;
+  level_e pred_level;
+  bly_plane_addr_t pred_write_addr;
+  bly_sample_t [SEARCH_LANES-1:0] store_samples;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pred_beat        <= '0;
       blocks_predicted <= '0;
-    end else if (slot_active && count == SLOT_COUNT_W'(0)) begin
+    end else if (at_count(0)) begin
       pred_beat        <= '0;
       blocks_predicted <= '0;
     end else if (pred_valid) begin
@@ -148,99 +348,94 @@ module bly_search_stage
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pred_valid) pred_beats[pred_beat] <= pred_samples;
+  always_comb begin
+    logic [3:0] beat;
+    beat = pred_beat[3:0];
+    case (pred_beat[5:4])
+      2'd0: begin
+        pred_level = LEVEL_16;
+        pred_write_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(beat), x: 4'd0};
+      end
+      2'd1: begin
+        pred_level = LEVEL_8;
+        pred_write_addr = '{
+            shape: PLANE_BEAT8,
+            y: {1'b0, beat[3], beat[1:0], 1'b0},
+            x: {beat[2], 3'd0}
+        };
+      end
+      default: begin
+        pred_level = LEVEL_4;
+        pred_write_addr = '{
+            shape: PLANE_BLOCK4,
+            y: {1'b0, beat[3], beat[1], 2'd0},
+            x: {beat[2], beat[0], 2'd0}
+        };
+      end
+    endcase
   end
 
+  bly_wide_plane_ram #(
+      .WIDTH (SAMPLE_W),
+      .PLANES(3),
+      .ROWS  (CTU_SIZE)
+  ) u_pred_store (
+      .clk         (clk),
+      .rst_warn    (rst_warn),
+      .write_enable(pred_valid),
+      .write_plane (2'(pred_level)),
+      .write_addr  (pred_write_addr),
+      .write_data  (pred_samples),
+      .read_enable (job_read && !job_read_complexity),
+      .read_plane  (job_read_index[3:2]),
+      .read_addr   (copy_read_addr),
+      .read_data   (store_samples)
+  );
+
   // HADAMARD JOBS
-  // Counts 0..3 measure the complexity of the originals, then twelve jobs from
-  // SATD_ISSUE_COUNT cover the quadrants of the 16x16, 8x8 and 4x4 levels.
-  typedef logic [2:0][3:0][3:0][15:0][BEAT_INDEX_W+3:0] job_source_t;
-
-  function automatic job_source_t build_job_sources();
-    job_source_t sources;
-    for (int level = 0; level < 3; level++) begin
-      for (int quadrant = 0; quadrant < 4; quadrant++) begin
-        for (int part = 0; part < 4; part++) begin
-          for (int index = 0; index < 16; index++) begin
-            sources[level][quadrant][part][index] = level_source(
-                level,
-                8 * (quadrant % 2) + 4 * (part % 2) + index % 4,
-                8 * (quadrant / 2) + 4 * (part / 2) + index / 4
-            );
-          end
-        end
-      end
-    end
-    return sources;
-  endfunction
-
-  localparam job_source_t JOB_SOURCE = build_job_sources();
-
-  typedef logic [3:0][3:0][15:0][7:0] job_position_t;
-
-  function automatic job_position_t build_job_positions();
-    job_position_t positions;
-    for (int quadrant = 0; quadrant < 4; quadrant++) begin
-      for (int part = 0; part < 4; part++) begin
-        for (int index = 0; index < 16; index++) begin
-          positions[quadrant][part][index] = 8'(
-              (8 * (quadrant / 2) + 4 * (part / 2) + index / 4) * CTU_SIZE +
-              8 * (quadrant % 2) + 4 * (part % 2) + index % 4);
-        end
-      end
-    end
-    return positions;
-  endfunction
-
-  localparam job_position_t JOB_POSITION = build_job_positions();
-
+  // Counts 0..3 read the originals for the complexity, then twelve jobs from JOB_READ_COUNT cover
+  // the quadrants of the 16x16, 8x8 and 4x4 levels. Both reads land two cycles later.
+  logic [1:0] job_valid_pipe;
+  logic [1:0] job_complexity_pipe;
+  logic [1:0][JOB_W-1:0] job_index_pipe;
   logic job_valid;
   logic job_complexity;
   logic [JOB_W-1:0] job_index;
   level_e job_level;
-  logic [1:0] job_quadrant;
   logic signed [3:0][15:0][SAMPLE_DIFF_W-1:0] job_residual;
 
-  always_comb begin
-    job_valid = 1'b0;
-    job_complexity = 1'b0;
-    job_index = '0;
-    if (slot_active && count < SLOT_COUNT_W'(COMPLEXITY_JOBS)) begin
-      job_valid = 1'b1;
-      job_complexity = 1'b1;
-      job_index = JOB_W'(count);
-    end else if (slot_active && count >= SLOT_COUNT_W'(SATD_ISSUE_COUNT) &&
-                 count < SLOT_COUNT_W'(SATD_ISSUE_COUNT + SATD_JOBS)) begin
-      job_valid = 1'b1;
-      job_index = JOB_W'(count - SLOT_COUNT_W'(SATD_ISSUE_COUNT));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_pipe <= '0;
+    end else begin
+      job_valid_pipe <= {job_valid_pipe[0], job_read};
     end
-    job_quadrant = job_index[1:0];
-    job_level = level_e'(job_index[3:2]);
   end
 
-  // Each job reads fixed positions, so the residual of a sample is an AND-OR over the jobs.
+  always_ff @(posedge clk) begin
+    if (job_read) begin
+      job_complexity_pipe[0] <= job_read_complexity;
+      job_index_pipe[0]      <= job_read_index;
+    end
+    if (job_valid_pipe[0]) begin
+      job_complexity_pipe[1] <= job_complexity_pipe[0];
+      job_index_pipe[1]      <= job_index_pipe[0];
+    end
+  end
+
+  assign job_valid = job_valid_pipe[1];
+  assign job_complexity = job_complexity_pipe[1];
+  assign job_index = job_index_pipe[1];
+  assign job_level = level_e'(job_index[3:2]);
+
   always_comb begin
     for (int part = 0; part < 4; part++) begin
       for (int index = 0; index < 16; index++) begin
         bly_sample_t original;
         bly_sample_t prediction;
-        original   = '0;
-        prediction = '0;
-        for (int quadrant = 0; quadrant < 4; quadrant++) begin
-          original = original | (job_quadrant == 2'(quadrant) ?
-              ctubuf_search_entry.luma[JOB_POSITION[quadrant][part][index]] : '0);
-          for (int level = 0; level < 3; level++) begin
-            prediction = prediction | (job_quadrant == 2'(quadrant) && job_level == level_e'(level) ?
-                pred_beats[JOB_SOURCE[level][quadrant][part][index][BEAT_INDEX_W+3:4]][
-                    JOB_SOURCE[level][quadrant][part][index][3:0]] : '0);
-          end
-        end
-        if (job_complexity) begin
-          job_residual[part][index] = $signed({1'b0, original});
-        end else begin
-          job_residual[part][index] = $signed({1'b0, original}) - $signed({1'b0, prediction});
-        end
+        original = copy_samples[16*part+index];
+        prediction = job_complexity ? '0 : store_samples[16*part+index];
+        job_residual[part][index] = $signed({1'b0, original}) - $signed({1'b0, prediction});
       end
     end
   end
@@ -300,54 +495,104 @@ module bly_search_stage
     end
   end
 
-  // BLOCK COSTS
-  logic [NUM_BLOCKS-1:0][TOTAL_W-1:0] block_satd;
+  // COMPLEXITY AND 16X16 SUM
+  logic norm_complexity;
+  level_e norm_level;
+  logic [1:0] norm_quadrant;
   logic [COMPLEXITY_W-1:0] complexity_total;
+  logic [TOTAL_W-1:0] satd_16x16;
+
+  assign norm_complexity = norm_tag[JOB_W];
+  assign norm_level = level_e'(norm_tag[3:2]);
+  assign norm_quadrant = norm_tag[1:0];
 
   always_ff @(posedge clk) begin
-    if (slot_active && count == SLOT_COUNT_W'(0)) begin
-      block_satd[BLOCK_16X16] <= '0;
+    if (at_count(0)) begin
       complexity_total <= '0;
-    end else if (norm_valid) begin
-      if (norm_tag[JOB_W]) begin
-        complexity_total <= complexity_total + norm_ac;
-      end else begin
-        case (level_e'(norm_tag[3:2]))
-          LEVEL_16: block_satd[BLOCK_16X16] <= block_satd[BLOCK_16X16] + norm_satd8;
-          LEVEL_8:  block_satd[BLOCK_8X8_BASE+int'(norm_tag[1:0])] <= norm_satd8;
-          default: begin
-            for (int part = 0; part < 4; part++) begin
-              block_satd[4*int'(norm_tag[1:0])+part] <= TOTAL_W'(norm_satd4[part]);
-            end
-          end
-        endcase
-      end
+      satd_16x16 <= '0;
+    end else if (norm_valid && norm_complexity) begin
+      complexity_total <= complexity_total + norm_ac;
+    end else if (norm_valid && norm_level == LEVEL_16) begin
+      satd_16x16 <= satd_16x16 + norm_satd8;
     end
   end
 
-  // CANDIDATE SET
+  // BLOCK COSTS
+  // Bank p holds the 4x4 block 4q + p at word q and the 8x8 block 16 + p at word 4, so a 4x4 job
+  // writes one word of every bank. The 16x16 sum stays in its register.
+  localparam int COST_WORDS = QUADRANTS + 1;
+  localparam int COST_ADDR_W = $clog2(COST_WORDS);
+
+  logic cand_read;
+  logic [BLOCK_ID_W-1:0] cand_read_block;
+  logic [COST_ADDR_W-1:0] cand_read_word;
+  logic [3:0][TOTAL_W-1:0] cost_bank_data;
+
+  assign cand_read = in_counts(CAND_READ_COUNT, NUM_BLOCKS);
+  assign cand_read_block = BLOCK_ID_W'(count - SLOT_COUNT_W'(CAND_READ_COUNT));
+  assign cand_read_word = cand_read_block < BLOCK_ID_W'(BLOCK_8X8_BASE) ?
+      COST_ADDR_W'(cand_read_block[3:2]) : COST_ADDR_W'(QUADRANTS);
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_cost_bank
+    logic bank_write;
+
+    assign bank_write = norm_valid && !norm_complexity && (norm_level == LEVEL_4 ||
+        (norm_level == LEVEL_8 && norm_quadrant == 2'(bank)));
+
+    bly_sram_1r1w #(
+        .DEPTH(COST_WORDS),
+        .WIDTH(TOTAL_W)
+    ) u_cost (
+        .clk(clk),
+        .rst_warn(rst_warn),
+        .read_enable(cand_read),
+        .read_address(cand_read_word),
+        .read_data(cost_bank_data[bank]),
+        .write_enable(bank_write),
+        .write_address(norm_level == LEVEL_4 ? COST_ADDR_W'(norm_quadrant) : COST_ADDR_W'(QUADRANTS)),
+        .write_data(norm_level == LEVEL_4 ? TOTAL_W'(norm_satd4[bank]) : norm_satd8)
+    );
+  end
+
+  // CANDIDATE LISTS
+  // Block b is read at CAND_READ_COUNT + b, its SATD picked in the next cycle and its cost added in
+  // the one after, so the list leaves at CAND_WRITE_COUNT + b.
+  logic [1:0] cand_valid_pipe;
+  logic [1:0][BLOCK_ID_W-1:0] cand_block_pipe;
+  logic [TOTAL_W-1:0] cand_satd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_pipe          <= '0;
+      search_decide_cand_valid <= 1'b0;
+    end else begin
+      cand_valid_pipe          <= {cand_valid_pipe[0], cand_read};
+      search_decide_cand_valid <= cand_valid_pipe[1];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (slot_active && count == SLOT_COUNT_W'(HANDOFF_COUNT - 1)) begin
-      for (int block = 0; block < NUM_BLOCKS; block++) begin
-        search_decide_cand.luma[block][0].mode <= LUMA_DC;
-        search_decide_cand.luma[block][0].cost <= COST_W'(block_satd[block]) + dc_bits_cost;
-        for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
-          search_decide_cand.luma[block][rank].mode <= '0;
-          search_decide_cand.luma[block][rank].cost <= EMPTY_COST;
-        end
+    if (cand_read) cand_block_pipe[0] <= cand_read_block;
+    if (cand_valid_pipe[0]) begin
+      cand_block_pipe[1] <= cand_block_pipe[0];
+      cand_satd <= cand_block_pipe[0] == BLOCK_ID_W'(BLOCK_16X16) ? satd_16x16 :
+          cost_bank_data[cand_block_pipe[0][1:0]];
+    end
+    if (cand_valid_pipe[1]) begin
+      search_decide_cand_block <= cand_block_pipe[1];
+      search_decide_cand_list[0].mode <= LUMA_DC;
+      search_decide_cand_list[0].cost <= COST_W'(cand_satd) + dc_bits_cost;
+      for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
+        search_decide_cand_list[rank].mode <= '0;
+        search_decide_cand_list[rank].cost <= EMPTY_COST;
       end
-      for (int rank = 0; rank < CANDS_PER_BLOCK; rank++) begin
-        search_decide_cand.chroma[rank] <= CHROMA_DC;
-      end
-      search_decide_cand.complexity <= complexity_total;
     end
   end
 
-  assign search_decide_cand_valid = slot_active && count == SLOT_COUNT_W'(HANDOFF_COUNT);
+  assign search_decide_cand_chroma = {CANDS_PER_BLOCK{CHROMA_DC}};
 
   // COMPLEXITY TO RATE CONTROL
-  assign search_rc_complexity_valid = slot_active &&
-      count == SLOT_COUNT_W'(SEARCH_COMPLEXITY_COUNT);
+  assign search_rc_complexity_valid = at_count(SEARCH_COMPLEXITY_COUNT);
   assign search_rc_complexity = complexity_total;
 
 endmodule

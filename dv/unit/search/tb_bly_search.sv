@@ -1,0 +1,248 @@
+// Search stage against the C model's candidates and complexity, CTU by CTU with gaps.
+module tb_bly_search;
+  import bly_pkg::*;
+
+  import "DPI-C" function int search_ref_setup(
+    input int columns,
+    input int rows,
+    input int bit_depth,
+    input int base_qp,
+    input int seed
+  );
+  import "DPI-C" function int search_ref_original(
+    input int component,
+    input int x,
+    input int y
+  );
+  import "DPI-C" function int search_ref_recon(
+    input int x,
+    input int y
+  );
+  import "DPI-C" function void search_ref_run(
+    input int row,
+    input int column,
+    input int above_available,
+    input int left_available
+  );
+  import "DPI-C" function int search_ref_mode(
+    input int block,
+    input int rank
+  );
+  import "DPI-C" function longint search_ref_cost(
+    input int block,
+    input int rank
+  );
+  import "DPI-C" function int search_ref_chroma(input int rank);
+  import "DPI-C" function longint search_ref_complexity();
+
+  localparam int COLUMNS = 5;
+  localparam int ROWS = 3;
+  localparam int FETCH_FIRST_COUNT = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  bly_slot_t                              slot;
+  bly_frame_ctx_t   [                1:0] frame_ctx;
+  bly_above_t                             above;
+  logic                                   row_valid;
+  bly_ctu_row_t                           row;
+  logic                                   cand_valid;
+  logic             [     BLOCK_ID_W-1:0] cand_block;
+  bly_cand_list_t                         cand_list;
+  bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] cand_chroma;
+  logic                                   complexity_valid;
+  logic             [   COMPLEXITY_W-1:0] complexity;
+
+  bly_search_stage dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .rst_warn                  (1'b0),
+      .seq_search_slot           (slot),
+      .ctrl_all_frame_ctx        (frame_ctx),
+      .nbr_search_above          (above),
+      .fetch_search_row_valid    (row_valid),
+      .fetch_search_row          (row),
+      .search_decide_cand_valid  (cand_valid),
+      .search_decide_cand_block  (cand_block),
+      .search_decide_cand_list   (cand_list),
+      .search_decide_cand_chroma (cand_chroma),
+      .search_rc_complexity_valid(complexity_valid),
+      .search_rc_complexity      (complexity)
+  );
+
+  int errors = 0;
+  int lists_checked = 0;
+  int ctus_checked = 0;
+  int blocks_seen;
+
+  // CTU SEQUENCE
+  // Each slot searches the CTU fetched in the previous one. A slot may lack a token or a fetch, and
+  // entries advance only with fetch loads.
+  typedef struct {
+    int row;
+    int column;
+    int entry;
+  } ctu_t;
+
+  ctu_t loaded[$];
+  ctu_t searched;
+  int load_count = 0;
+  int next_ctu = 0;
+
+  task automatic fetch_row(input ctu_t ctu, input int plane_row);
+    bly_ctu_row_t value;
+    int x0 = ctu.column * CTU_SIZE;
+    int y0 = ctu.row * CTU_SIZE;
+    value.entry = 2'(ctu.entry);
+    value.row   = PLANE_ROW_W'(plane_row);
+    if (plane_row < CTU_SIZE) begin
+      for (int x = 0; x < CTU_SIZE; x++) begin
+        value.samples[x] = SAMPLE_W'(search_ref_original(0, x0 + x, y0 + plane_row));
+      end
+      value.left[0] = ctu.column > 0 ? SAMPLE_W'(search_ref_original(0, x0 - 1, y0 + plane_row)) :
+          SAMPLE_W'($urandom);
+      value.left[1] = SAMPLE_W'($urandom);
+    end else begin
+      for (int x = 0; x < CTU_SIZE / 2; x++) begin
+        value.samples[x] = SAMPLE_W'(search_ref_original(1, x0 / 2 + x, y0 / 2 + plane_row - 16));
+        value.samples[8+x] = SAMPLE_W'(search_ref_original(2, x0 / 2 + x, y0 / 2 + plane_row - 16));
+      end
+      value.left = {SAMPLE_W'($urandom), SAMPLE_W'($urandom)};
+    end
+    row_valid <= 1'b1;
+    row <= value;
+  endtask
+
+  task automatic run_slot(input bit search_token, input bit fetch_load, input bit above_enable);
+    ctu_t load;
+    bly_above_t row_above;
+    if (fetch_load) begin
+      load.row = next_ctu / COLUMNS;
+      load.column = next_ctu % COLUMNS;
+      load.entry = load_count % 4;
+      load_count++;
+      next_ctu++;
+    end
+    if (search_token) begin
+      searched = loaded.pop_front();
+      search_ref_run(searched.row, searched.column, above_enable && searched.row > 0,
+                     searched.column > 0);
+      row_above = '0;
+      for (int i = 0; i < 3 * CTU_SIZE; i++) begin
+        int x = searched.column * CTU_SIZE - CTU_SIZE + i;
+        row_above.luma[i] = searched.row > 0 && x >= 0 && x < COLUMNS * CTU_SIZE ?
+            SAMPLE_W'(search_ref_recon(x, searched.row * CTU_SIZE - 1)) : SAMPLE_W'($urandom);
+      end
+      above = row_above;
+      blocks_seen = 0;
+    end
+    for (int count = 0; count < SLOT_CYCLES; count++) begin
+      @(negedge clk);
+      slot.busy  <= search_token;
+      slot.start <= search_token && count == 0;
+      slot.count <= SLOT_COUNT_W'(count);
+      if (search_token) begin
+        slot.token.ctx <= 1'b0;
+        slot.token.row <= CTU_ROW_W'(searched.row);
+        slot.token.col <= CTU_COL_W'(searched.column);
+        slot.token.ctu_buf <= 2'(searched.entry);
+        slot.token.first_col <= searched.column == 0;
+        slot.token.last_col <= searched.column == COLUMNS - 1;
+        slot.token.first_row <= searched.row == 0;
+        slot.token.last_row <= searched.row == ROWS - 1;
+        slot.token.above_available <= above_enable && searched.row > 0;
+        slot.token.left_available <= searched.column > 0;
+      end
+      row_valid <= 1'b0;
+      if (fetch_load && count >= FETCH_FIRST_COUNT && count < FETCH_FIRST_COUNT + PLANE_ROWS) begin
+        fetch_row(load, count - FETCH_FIRST_COUNT);
+      end
+    end
+    if (search_token) begin
+      if (blocks_seen != NUM_BLOCKS) begin
+        errors++;
+        $display("ctu %0d,%0d: %0d lists written", searched.row, searched.column, blocks_seen);
+      end
+      ctus_checked++;
+    end
+    if (fetch_load) loaded.push_back(load);
+  endtask
+
+  // CHECKS
+  always @(posedge clk) begin
+    if (rst_n && cand_valid) begin
+      for (int rank = 0; rank < CANDS_PER_BLOCK; rank++) begin
+        longint expected_cost;
+        int expected_mode;
+        expected_cost = search_ref_cost(int'(cand_block), rank);
+        expected_mode = search_ref_mode(int'(cand_block), rank);
+        if (longint'(cand_list[rank].cost) != expected_cost ||
+            int'({cand_list[rank].mode.mip, cand_list[rank].mode.transpose,
+                  cand_list[rank].mode.index}) != expected_mode ||
+            int'(cand_chroma[rank]) != search_ref_chroma(
+                rank
+            )) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ctu %0d,%0d block %0d rank %0d: cost %0d mode %0d, model %0d mode %0d",
+                     searched.row, searched.column, cand_block, rank, cand_list[rank].cost,
+                     cand_list[rank].mode.index, expected_cost, expected_mode);
+          end
+        end
+      end
+      if (int'(cand_block) != blocks_seen) begin
+        errors++;
+        $display("block %0d written in place of %0d", cand_block, blocks_seen);
+      end
+      blocks_seen++;
+      lists_checked++;
+    end
+    if (rst_n && complexity_valid && longint'(complexity) != search_ref_complexity()) begin
+      errors++;
+      $display("ctu %0d,%0d: complexity %0d, model %0d", searched.row, searched.column, complexity,
+               search_ref_complexity());
+    end
+  end
+
+  initial begin
+    int seed;
+    int depth;
+    int base_qp;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    depth   = 8 + 2 * (seed % 3);
+    base_qp = 10 + (seed * 7) % (42 + 6 * (depth - 8) - 10);
+    if (search_ref_setup(COLUMNS, ROWS, depth, base_qp, seed) != 0) $fatal(1, "model setup failed");
+    frame_ctx = '0;
+    frame_ctx[0].depth = bly_depth_e'((depth - 8) / 2);
+    frame_ctx[0].base_qp = QP_W'(base_qp);
+    frame_ctx[0].chroma_420 = 1'b1;
+    frame_ctx[1] = frame_ctx[0];
+    slot = '0;
+    row_valid = 1'b0;
+    row = '0;
+    above = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // The first row is searched without the row above, the others with it, and the slots
+    // include a search gap and a fetch gap.
+    run_slot(1'b0, 1'b1, 1'b1);
+    for (int slot_index = 0; next_ctu < COLUMNS * ROWS || loaded.size() > 0; slot_index++) begin
+      bit gap;
+      gap = slot_index % 7 == 3;
+      run_slot(!gap && loaded.size() > 0, next_ctu < COLUMNS * ROWS && (gap || loaded.size() < 2),
+               slot_index % 2 == 0 || seed % 2 == 1);
+    end
+    repeat (4) @(negedge clk);
+
+    $display("seed %0d depth %0d qp %0d: %0d CTUs, %0d lists, %0d errors", seed, depth, base_qp,
+             ctus_checked, lists_checked, errors);
+    if (errors == 0 && ctus_checked == COLUMNS * ROWS) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+endmodule
