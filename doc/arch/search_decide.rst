@@ -28,10 +28,10 @@ Ports
      - in
      - ``bly_frame_ctx_t [2]``
      - frame contexts, the entry named by the token is used
-   * - ``ctubuf_search_entry``
+   * - ``fetch_search_row_valid``, ``fetch_search_row``
      - in
-     - ``bly_ctu_samples_t``
-     - original samples of the CTU, stable through the slot
+     - ``bly_ctu_row_t``
+     - one row of a CTU buffer entry from fetch, written into search's own copy
    * - ``fetch_decide_row_valid``, ``fetch_decide_row``
      - in
      - ``bly_ctu_row_t``
@@ -43,11 +43,11 @@ Ports
    * - ``search_decide_cand_valid``
      - search out
      - logic
-     - one block's candidates, at search counts ``CAND_WRITE_COUNT`` + b (424 to 444)
+     - one block's list, block ``b`` at search count ``CAND_WRITE_COUNT`` + ``b`` (424 to 444)
    * - ``search_decide_cand_block``
      - search out
      - ``logic [BLOCK_ID_W-1:0]``
-     - block b, 0 to 20 in order
+     - block number ``b`` of the list
    * - ``search_decide_cand_list``
      - search out
      - ``bly_cand_list_t``
@@ -55,7 +55,7 @@ Ports
    * - ``search_decide_cand_chroma``
      - search out
      - ``bly_chroma_mode_e [CANDS_PER_BLOCK-1:0]``
-     - the CTU's chroma candidates, the same on every write
+     - the CTU's chroma candidates, repeated on every write
    * - ``search_rc_complexity_valid``, ``search_rc_complexity``
      - search out
      - ``logic [23:0]``
@@ -133,14 +133,14 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      - every candidate list final
      -
      -
+   * - 424 to 444
+     -
+     -
+     - candidate lists to the candidate buffer, one block per cycle
    * - 436
      -
      -
      - complexity to rate control
-   * - 447
-     -
-     -
-     - candidate set to the candidate buffer
 
 Steps 2 and 3 of a level depend on the previous step of the same level. Because the levels run in
 the order 4x4, 8x8, 16x16 within each step, every result that a step needs is at least 20 cycles old
@@ -195,7 +195,10 @@ at 16, which is enough for DC alone.
      - search lambda
      - snapshot costs and lambda, read half of the candidate buffer
    * - 0 to 3
-     - complexity jobs on the original samples
+     - complexity reads of the originals, jobs at 2 to 5
+     -
+   * - 0 to 15
+     - left column reads
      -
    * - 0 to 5
      -
@@ -206,17 +209,23 @@ at 16, which is enough for DC alone.
    * - 1 to 2
      -
      - ``rho0`` table and split flag costs
+   * - 20 to 83
+     - reference reads, two per block
+     -
    * - 23
      -
      - candidate list of block 20 read
    * - 24
      - first prediction request
      - first prediction request
+   * - 24 to 86
+     - prediction requests
+     -
    * - 32
      -
      - original and predicted beats read as their predictions are stored
-   * - 200 to 211
-     - Hadamard jobs of the three levels
+   * - 198 to 209
+     - Hadamard reads, jobs of the three levels at 200 to 211
      -
    * - 299
      -
@@ -230,6 +239,9 @@ at 16, which is enough for DC alone.
    * - 335
      -
      - decision record final
+   * - 421 to 441
+     - SATD reads, one block per cycle
+     -
    * - 424 to 444
      - candidate lists to the candidate buffer
      -
@@ -309,14 +321,80 @@ different sizes, so the dequantized beats wait in the coefficient queue in front
 skips the queue's RAM when nothing older is in it, and the queue's fill is asserted empty by
 count 300.
 
+Search storage
+^^^^^^^^^^^^^^
+
+Search keeps its own copy of the CTU buffer (``bly_search_copy``) and no CTU-sized array outside the
+RAM wrappers. The copy has two entries, selected by bit 0 of the token's entry, so fetch writes the
+next CTU into one while search reads the other. An entry is split over four plane maps
+(``bly_wide_plane_ram``), one for each value of ``y mod 4``. Each map is a ``bly_plane_ram`` of 16
+banks with local row ``y div 4``, and a read gives one 16-lane shape in each map, so the 64-lane
+shapes below are one access with a latency of two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - read shape
+     - samples
+     - lane ``l``
+     - used for
+   * - ``PLANE_ROW``, ``y`` a multiple of 4
+     - rows ``y`` to ``y + 3``
+     - ``(x + l mod 16, y + l div 16)``
+     - the row above a block, row 3 of the strip above it
+   * - ``PLANE_BLOCK4``, ``y`` a multiple of 4
+     - the same strip as four 4x4 blocks side by side
+     - ``(x + 4 (l div 16) + l mod 4, y + (l mod 16) div 4)``
+     - not used yet
+   * - ``PLANE_COLUMN``, ``y`` = 0, ``x`` a multiple of 4
+     - columns ``x`` to ``x + 3`` of the 16 luma rows
+     - ``(x + l div 16, l mod 16)``
+     - the column left of a block, column 3 of the four
+   * - ``PLANE_BEAT8``, ``x`` and ``y`` multiples of 8
+     - the 8x8 block as four 4x4 blocks in z-order, each in raster order
+     - 4x4 block ``l div 16``
+     - originals and predictions of a Hadamard job
+
+A write takes the 16-lane shapes of ``bly_plane_ram`` (a row, an aligned 4x4 block or an 8x8 beat)
+and becomes a masked row write in every map it touches. Every bank holds 12 words of 12 bits, so
+the wrappers build it in flops. The left-column words of the copy hold one plane row each, as in
+the other copies. The rest of the search data is kept as follows:
+
+- the luma column left of the CTU, 16 samples in registers, read from the left-column words at
+  counts 0 to 15,
+- the predictions, in a second ``bly_wide_plane_ram`` with one 16x16 plane per level, written beat
+  by beat in the predictor's shapes,
+- the SATD of every block, in four ``bly_sram_1r1w`` banks of five words, where bank ``p`` holds
+  4x4 block ``4q + p`` at word ``q`` and 8x8 block ``16 + p`` at word 4, so a 4x4 job writes one
+  word in every bank. The 16x16 sum is a register.
+
+The references of a block inside the CTU are the row above it and the column left of it. Search
+reads the row at issue count ``t`` and the column at ``t + 1``, registers each when it lands and
+requests the prediction at ``t + 4`` with the left column register and the row above from the line
+store. The first issue is at count 20, so the first request is at 24. The next block is issued
+after the beat count of the current one, or after two cycles for a 4x4 block, which needs two
+reads. Requests are therefore at 24 (16x16), 40 to 52 (8x8) and 56 to 86 in steps of two (4x4).
+
+The copy's single read port serves the complexity reads, the reference reads and the Hadamard reads
+at disjoint counts. The Hadamard jobs take the 16x16 quadrants, the 8x8 blocks and then the 4x4
+quadrants. The SATD of block ``b`` is read at count 421 + ``b``, selected in the next cycle and
+added to the DC weight in the one after, so its list leaves at 424 + ``b``. A list holds DC at rank
+0 and two empty entries (mode 0, cost all ones), and the chroma candidates are DC three times.
+
+The unit test (``make unit-search``) runs the stage over a picture of 5 x 3 CTUs at each bit depth,
+with slots without a token and without a fetch, and compares every list and the complexity with the
+C model. It also checks every read and write shape of ``bly_wide_plane_ram`` against a plain array.
+
 Checkers
 ^^^^^^^^
 
 The checkers are bound to the stages and assert:
 
-- the candidate set and the complexity are presented only at counts 447 and 436 of a slot with a
-  token,
-- every prediction has returned by search count 200 and every Hadamard result by count 220,
+- the list of block ``b`` is written at search count 424 + ``b`` of a slot with a token, every
+  block's list is written, and the complexity is presented only at count 436,
+- every prediction request finds the predictor ready, the reference reads are over and every
+  prediction has returned by search count 198 (the first Hadamard read), and every Hadamard result
+  by count 220,
 - every luma candidate list is sorted by cost, so empty entries come last,
 - candidate blocks are written in order, one per cycle, and never into the half that decide reads,
 - every first candidate that decide predicts is DC, the only luma mode the stage implements,
