@@ -364,10 +364,6 @@ module bly_venc_top
   bly_ctx_states_t                        ec_decide_ctx_states;
   bly_decision_t                          decide_recon_decision;
 
-  logic             [     BLOCK_ID_W-1:0] search_decide_cand_block;
-  bly_cand_list_t                         search_decide_cand_list;
-  bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] search_decide_cand_chroma;
-
   bly_search_stage u_search_stage (
       .clk                       (clk),
       .rst_n                     (core_rst_n),
