@@ -23,7 +23,13 @@ module bly_ec_binarizer
     output bly_comp_e binarizer_coef_comp,
     output logic [1:0] binarizer_coef_group_x,
     output logic [1:0] binarizer_coef_group_y,
+    output logic binarizer_coef_read,
+    output logic [1:0] binarizer_coef_read_group_x,
+    output logic [1:0] binarizer_coef_read_group_y,
+    output logic binarizer_coef_tu_start,
+    output logic binarizer_coef_take,
     input logic signed [WINDOW_SIZE-1:0][WINDOW_SIZE-1:0][LEVEL_W-1:0] coef_binarizer_window,
+    input logic [3:0] coef_binarizer_last_pos,
     input logic [GROUPS_LUMA-1:0] coef_binarizer_luma_nonzero,
     input logic [GROUPS_CHROMA-1:0] coef_binarizer_cb_nonzero,
     input logic [GROUPS_CHROMA-1:0] coef_binarizer_cr_nonzero,
@@ -214,14 +220,22 @@ module bly_ec_binarizer
   // LAST POSITION IN THE LAST GROUP
   logic [3:0] last_pos_found;
 
-  always_comb begin
-    last_pos_found = '0;
-    for (int position = 0; position < GROUP_POSITIONS; position++) begin
-      if (coef_binarizer_window[SCAN4_Y[position]][SCAN4_X[position]] != '0) begin
-        last_pos_found = 4'(position);
-      end
-    end
-  end
+  assign last_pos_found = coef_binarizer_last_pos;
+
+  // GROUP READS
+  // A group's levels arrive two cycles after its read, so the last group is read as its TU
+  // starts and every other group during the preparation of the one before it.
+  logic [3:0] read_group;
+  logic [3:0] read_position;
+
+  assign binarizer_coef_tu_start = active && state == ST_TU_WAIT && tu_ready;
+  assign binarizer_coef_take = active && state == ST_CG_PREP;
+  assign binarizer_coef_read = (binarizer_coef_tu_start && cbf_found) ||
+                               (binarizer_coef_take && group != '0);
+  assign read_group = (state == ST_TU_WAIT) ? last_group_found : group - 4'd1;
+  assign read_position = group_position(tu_size, read_group);
+  assign binarizer_coef_read_group_x = tu_group_x0 + read_position[1:0];
+  assign binarizer_coef_read_group_y = tu_group_y0 + read_position[3:2];
 
   // GROUP PREPARATION
   ec_group_prep_t prep;

@@ -44,24 +44,37 @@ module bly_ec_front
   bly_comp_e                                                     binarizer_coef_comp;
   logic        [              1:0]                               binarizer_coef_group_x;
   logic        [              1:0]                               binarizer_coef_group_y;
+  logic                                                          binarizer_coef_read;
+  logic        [              1:0]                               binarizer_coef_read_group_x;
+  logic        [              1:0]                               binarizer_coef_read_group_y;
+  logic                                                          binarizer_coef_tu_start;
+  logic                                                          binarizer_coef_take;
   logic signed [  WINDOW_SIZE-1:0][WINDOW_SIZE-1:0][LEVEL_W-1:0] coef_binarizer_window;
+  logic        [              3:0]                               coef_binarizer_last_pos;
   logic        [  GROUPS_LUMA-1:0]                               coef_binarizer_luma_nonzero;
   logic        [GROUPS_CHROMA-1:0]                               coef_binarizer_cb_nonzero;
   logic        [GROUPS_CHROMA-1:0]                               coef_binarizer_cr_nonzero;
 
   bly_ec_coef_buf u_coef_buf (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .slot_start          (slot_start),
-      .recon_ec_level_valid(recon_ec_level_valid),
-      .recon_ec_level_row  (recon_ec_level_row),
-      .window_comp         (binarizer_coef_comp),
-      .window_group_x      (binarizer_coef_group_x),
-      .window_group_y      (binarizer_coef_group_y),
-      .window_level        (coef_binarizer_window),
-      .luma_group_nonzero  (coef_binarizer_luma_nonzero),
-      .cb_group_nonzero    (coef_binarizer_cb_nonzero),
-      .cr_group_nonzero    (coef_binarizer_cr_nonzero)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .slot_start                 (slot_start),
+      .recon_ec_level_valid       (recon_ec_level_valid),
+      .recon_ec_level_row         (recon_ec_level_row),
+      .binarizer_coef_read        (binarizer_coef_read),
+      .binarizer_coef_read_comp   (binarizer_coef_comp),
+      .binarizer_coef_read_group_x(binarizer_coef_read_group_x),
+      .binarizer_coef_read_group_y(binarizer_coef_read_group_y),
+      .binarizer_coef_tu_start    (binarizer_coef_tu_start),
+      .binarizer_coef_take        (binarizer_coef_take),
+      .window_comp                (binarizer_coef_comp),
+      .window_group_x             (binarizer_coef_group_x),
+      .window_group_y             (binarizer_coef_group_y),
+      .window_level               (coef_binarizer_window),
+      .window_last_pos            (coef_binarizer_last_pos),
+      .luma_group_nonzero         (coef_binarizer_luma_nonzero),
+      .cb_group_nonzero           (coef_binarizer_cb_nonzero),
+      .cr_group_nonzero           (coef_binarizer_cr_nonzero)
   );
 
   // BINARIZER
@@ -86,7 +99,13 @@ module bly_ec_front
       .binarizer_coef_comp        (binarizer_coef_comp),
       .binarizer_coef_group_x     (binarizer_coef_group_x),
       .binarizer_coef_group_y     (binarizer_coef_group_y),
+      .binarizer_coef_read        (binarizer_coef_read),
+      .binarizer_coef_read_group_x(binarizer_coef_read_group_x),
+      .binarizer_coef_read_group_y(binarizer_coef_read_group_y),
+      .binarizer_coef_tu_start    (binarizer_coef_tu_start),
+      .binarizer_coef_take        (binarizer_coef_take),
       .coef_binarizer_window      (coef_binarizer_window),
+      .coef_binarizer_last_pos    (coef_binarizer_last_pos),
       .coef_binarizer_luma_nonzero(coef_binarizer_luma_nonzero),
       .coef_binarizer_cb_nonzero  (coef_binarizer_cb_nonzero),
       .coef_binarizer_cr_nonzero  (coef_binarizer_cr_nonzero),

@@ -3,7 +3,8 @@ EC_UNIT_DIR   := $(BUILD)/unit/ec
 EC_UNIT_SEEDS := 1 2 3 4
 EC_CODER_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 EC_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/mem/bly_sram_1r1w.sv \
-                 rtl/mem/bly_sram_1r1w_macro.sv $(wildcard rtl/mem/model/*.sv) \
+                 rtl/mem/bly_sram_1r1w_macro.sv rtl/mem/bly_plane_ram.sv \
+                 $(wildcard rtl/mem/model/*.sv) \
                  rtl/ec/bly_ec_tables_pkg.sv rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv \
                  $(filter-out %_pkg.sv %_checker.sv,$(wildcard rtl/ec/*.sv)) \
                  $(wildcard rtl/ec/*_checker.sv)
