@@ -16,17 +16,17 @@ module bly_fetch
     input logic           [1:0] input_fetch_base_half,
 
     // ROW BUFFER
-    output logic                                           fetch_rowbuf_read_half,
-    output logic                                           fetch_rowbuf_luma_read,
-    output logic [  LUMA_ADDR_W-1:0]                       fetch_rowbuf_luma_address,
-    output logic                                           fetch_rowbuf_chroma_read,
-    output logic [CHROMA_ADDR_W-1:0]                       fetch_rowbuf_chroma_address,
-    input  logic [       WORD_W-1:0]                       rowbuf_fetch_luma_data,
-    input  logic [       WORD_W-1:0]                       rowbuf_fetch_chroma_data,
-    input  logic [              1:0][15:0][   PIXEL_W-1:0] rowbuf_fetch_luma_length,
-    input  logic [              1:0][15:0][  SAMPLE_W-1:0] rowbuf_fetch_luma_last,
-    input  logic [              1:0][ 7:0][   PIXEL_W-1:0] rowbuf_fetch_chroma_length,
-    input  logic [              1:0][ 7:0][2*SAMPLE_W-1:0] rowbuf_fetch_chroma_last,
+    output logic                     fetch_rowbuf_read_half,
+    output logic                     fetch_rowbuf_luma_read,
+    output logic [  LUMA_ADDR_W-1:0] fetch_rowbuf_luma_address,
+    output logic                     fetch_rowbuf_chroma_read,
+    output logic [CHROMA_ADDR_W-1:0] fetch_rowbuf_chroma_address,
+    input  logic [       WORD_W-1:0] rowbuf_fetch_luma_data,
+    input  logic [       WORD_W-1:0] rowbuf_fetch_chroma_data,
+    input  logic [      PIXEL_W-1:0] rowbuf_fetch_luma_length,
+    input  logic [     SAMPLE_W-1:0] rowbuf_fetch_luma_last,
+    input  logic [      PIXEL_W-1:0] rowbuf_fetch_chroma_length,
+    input  logic [   2*SAMPLE_W-1:0] rowbuf_fetch_chroma_last,
 
     // HALF RELEASE
     output logic fetch_input_release,
@@ -47,8 +47,8 @@ module bly_fetch
     output bly_sample_t                       fetch_ctubuf_cr_left,
 
     // STAGE COPIES
-    output logic                              fetch_stage_row_valid,
-    output bly_ctu_row_t                      fetch_stage_row
+    output logic         fetch_stage_row_valid,
+    output bly_ctu_row_t fetch_stage_row
 );
 
   // SCHEDULE
@@ -127,24 +127,22 @@ module bly_fetch
   endfunction
 
   // PIPELINE
+  // The line records come out of the row buffer with the words, in the cycle after the read.
   logic                         luma_valid_p1;
   logic                         luma_valid_p2;
   logic        [           3:0] luma_line_p1;
   logic        [           3:0] luma_line_p2;
-  logic        [           4:0] luma_lanes_p1;
   logic        [           4:0] luma_lanes_p2;
-  bly_sample_t                  luma_last_p1;
   bly_sample_t                  luma_last_p2;
   logic        [    WORD_W-1:0] luma_data_p2;
   logic                         chroma_valid_p1;
   logic                         chroma_valid_p2;
   logic        [           2:0] chroma_line_p1;
   logic        [           2:0] chroma_line_p2;
-  logic        [           4:0] chroma_lanes_p1;
   logic        [           4:0] chroma_lanes_p2;
-  logic        [2*SAMPLE_W-1:0] chroma_last_p1;
   logic        [2*SAMPLE_W-1:0] chroma_last_p2;
   logic        [    WORD_W-1:0] chroma_data_p2;
+  logic        [ CTU_COL_W-1:0] col_p1;
   logic        [           1:0] entry_p1;
   logic        [           1:0] entry_p2;
   logic                         first_col_p1;
@@ -165,32 +163,27 @@ module bly_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (luma_issue) begin
-      luma_line_p1  <= luma_line;
-      luma_lanes_p1 <= valid_lanes(rowbuf_fetch_luma_length[half_q][luma_source], token.col, 4);
-      luma_last_p1  <= rowbuf_fetch_luma_last[half_q][luma_source];
-      entry_p1      <= token.ctu_buf;
-      first_col_p1  <= token.first_col;
+    if (luma_issue || chroma_issue) begin
+      col_p1       <= token.col;
+      entry_p1     <= token.ctu_buf;
+      first_col_p1 <= token.first_col;
     end
-    if (chroma_issue) begin
-      chroma_line_p1 <= chroma_line;
-      chroma_lanes_p1 <= valid_lanes(
-          rowbuf_fetch_chroma_length[half_q][chroma_source], token.col, 3
-      );
-      chroma_last_p1 <= rowbuf_fetch_chroma_last[half_q][chroma_source];
+    if (luma_issue) luma_line_p1 <= luma_line;
+    if (chroma_issue) chroma_line_p1 <= chroma_line;
+    if (luma_valid_p1 || chroma_valid_p1) begin
+      entry_p2     <= entry_p1;
+      first_col_p2 <= first_col_p1;
     end
     if (luma_valid_p1) begin
       luma_line_p2  <= luma_line_p1;
-      luma_lanes_p2 <= luma_lanes_p1;
-      luma_last_p2  <= luma_last_p1;
+      luma_lanes_p2 <= valid_lanes(rowbuf_fetch_luma_length, col_p1, 4);
+      luma_last_p2  <= rowbuf_fetch_luma_last;
       luma_data_p2  <= rowbuf_fetch_luma_data;
-      entry_p2      <= entry_p1;
-      first_col_p2  <= first_col_p1;
     end
     if (chroma_valid_p1) begin
       chroma_line_p2  <= chroma_line_p1;
-      chroma_lanes_p2 <= chroma_lanes_p1;
-      chroma_last_p2  <= chroma_last_p1;
+      chroma_lanes_p2 <= valid_lanes(rowbuf_fetch_chroma_length, col_p1, 3);
+      chroma_last_p2  <= rowbuf_fetch_chroma_last;
       chroma_data_p2  <= rowbuf_fetch_chroma_data;
     end
   end
@@ -215,15 +208,17 @@ module bly_fetch
   end
 
   // LEFT COLUMN
+  // Every slot writes its lines in order, so the right column of the previous CTU is a delay line
+  // of one slot: the sample leaving it belongs to the line being written.
   bly_sample_t [       CTU_SIZE-1:0] right_luma_q;
   bly_sample_t [CTU_CHROMA_SIZE-1:0] right_cb_q;
   bly_sample_t [CTU_CHROMA_SIZE-1:0] right_cr_q;
 
   always_ff @(posedge clk) begin
-    if (luma_valid_p2) right_luma_q[luma_line_p2] <= luma_line_samples[CTU_SIZE-1];
+    if (luma_valid_p2) right_luma_q <= {luma_line_samples[CTU_SIZE-1], right_luma_q[CTU_SIZE-1:1]};
     if (chroma_valid_p2) begin
-      right_cb_q[chroma_line_p2] <= cb_line_samples[CTU_CHROMA_SIZE-1];
-      right_cr_q[chroma_line_p2] <= cr_line_samples[CTU_CHROMA_SIZE-1];
+      right_cb_q <= {cb_line_samples[CTU_CHROMA_SIZE-1], right_cb_q[CTU_CHROMA_SIZE-1:1]};
+      right_cr_q <= {cr_line_samples[CTU_CHROMA_SIZE-1], right_cr_q[CTU_CHROMA_SIZE-1:1]};
     end
   end
 
@@ -232,14 +227,14 @@ module bly_fetch
   assign fetch_ctubuf_luma_entry = entry_p2;
   assign fetch_ctubuf_luma_line = luma_line_p2;
   assign fetch_ctubuf_luma = luma_line_samples;
-  assign fetch_ctubuf_luma_left = first_col_p2 ? luma_line_samples[0] : right_luma_q[luma_line_p2];
+  assign fetch_ctubuf_luma_left = first_col_p2 ? luma_line_samples[0] : right_luma_q[0];
   assign fetch_ctubuf_chroma_valid = chroma_valid_p2;
   assign fetch_ctubuf_chroma_entry = entry_p2;
   assign fetch_ctubuf_chroma_line = chroma_line_p2;
   assign fetch_ctubuf_cb = cb_line_samples;
   assign fetch_ctubuf_cr = cr_line_samples;
-  assign fetch_ctubuf_cb_left = first_col_p2 ? cb_line_samples[0] : right_cb_q[chroma_line_p2];
-  assign fetch_ctubuf_cr_left = first_col_p2 ? cr_line_samples[0] : right_cr_q[chroma_line_p2];
+  assign fetch_ctubuf_cb_left = first_col_p2 ? cb_line_samples[0] : right_cb_q[0];
+  assign fetch_ctubuf_cr_left = first_col_p2 ? cr_line_samples[0] : right_cr_q[0];
 
   // STAGE COPY WRITE
   always_comb begin

@@ -265,17 +265,17 @@ module bly_input
   assign input_ctrl_events = event_emit;
 
   // ROW BUFFER
-  logic                                           fetch_rowbuf_read_half;
-  logic                                           fetch_rowbuf_luma_read;
-  logic [  LUMA_ADDR_W-1:0]                       fetch_rowbuf_luma_address;
-  logic                                           fetch_rowbuf_chroma_read;
-  logic [CHROMA_ADDR_W-1:0]                       fetch_rowbuf_chroma_address;
-  logic [       WORD_W-1:0]                       rowbuf_fetch_luma_data;
-  logic [       WORD_W-1:0]                       rowbuf_fetch_chroma_data;
-  logic [              1:0][15:0][   PIXEL_W-1:0] rowbuf_fetch_luma_length;
-  logic [              1:0][15:0][  SAMPLE_W-1:0] rowbuf_fetch_luma_last;
-  logic [              1:0][ 7:0][   PIXEL_W-1:0] rowbuf_fetch_chroma_length;
-  logic [              1:0][ 7:0][2*SAMPLE_W-1:0] rowbuf_fetch_chroma_last;
+  logic                     fetch_rowbuf_read_half;
+  logic                     fetch_rowbuf_luma_read;
+  logic [  LUMA_ADDR_W-1:0] fetch_rowbuf_luma_address;
+  logic                     fetch_rowbuf_chroma_read;
+  logic [CHROMA_ADDR_W-1:0] fetch_rowbuf_chroma_address;
+  logic [       WORD_W-1:0] rowbuf_fetch_luma_data;
+  logic [       WORD_W-1:0] rowbuf_fetch_chroma_data;
+  logic [      PIXEL_W-1:0] rowbuf_fetch_luma_length;
+  logic [     SAMPLE_W-1:0] rowbuf_fetch_luma_last;
+  logic [      PIXEL_W-1:0] rowbuf_fetch_chroma_length;
+  logic [   2*SAMPLE_W-1:0] rowbuf_fetch_chroma_last;
 
   bly_row_buffer #(
       .MAX_WIDTH(MAX_WIDTH)

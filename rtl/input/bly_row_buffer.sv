@@ -34,18 +34,21 @@ module bly_row_buffer
     input logic [   2*SAMPLE_W-1:0] chroma_rowbuf_line_last,
 
     // FETCH
-    input  logic                                           fetch_rowbuf_read_half,
-    input  logic                                           fetch_rowbuf_luma_read,
-    input  logic [  LUMA_ADDR_W-1:0]                       fetch_rowbuf_luma_address,
-    input  logic                                           fetch_rowbuf_chroma_read,
-    input  logic [CHROMA_ADDR_W-1:0]                       fetch_rowbuf_chroma_address,
-    output logic [       WORD_W-1:0]                       rowbuf_fetch_luma_data,
-    output logic [       WORD_W-1:0]                       rowbuf_fetch_chroma_data,
-    output logic [              1:0][15:0][   PIXEL_W-1:0] rowbuf_fetch_luma_length,
-    output logic [              1:0][15:0][  SAMPLE_W-1:0] rowbuf_fetch_luma_last,
-    output logic [              1:0][ 7:0][   PIXEL_W-1:0] rowbuf_fetch_chroma_length,
-    output logic [              1:0][ 7:0][2*SAMPLE_W-1:0] rowbuf_fetch_chroma_last
+    input  logic                     fetch_rowbuf_read_half,
+    input  logic                     fetch_rowbuf_luma_read,
+    input  logic [  LUMA_ADDR_W-1:0] fetch_rowbuf_luma_address,
+    input  logic                     fetch_rowbuf_chroma_read,
+    input  logic [CHROMA_ADDR_W-1:0] fetch_rowbuf_chroma_address,
+    output logic [       WORD_W-1:0] rowbuf_fetch_luma_data,
+    output logic [       WORD_W-1:0] rowbuf_fetch_chroma_data,
+    output logic [      PIXEL_W-1:0] rowbuf_fetch_luma_length,     // with the data
+    output logic [     SAMPLE_W-1:0] rowbuf_fetch_luma_last,
+    output logic [      PIXEL_W-1:0] rowbuf_fetch_chroma_length,
+    output logic [   2*SAMPLE_W-1:0] rowbuf_fetch_chroma_last
 );
+
+  localparam int LUMA_RECORD_W = PIXEL_W + SAMPLE_W;
+  localparam int CHROMA_RECORD_W = PIXEL_W + 2 * SAMPLE_W;
 
   // HALVES
   logic [1:0][WORD_W-1:0] luma_read_data;
@@ -105,19 +108,40 @@ module bly_row_buffer
   assign rowbuf_fetch_chroma_data = chroma_read_data[chroma_read_half_q];
 
   // LINE RECORDS
-  always_ff @(posedge clk) begin
-    if (luma_rowbuf_line_end) begin
-      rowbuf_fetch_luma_length[luma_rowbuf_line_half][luma_rowbuf_line_index] <=
-          luma_rowbuf_line_length;
-      rowbuf_fetch_luma_last[luma_rowbuf_line_half][luma_rowbuf_line_index] <=
-          luma_rowbuf_line_last;
-    end
-    if (chroma_rowbuf_line_end) begin
-      rowbuf_fetch_chroma_length[chroma_rowbuf_line_half][chroma_rowbuf_line_index] <=
-          chroma_rowbuf_line_length;
-      rowbuf_fetch_chroma_last[chroma_rowbuf_line_half][chroma_rowbuf_line_index] <=
-          chroma_rowbuf_line_last;
-    end
-  end
+  // One record per line and half, read with the line's words. A record is written only into the
+  // half being filled and read only from a ready half, so the two ports never meet on a word.
+  logic [  LUMA_RECORD_W-1:0] luma_record;
+  logic [CHROMA_RECORD_W-1:0] chroma_record;
+
+  bly_sram_1r1w #(
+      .DEPTH(2 * CTU_SIZE),
+      .WIDTH(LUMA_RECORD_W)
+  ) u_luma_records (
+      .clk          (clk),
+      .rst_warn     (rst_warn),
+      .read_enable  (fetch_rowbuf_luma_read),
+      .read_address ({fetch_rowbuf_read_half, fetch_rowbuf_luma_address[LUMA_ADDR_W-1-:4]}),
+      .read_data    (luma_record),
+      .write_enable (luma_rowbuf_line_end),
+      .write_address({luma_rowbuf_line_half, luma_rowbuf_line_index}),
+      .write_data   ({luma_rowbuf_line_length, luma_rowbuf_line_last})
+  );
+
+  bly_sram_1r1w #(
+      .DEPTH(2 * CTU_CHROMA_SIZE),
+      .WIDTH(CHROMA_RECORD_W)
+  ) u_chroma_records (
+      .clk          (clk),
+      .rst_warn     (rst_warn),
+      .read_enable  (fetch_rowbuf_chroma_read),
+      .read_address ({fetch_rowbuf_read_half, fetch_rowbuf_chroma_address[CHROMA_ADDR_W-1-:3]}),
+      .read_data    (chroma_record),
+      .write_enable (chroma_rowbuf_line_end),
+      .write_address({chroma_rowbuf_line_half, chroma_rowbuf_line_index}),
+      .write_data   ({chroma_rowbuf_line_length, chroma_rowbuf_line_last})
+  );
+
+  assign {rowbuf_fetch_luma_length, rowbuf_fetch_luma_last}     = luma_record;
+  assign {rowbuf_fetch_chroma_length, rowbuf_fetch_chroma_last} = chroma_record;
 
 endmodule
