@@ -6,6 +6,7 @@ rtl/ec/bly_ec_coder_checker.sv
 rtl/ec/bly_ec_front_checker.sv
 rtl/ec/bly_ec_packer_checker.sv
 rtl/input/bly_input_checker.sv
+rtl/mem/bly_plane_ram_checker.sv
 rtl/nbr/bly_line_store_checker.sv
 rtl/pred/bly_mip_table_checker.sv
 rtl/pred/bly_pred_checker.sv
