@@ -129,9 +129,9 @@ Buffers
      - fetch, as above
      - search, 64 samples per cycle
    * - CTU buffer left columns
-     - one 384-bit word per entry and copy (16 luma, 8 Cb, 8 Cr samples), flop register file
-     - fetch, at counts 3 to 26
-     - each stage once at the start of its slot
+     - one word of two samples per plane row, entry and copy (96 x 24 bits), flop register file
+     - fetch, one word per row at counts 3 to 26
+     - one row per cycle by the stage named in the copy
    * - candidate buffer
      - two halves of 21 words (one block's three candidates, 120 bits), flop register file
      - search, one block per cycle from count 421
@@ -146,8 +146,8 @@ Buffers
      - search's Hadamard unit
    * - coefficient buffer
      - plane map with 16-bit words, luma in rows 0 to 15, chroma rows in 16 to 23 as in the CTU buffer
-     - reconstruct, one TU row or 4x4 block per cycle
-     - the binarizer, one 4x4 group per cycle
+     - reconstruct, one TU row per cycle
+     - the binarizer, one 4x4 group per read, issued ahead of the group's preparation
    * - reconstruct prediction park
      - one TU's prediction beats while its residual is transformed, 192 bits a word
      - reconstruct's predictor

@@ -14,7 +14,8 @@ Everything the two slots exchange is named by the CTU, so neither stage ever wai
    * - module
      - role
    * - ``bly_ec_coef_buf``
-     - level planes of the CTU in reconstruct (16x16 luma, 8x8 Cb and Cr) and a nonzero flag per 4x4 group
+     - levels of the CTU in reconstruct in a plane RAM, with a nonzero flag and last position per
+       4x4 group and the template registers
    * - ``bly_ec_binarizer``
      - CTU syntax to bins, the 768-bin switch and the exact context-bin count
    * - ``bly_ec_group_prep``
@@ -90,6 +91,54 @@ A CTU whose binarization is not finished at count 431 falls back, and so does on
 count reaches 432. The fallback is the specification's, so the slice stays decodable, but the
 encoder model does not predict a fallback caused by time. The unit test counts every such CTU
 among those the model keeps as an error.
+
+Coefficient buffer
+^^^^^^^^^^^^^^^^^^
+
+The levels of the CTU sit in a ``bly_plane_ram`` of one plane with 16-bit words, under the plane
+map of the Storage section: luma in rows 0 to 15, and chroma in rows 16 to 23 with Cb at ``x`` 0 to
+7 and Cr at ``x`` 8 to 15. Its 16 banks of 24 words are flops. Reconstruct writes one TU row per
+cycle as a row access, with the lanes past the TU width masked. The binarizer reads one aligned 4x4
+block, a whole group, per access and gets it two cycles later. A TU is read only after its notice on
+``recon_ec_tu``, and the rows of the next CTU start after the binarizer has stopped, so a read never
+meets a write on the same word.
+
+Two records per 4x4 group are kept in flops and filled as the rows are written: the nonzero flag
+and the largest scan position of a nonzero level. Both are cleared at slot start. The binarizer
+finds the TU's last group from the flags and the last position inside it from the second record,
+so the TU setup needs no read.
+
+The reads run ahead of the binarizer:
+
+- the TU's last group is read in the cycle the binarizer leaves its wait for the TU,
+- every other group is read in the preparation cycle of the group before it in reverse scan.
+
+A TU takes at least three cycles before its first preparation (wait, last position, head), and a
+group at least two (preparation and one emission cycle). Every read therefore lands by the
+preparation that uses it, and the binarizer keeps the cycle counts it had with the levels in
+flops. Its finish count in the unit test is unchanged (by count 393 at the worst).
+
+The template of a position reaches one level right, one below and one diagonal, so a group needs
+the left column of the group to its right, the top row of the group below and the top-left level
+of the group below right. Groups are visited in reverse diagonal scan, so the group to the right is
+the last one read in the same group row, the group below is the last one read in the same group
+column, and the diagonal group is the one read before the last in the group row below. Three sets
+of registers (576 bits) hold these at each preparation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - contents
+   * - ``column_top_q``
+     - top row of the last group read, per group column (4 x 4 levels)
+   * - ``row_left_q``
+     - left column of the last group read, per group row (4 x 4 levels)
+   * - ``row_corner_q``
+     - top-left level of the group read before it, per group row (4 levels)
+
+They are cleared when a TU starts, so groups past the TU's last group, whose levels are all zero,
+read as zero. Positions past the TU edge are masked by the group preparation.
 
 Context store
 ^^^^^^^^^^^^^

@@ -2,9 +2,9 @@ Input, fetch and line store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The input unit (``bly_input``) takes the two pixel streams, checks every line and frame against the
-frame context, and writes complete CTU rows into a ping-pong row buffer. Fetch copies one CTU per
-slot out of the row buffer into the CTU buffer, and the line store keeps the reconstructed row above
-for search, decide and reconstruct. Neither port ever stalls the ISP. ``s_luma_tready`` and
+frame context, and writes complete CTU rows into a ping-pong row buffer. Fetch reads one CTU per
+slot out of the row buffer and sends it row by row to the CTU buffer copies of search, decide and
+reconstruct, and the line store keeps the reconstructed row above for those three stages. Neither port ever stalls the ISP. ``s_luma_tready`` and
 ``s_chroma_tready`` are low during the core reset and in its warning cycle, rise one cycle after
 the reset is released, and stay high from then on.
 
@@ -102,8 +102,10 @@ Fetch
 
 Fetch (``bly_fetch``) reads the half named by the token's frame context and row parity. Rows past
 the picture's last line read that line again, and columns at or beyond a line's stored length take
-its last stored sample. The left column comes from the previous CTU of the row, which fetch keeps.
-In the first column it copies the CTU's own column 0, so that the entry never holds stale data.
+its last stored sample. Each line word comes with its line record (length and last sample), which
+sits in a small array beside the row buffer and is read in the same cycle. The left column comes
+from the previous CTU of the row. In the first column fetch copies the CTU's own column 0, so that
+the entry never holds stale data.
 
 .. list-table::
    :header-rows: 1
@@ -113,21 +115,58 @@ In the first column it copies the CTU's own column 0, so that the entry never ho
    * - 0
      - token arrives, half and line limits computed
    * - 1 to 16
-     - luma line reads, one per cycle, lines clamped to the picture
-   * - 1 to 8
-     - chroma line reads in parallel
-   * - 2 to 17
-     - read data registered
+     - luma line reads with their records, one per cycle, lines clamped to the picture
+   * - 17 to 24
+     - chroma line reads with their records
    * - 3 to 18
-     - lines replicated past their length and written into the CTU buffer entry (asserted)
-   * - 19
-     - entry complete
-   * - 20
+     - luma rows 0 to 15 replicated past their length and sent on the row stream (asserted)
+   * - 19 to 26
+     - chroma rows 16 to 23, one Cb and Cr row pair per cycle (asserted)
+   * - 27
+     - entry complete in every copy
+   * - 28
      - half released when the token has ``last_col``
 
-The CTU buffer keeps its four entries in flops and drives ``ctubuf_search_entry``,
-``ctubuf_decide_entry`` and ``ctubuf_recon_entry`` from the entries named by those stages' tokens.
-Fetch must never write an entry that another stage holds, which the checker asserts.
+Chroma follows luma because a luma row takes all 16 banks of a copy in its cycle. The right column
+of the CTU just fetched is held for the next one in three shift registers (16, 8 and 8 samples).
+Every slot sends its rows in order, so the sample leaving a register always belongs to the row
+being sent. They are pipeline registers of one slot's delay and are never read by index.
+
+Row stream and stage copies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Fetch sends one row per cycle on ``fetch_stage_row_valid`` and ``fetch_stage_row``
+(``bly_ctu_row_t``), which ``bly_input`` passes out to the three stages. Each stage writes the
+stream into its own ``bly_ctu_copy``, so the three copies always hold the same data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``entry``
+     - CTU buffer entry of the token in fetch
+   * - ``row``
+     - plane row: 0 to 15 for luma, 16 to 23 for chroma rows 0 to 7
+   * - ``samples``
+     - a luma row in lanes 0 to 15, or Cb in lanes 0 to 7 and Cr in lanes 8 to 15
+   * - ``left``
+     - the left neighbour of the row: luma in ``left[0]``, or Cb in ``left[0]`` and Cr in
+       ``left[1]``
+
+A copy holds four entries. Its sample planes sit in a ``bly_plane_ram`` of 16 banks under the plane
+map of the Storage section, and its left columns in a ``bly_sram_1r1w`` of one plane row per word,
+so a row write never touches another row's word. A stage reads one row, column, aligned 4x4 block
+or 8x8 beat of the entry named by its token per cycle, with the data two cycles later, and one left
+word per cycle, with the data one cycle later.
+
+The sequencer gives every token that fetch loads the count of fetch loads modulo 4 as its entry.
+The count runs on across rows, frames and gaps and is cleared only by the core reset. A CTU in
+search, decide or reconstruct was therefore loaded one, two or three loads before the CTU in fetch,
+and its entry is never the one fetch writes. The checker asserts this for every stage. Until every
+stage reads its own copy, ``bly_input`` also keeps the four entries in flops (``bly_ctu_buffer``)
+and drives ``ctubuf_search_entry``, ``ctubuf_decide_entry`` and ``ctubuf_recon_entry`` from the
+entries named by those tokens.
 
 Line store
 ^^^^^^^^^^
@@ -197,6 +236,14 @@ The register files are used with both clocks tied to ``clk`` and the write mask 
      - 240 x 384 (80 x 384 at 1280)
      - 2 x fakeram7_256x256
      - 2 x fakeram7_256x256
+   * - line records, luma and chroma
+     - 32 x 24 and 16 x 36
+     - flops
+     - flops
+   * - CTU buffer copy, each of three
+     - 16 banks of 96 x 12, and 96 x 24 for the left columns
+     - flops
+     - flops
 
 The row buffer address strides are powers of two (256 words per line at 3840, 128 at 1280), so a
 frame wider than ``MAX_WIDTH`` would overwrite other lines. The configuration check must refuse
@@ -205,9 +252,9 @@ such a width at start of frame.
 Unit tests
 ^^^^^^^^^^
 
-Both tests are self-checking Verilator testbenches with the bound checkers enabled, started from
-random initial state. Each runs at ``MAX_WIDTH`` 3840 and again at 1280 (the input test with
-seed 1 only), so both macro tilings of the row buffer are exercised.
+The tests are self-checking Verilator testbenches with the bound checkers enabled, started from
+random initial state. The input and line store tests run at ``MAX_WIDTH`` 3840 and again at 1280
+(the input test with seed 1 only), so both macro tilings of the row buffer are exercised.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +270,14 @@ seed 1 only), so both macro tilings of the row buffer are exercised.
        between two lines and another inside a line
      - a Python reference written from the rules above, for every CTU buffer entry, the order of
        row-ready and close reports and every event count
+   * - ``unit-mem``
+     - the plane RAM with four planes and a CTU buffer copy, seeds 1 to 3: every legal position of
+       every shape written with random masks and read back in each plane, 20,000 cycles of random
+       writes and reads in the same cycle (half of them to another plane), writes under the reset
+       warning, shapes off their grid, and fetch filling one entry while the stage reads the others
+     - reference arrays in the testbench, and the bound checker of ``bly_plane_ram``, which
+       recomputes the bank of every lane from the plane map and asserts one lane per bank for
+       every legal shape
    * - ``unit-nbr``
      - five frames of 4 to 240 CTU columns, row periods of ``P`` plus 0, 1, 160, 311 and 447
        cycles, inter-row prediction on and off, and random accesses to both RAM wrappers at flop
@@ -231,3 +286,5 @@ seed 1 only), so both macro tilings of the row buffer are exercised.
        wrappers
 
 The tests do not cover the saturation of waiting events or the encoder disabled during traffic.
+A column read that starts at row 16 returns, in its lanes 8 to 15, words past the entry, which the
+reader must ignore. In the last entry these words lie past the banks, so their value is undefined.
