@@ -95,15 +95,20 @@ We pack eight beats into one 192-bit word: 16 luma samples, or 8 Cb/Cr pairs wit
 12 bits of each pair. A word covers the columns of exactly one CTU. The sink writes a word when it is
 full or at ``tlast``, so each port writes at most once every eight cycles except at the end of a
 line. Word ``(line, column)`` sits at address ``line x 256 + column`` in luma and chroma alike (the
-stride is 128 at ``MAX_WIDTH`` 1280), so the address needs no multiplier.
+stride is 128 at ``MAX_WIDTH`` 1280), so the address needs no multiplier. Each sink assembles the
+word in a 192-bit register, one beat per cycle, and writes it out whole. That register is a
+pipeline stage and is never read by index.
+
+The length and last sample of every line go into a record array per component beside the halves,
+one word per line and half (``bly_sram_1r1w``, flops). A record is written only into the half being
+filled and read only from a ready half, so the two ports never meet on a word.
 
 Fetch
 ^^^^^
 
 Fetch (``bly_fetch``) reads the half named by the token's frame context and row parity. Rows past
 the picture's last line read that line again, and columns at or beyond a line's stored length take
-its last stored sample. Each line word comes with its line record (length and last sample), which
-sits in a small array beside the row buffer and is read in the same cycle. The left column comes
+its last stored sample. Each line word is read in the same cycle as its line record. The left column comes
 from the previous CTU of the row. In the first column fetch copies the CTU's own column 0, so that
 the entry never holds stale data.
 
