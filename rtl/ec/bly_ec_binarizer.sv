@@ -222,21 +222,6 @@ module bly_ec_binarizer
 
   assign last_pos_found = coef_binarizer_last_pos;
 
-  // GROUP READS
-  // A group's levels arrive two cycles after its read, so the last group is read as its TU
-  // starts and every other group during the preparation of the one before it.
-  logic [3:0] read_group;
-  logic [3:0] read_position;
-
-  assign binarizer_coef_tu_start = active && state == ST_TU_WAIT && tu_ready;
-  assign binarizer_coef_take = active && state == ST_CG_PREP;
-  assign binarizer_coef_read = (binarizer_coef_tu_start && cbf_found) ||
-                               (binarizer_coef_take && group != '0);
-  assign read_group = (state == ST_TU_WAIT) ? last_group_found : group - 4'd1;
-  assign read_position = group_position(tu_size, read_group);
-  assign binarizer_coef_read_group_x = tu_group_x0 + read_position[1:0];
-  assign binarizer_coef_read_group_y = tu_group_y0 + read_position[3:2];
-
   // GROUP PREPARATION
   ec_group_prep_t prep;
   // The mode and state fields are used in the preparation cycle only.
@@ -428,6 +413,21 @@ module bly_ec_binarizer
       default: tu_ready = luma_ready[tu_block];
     endcase
   end
+
+  // GROUP READS
+  // A group's levels arrive two cycles after its read, so the last group is read as its TU
+  // starts and every other group during the preparation of the one before it.
+  logic [3:0] read_group;
+  logic [3:0] read_position;
+
+  assign binarizer_coef_tu_start = active && state == ST_TU_WAIT && tu_ready;
+  assign binarizer_coef_take = active && state == ST_CG_PREP;
+  assign binarizer_coef_read = (binarizer_coef_tu_start && cbf_found) ||
+                               (binarizer_coef_take && group != '0);
+  assign read_group = (state == ST_TU_WAIT) ? last_group_found : group - 4'd1;
+  assign read_position = group_position(tu_size, read_group);
+  assign binarizer_coef_read_group_x = tu_group_x0 + read_position[1:0];
+  assign binarizer_coef_read_group_y = tu_group_y0 + read_position[3:2];
 
   // STEP
   logic [  QP_W:0] qp_delta;

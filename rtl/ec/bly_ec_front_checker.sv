@@ -15,7 +15,13 @@ module bly_ec_front_checker
     input logic                             commit_slot_half,
     input logic        [ GROUP_COUNT_W-1:0] grouper_commit_groups,
     input logic                             grouper_queue_room,
-    input logic                             grouper_commit_done
+    input logic                             grouper_commit_done,
+    input logic                             coef_read,
+    input bly_comp_e                        coef_read_comp,
+    input logic        [               3:0] coef_read_group,
+    input logic                             coef_take,
+    input bly_comp_e                        coef_take_comp,
+    input logic        [               3:0] coef_take_group
 );
 
   // COMMIT
@@ -45,6 +51,32 @@ module bly_ec_front_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       grouper_commit_groups <= GROUP_COUNT_W'(MAX_GROUPS));
 
+  // COEFFICIENT READS
+  // A group is prepared from the last read, which must have been issued at least two cycles
+  // before and must name that group.
+  bly_comp_e       last_read_comp;
+  logic      [3:0] last_read_group;
+  logic      [1:0] last_read_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_read_comp  <= COMP_Y;
+      last_read_group <= '0;
+      last_read_age   <= '0;
+    end else if (coef_read) begin
+      last_read_comp  <= coef_read_comp;
+      last_read_group <= coef_read_group;
+      last_read_age   <= '0;
+    end else if (last_read_age != 2'd3) begin
+      last_read_age <= last_read_age + 2'd1;
+    end
+  end
+
+  a_group_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_take |-> last_read_age != 2'd0 && last_read_comp == coef_take_comp &&
+      last_read_group == coef_take_group);
+
   // BIN BUFFER
   // The front end writes only the half of the CTU it holds, never the one being coded.
   a_write_own_half :
@@ -70,5 +102,11 @@ bind bly_ec_front bly_ec_front_checker u_checker (
     .commit_slot_half(commit_slot_half),
     .grouper_commit_groups(grouper_commit_groups),
     .grouper_queue_room(int'(u_grouper.queue_used) + int'(u_grouper.close_count) <= RECORD_QUEUE_DEPTH),
-    .grouper_commit_done(grouper_commit_done)
+    .grouper_commit_done(grouper_commit_done),
+    .coef_read(binarizer_coef_read),
+    .coef_read_comp(binarizer_coef_comp),
+    .coef_read_group({binarizer_coef_read_group_y, binarizer_coef_read_group_x}),
+    .coef_take(binarizer_coef_take),
+    .coef_take_comp(binarizer_coef_comp),
+    .coef_take_group({binarizer_coef_group_y, binarizer_coef_group_x})
 );
