@@ -75,7 +75,7 @@ module bly_plane_ram_checker
       int x;
       int y;
       lane_position(addr, lane, x, y);
-      mask[lane] = (y < ROWS);
+      mask[lane] = (y < ROWS) && (x < PLANE_LANES);
     end
     return mask;
   endfunction
