@@ -168,10 +168,7 @@ word per cycle, with the data one cycle later.
 The sequencer gives every token that fetch loads the count of fetch loads modulo 4 as its entry.
 The count runs on across rows, frames and gaps and is cleared only by the core reset. A CTU in
 search, decide or reconstruct was therefore loaded one, two or three loads before the CTU in fetch,
-and its entry is never the one fetch writes. The checker asserts this for every stage. Until every
-stage reads its own copy, ``bly_input`` also keeps the four entries in flops (``bly_ctu_buffer``)
-and drives ``ctubuf_search_entry``, ``ctubuf_decide_entry`` and ``ctubuf_recon_entry`` from the
-entries named by those tokens.
+and its entry is never the one fetch writes. The checker asserts this for every stage.
 
 Line store
 ^^^^^^^^^^
