@@ -26,7 +26,6 @@ rtl/ec/bly_ec_front.sv
 rtl/ec/bly_ec_group_prep.sv
 rtl/ec/bly_ec_grouper.sv
 rtl/ec/bly_ec_packer.sv
-rtl/input/bly_ctu_buffer.sv
 rtl/input/bly_fetch.sv
 rtl/input/bly_input.sv
 rtl/input/bly_input_frame.sv

@@ -1,4 +1,4 @@
-// Fetch stage: copies one CTU from the row buffer into its CTU buffer entry with edge padding.
+// Fetch stage: sends one CTU from the row buffer to the CTU buffer copies with edge padding.
 module bly_fetch
   import bly_pkg::*;
 #(
@@ -31,20 +31,6 @@ module bly_fetch
     // HALF RELEASE
     output logic fetch_input_release,
     output logic fetch_input_release_half,
-
-    // CTU BUFFER
-    output logic                              fetch_ctubuf_luma_valid,
-    output logic        [                1:0] fetch_ctubuf_luma_entry,
-    output logic        [                3:0] fetch_ctubuf_luma_line,
-    output bly_sample_t [       CTU_SIZE-1:0] fetch_ctubuf_luma,
-    output bly_sample_t                       fetch_ctubuf_luma_left,
-    output logic                              fetch_ctubuf_chroma_valid,
-    output logic        [                1:0] fetch_ctubuf_chroma_entry,
-    output logic        [                2:0] fetch_ctubuf_chroma_line,
-    output bly_sample_t [CTU_CHROMA_SIZE-1:0] fetch_ctubuf_cb,
-    output bly_sample_t [CTU_CHROMA_SIZE-1:0] fetch_ctubuf_cr,
-    output bly_sample_t                       fetch_ctubuf_cb_left,
-    output bly_sample_t                       fetch_ctubuf_cr_left,
 
     // STAGE COPIES
     output logic         fetch_stage_row_valid,
@@ -222,19 +208,14 @@ module bly_fetch
     end
   end
 
-  // CTU BUFFER WRITE
-  assign fetch_ctubuf_luma_valid = luma_valid_p2;
-  assign fetch_ctubuf_luma_entry = entry_p2;
-  assign fetch_ctubuf_luma_line = luma_line_p2;
-  assign fetch_ctubuf_luma = luma_line_samples;
-  assign fetch_ctubuf_luma_left = first_col_p2 ? luma_line_samples[0] : right_luma_q[0];
-  assign fetch_ctubuf_chroma_valid = chroma_valid_p2;
-  assign fetch_ctubuf_chroma_entry = entry_p2;
-  assign fetch_ctubuf_chroma_line = chroma_line_p2;
-  assign fetch_ctubuf_cb = cb_line_samples;
-  assign fetch_ctubuf_cr = cr_line_samples;
-  assign fetch_ctubuf_cb_left = first_col_p2 ? cb_line_samples[0] : right_cb_q[0];
-  assign fetch_ctubuf_cr_left = first_col_p2 ? cr_line_samples[0] : right_cr_q[0];
+  // LEFT SAMPLES
+  bly_sample_t luma_left;
+  bly_sample_t cb_left;
+  bly_sample_t cr_left;
+
+  assign luma_left = first_col_p2 ? luma_line_samples[0] : right_luma_q[0];
+  assign cb_left   = first_col_p2 ? cb_line_samples[0] : right_cb_q[0];
+  assign cr_left   = first_col_p2 ? cr_line_samples[0] : right_cr_q[0];
 
   // STAGE COPY WRITE
   always_comb begin
@@ -243,11 +224,11 @@ module bly_fetch
     if (chroma_valid_p2) begin
       fetch_stage_row.row     = PLANE_ROW_W'(PLANE_CHROMA_ROW) + PLANE_ROW_W'(chroma_line_p2);
       fetch_stage_row.samples = {cr_line_samples, cb_line_samples};
-      fetch_stage_row.left    = {fetch_ctubuf_cr_left, fetch_ctubuf_cb_left};
+      fetch_stage_row.left    = {cr_left, cb_left};
     end else begin
       fetch_stage_row.row     = PLANE_ROW_W'(luma_line_p2);
       fetch_stage_row.samples = luma_line_samples;
-      fetch_stage_row.left    = {SAMPLE_W'(0), fetch_ctubuf_luma_left};
+      fetch_stage_row.left    = {SAMPLE_W'(0), luma_left};
     end
   end
 

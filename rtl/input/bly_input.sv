@@ -1,4 +1,4 @@
-// Input unit: stream sinks, line and frame checks, row buffer, fetch and CTU buffer.
+// Input unit: stream sinks, line and frame checks, row buffer and fetch.
 module bly_input
   import bly_pkg::*;
 #(
@@ -39,15 +39,15 @@ module bly_input
     output logic [CTU_ROW_W-1:0] input_seq_frame_rows,
 
     // STAGES
-    input  bly_slot_t        seq_fetch_slot,
-    input  bly_slot_t        seq_search_slot,
-    input  bly_slot_t        seq_decide_slot,
-    input  bly_slot_t        seq_recon_slot,
-    output bly_ctu_samples_t ctubuf_search_entry,
-    output bly_ctu_samples_t ctubuf_decide_entry,
-    output bly_ctu_samples_t ctubuf_recon_entry,
-    output logic             fetch_stage_row_valid,
-    output bly_ctu_row_t     fetch_stage_row
+    input  bly_slot_t    seq_fetch_slot,
+    // The other slots are read by the bound checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bly_slot_t    seq_search_slot,
+    input  bly_slot_t    seq_decide_slot,
+    input  bly_slot_t    seq_recon_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         fetch_stage_row_valid,
+    output bly_ctu_row_t fetch_stage_row
 );
 
   localparam int WORD_W = 16 * SAMPLE_W;
@@ -314,19 +314,6 @@ module bly_input
   );
 
   // FETCH
-  logic                              fetch_ctubuf_luma_valid;
-  logic        [                1:0] fetch_ctubuf_luma_entry;
-  logic        [                3:0] fetch_ctubuf_luma_line;
-  bly_sample_t [       CTU_SIZE-1:0] fetch_ctubuf_luma;
-  bly_sample_t                       fetch_ctubuf_luma_left;
-  logic                              fetch_ctubuf_chroma_valid;
-  logic        [                1:0] fetch_ctubuf_chroma_entry;
-  logic        [                2:0] fetch_ctubuf_chroma_line;
-  bly_sample_t [CTU_CHROMA_SIZE-1:0] fetch_ctubuf_cb;
-  bly_sample_t [CTU_CHROMA_SIZE-1:0] fetch_ctubuf_cr;
-  bly_sample_t                       fetch_ctubuf_cb_left;
-  bly_sample_t                       fetch_ctubuf_cr_left;
-
   bly_fetch #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_fetch (
@@ -348,43 +335,8 @@ module bly_input
       .rowbuf_fetch_chroma_last   (rowbuf_fetch_chroma_last),
       .fetch_input_release        (fetch_input_release),
       .fetch_input_release_half   (fetch_input_release_half),
-      .fetch_ctubuf_luma_valid    (fetch_ctubuf_luma_valid),
-      .fetch_ctubuf_luma_entry    (fetch_ctubuf_luma_entry),
-      .fetch_ctubuf_luma_line     (fetch_ctubuf_luma_line),
-      .fetch_ctubuf_luma          (fetch_ctubuf_luma),
-      .fetch_ctubuf_luma_left     (fetch_ctubuf_luma_left),
-      .fetch_ctubuf_chroma_valid  (fetch_ctubuf_chroma_valid),
-      .fetch_ctubuf_chroma_entry  (fetch_ctubuf_chroma_entry),
-      .fetch_ctubuf_chroma_line   (fetch_ctubuf_chroma_line),
-      .fetch_ctubuf_cb            (fetch_ctubuf_cb),
-      .fetch_ctubuf_cr            (fetch_ctubuf_cr),
-      .fetch_ctubuf_cb_left       (fetch_ctubuf_cb_left),
-      .fetch_ctubuf_cr_left       (fetch_ctubuf_cr_left),
       .fetch_stage_row_valid      (fetch_stage_row_valid),
       .fetch_stage_row            (fetch_stage_row)
-  );
-
-  // CTU BUFFER
-  bly_ctu_buffer u_ctu_buffer (
-      .clk                      (clk),
-      .fetch_ctubuf_luma_valid  (fetch_ctubuf_luma_valid),
-      .fetch_ctubuf_luma_entry  (fetch_ctubuf_luma_entry),
-      .fetch_ctubuf_luma_line   (fetch_ctubuf_luma_line),
-      .fetch_ctubuf_luma        (fetch_ctubuf_luma),
-      .fetch_ctubuf_luma_left   (fetch_ctubuf_luma_left),
-      .fetch_ctubuf_chroma_valid(fetch_ctubuf_chroma_valid),
-      .fetch_ctubuf_chroma_entry(fetch_ctubuf_chroma_entry),
-      .fetch_ctubuf_chroma_line (fetch_ctubuf_chroma_line),
-      .fetch_ctubuf_cb          (fetch_ctubuf_cb),
-      .fetch_ctubuf_cr          (fetch_ctubuf_cr),
-      .fetch_ctubuf_cb_left     (fetch_ctubuf_cb_left),
-      .fetch_ctubuf_cr_left     (fetch_ctubuf_cr_left),
-      .seq_search_slot          (seq_search_slot),
-      .seq_decide_slot          (seq_decide_slot),
-      .seq_recon_slot           (seq_recon_slot),
-      .ctubuf_search_entry      (ctubuf_search_entry),
-      .ctubuf_decide_entry      (ctubuf_decide_entry),
-      .ctubuf_recon_entry       (ctubuf_recon_entry)
   );
 
 endmodule

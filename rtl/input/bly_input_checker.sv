@@ -2,31 +2,31 @@
 module bly_input_checker
   import bly_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            rst_warn,
-    input logic            s_luma_tready,
-    input logic            s_chroma_tready,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        rst_warn,
+    input logic                        s_luma_tready,
+    input logic                        s_chroma_tready,
     // Only the busy flag, count and entry index of each slot are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input bly_slot_t       seq_fetch_slot,
-    input bly_slot_t       seq_search_slot,
-    input bly_slot_t       seq_decide_slot,
-    input bly_slot_t       seq_recon_slot,
+    input bly_slot_t                   seq_fetch_slot,
+    input bly_slot_t                   seq_search_slot,
+    input bly_slot_t                   seq_decide_slot,
+    input bly_slot_t                   seq_recon_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            luma_write_valid,
-    input logic            luma_write_half,
-    input logic            chroma_write_valid,
-    input logic            chroma_write_half,
-    input logic            fetch_luma_read,
-    input logic            fetch_chroma_read,
-    input logic            fetch_read_half,
-    input logic      [1:0] half_ready,
-    input logic            ctubuf_luma_valid,
-    input logic            ctubuf_chroma_valid,
-    input logic            frame_close,
-    input logic      [1:0] close_valid,
-    input logic      [1:0] close_count
+    input logic                        luma_write_valid,
+    input logic                        luma_write_half,
+    input logic                        chroma_write_valid,
+    input logic                        chroma_write_half,
+    input logic                        fetch_luma_read,
+    input logic                        fetch_chroma_read,
+    input logic                        fetch_read_half,
+    input logic      [            1:0] half_ready,
+    input logic                        stage_row_valid,
+    input logic      [PLANE_ROW_W-1:0] stage_row,
+    input logic                        frame_close,
+    input logic      [            1:0] close_valid,
+    input logic      [            1:0] close_count
 );
 
   localparam logic [SLOT_COUNT_W-1:0] LUMA_WRITE_FIRST = SLOT_COUNT_W'(3);
@@ -57,13 +57,17 @@ module bly_input_checker
   // FETCH SCHEDULE
   a_luma_write_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctubuf_luma_valid |-> seq_fetch_slot.busy && seq_fetch_slot.count >= LUMA_WRITE_FIRST &&
-      seq_fetch_slot.count <= LUMA_WRITE_LAST);
+      stage_row_valid && stage_row < PLANE_ROW_W'(PLANE_CHROMA_ROW) |-> seq_fetch_slot.busy &&
+      seq_fetch_slot.count >= LUMA_WRITE_FIRST && seq_fetch_slot.count <= LUMA_WRITE_LAST);
 
   a_chroma_write_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctubuf_chroma_valid |-> seq_fetch_slot.busy && seq_fetch_slot.count >= CHROMA_WRITE_FIRST &&
-      seq_fetch_slot.count <= CHROMA_WRITE_LAST);
+      stage_row_valid && stage_row >= PLANE_ROW_W'(PLANE_CHROMA_ROW) |-> seq_fetch_slot.busy &&
+      seq_fetch_slot.count >= CHROMA_WRITE_FIRST && seq_fetch_slot.count <= CHROMA_WRITE_LAST);
+
+  a_row_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_row_valid |-> int'(stage_row) == int'(seq_fetch_slot.count) - int'(LUMA_WRITE_FIRST));
 
   // CTU BUFFER ENTRIES
   a_entry_not_searched :
@@ -92,26 +96,26 @@ module bly_input_checker
 endmodule
 
 bind bly_input bly_input_checker u_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .rst_warn           (rst_warn),
-    .s_luma_tready      (s_luma_tready),
-    .s_chroma_tready    (s_chroma_tready),
-    .seq_fetch_slot     (seq_fetch_slot),
-    .seq_search_slot    (seq_search_slot),
-    .seq_decide_slot    (seq_decide_slot),
-    .seq_recon_slot     (seq_recon_slot),
-    .luma_write_valid   (luma_rowbuf_write_valid),
-    .luma_write_half    (luma_rowbuf_write_half),
-    .chroma_write_valid (chroma_rowbuf_write_valid),
-    .chroma_write_half  (chroma_rowbuf_write_half),
-    .fetch_luma_read    (fetch_rowbuf_luma_read),
-    .fetch_chroma_read  (fetch_rowbuf_chroma_read),
-    .fetch_read_half    (fetch_rowbuf_read_half),
-    .half_ready         (input_half_ready),
-    .ctubuf_luma_valid  (fetch_ctubuf_luma_valid),
-    .ctubuf_chroma_valid(fetch_ctubuf_chroma_valid),
-    .frame_close        (input_seq_frame_close),
-    .close_valid        (u_frame.close_valid_q),
-    .close_count        (u_frame.close_count)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rst_warn          (rst_warn),
+    .s_luma_tready     (s_luma_tready),
+    .s_chroma_tready   (s_chroma_tready),
+    .seq_fetch_slot    (seq_fetch_slot),
+    .seq_search_slot   (seq_search_slot),
+    .seq_decide_slot   (seq_decide_slot),
+    .seq_recon_slot    (seq_recon_slot),
+    .luma_write_valid  (luma_rowbuf_write_valid),
+    .luma_write_half   (luma_rowbuf_write_half),
+    .chroma_write_valid(chroma_rowbuf_write_valid),
+    .chroma_write_half (chroma_rowbuf_write_half),
+    .fetch_luma_read   (fetch_rowbuf_luma_read),
+    .fetch_chroma_read (fetch_rowbuf_chroma_read),
+    .fetch_read_half   (fetch_rowbuf_read_half),
+    .half_ready        (input_half_ready),
+    .stage_row_valid   (fetch_stage_row_valid),
+    .stage_row         (fetch_stage_row.row),
+    .frame_close       (input_seq_frame_close),
+    .close_valid       (u_frame.close_valid_q),
+    .close_count       (u_frame.close_count)
 );

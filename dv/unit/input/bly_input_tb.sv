@@ -22,33 +22,32 @@ module bly_input_tb;
   end
 
   // DUT
-  logic                    s_luma_tvalid = 1'b0;
-  logic                    s_luma_tready;
-  logic             [31:0] s_luma_tdata = '0;
-  logic                    s_luma_tlast = 1'b0;
-  logic             [ 0:0] s_luma_tuser = '0;
-  logic                    s_chroma_tvalid = 1'b0;
-  logic                    s_chroma_tready;
-  logic             [31:0] s_chroma_tdata = '0;
-  logic                    s_chroma_tlast = 1'b0;
-  logic             [ 0:0] s_chroma_tuser = '0;
-  bly_frame_ctx_t   [ 1:0] ctrl_all_frame_ctx = '0;
-  logic                    input_ctrl_sof;
-  logic                    grant_next = 1'b0;
-  logic                    ctx_next = 1'b0;
-  bly_events_t             input_ctrl_events;
-  logic                    input_seq_row_ready;
-  logic             [ 7:0] input_seq_row;
-  logic                    input_seq_row_ctx;
-  logic                    input_seq_frame_close;
-  logic                    input_seq_frame_ctx;
-  logic             [ 7:0] input_seq_frame_rows;
-  bly_slot_t               seq_fetch_slot = '0;
-  bly_slot_t               seq_search_slot = '0;
-  bly_slot_t               seq_idle_slot = '0;
-  bly_ctu_samples_t        ctubuf_search_entry;
-  bly_ctu_samples_t        ctubuf_decide_entry;
-  bly_ctu_samples_t        ctubuf_recon_entry;
+  logic                  s_luma_tvalid = 1'b0;
+  logic                  s_luma_tready;
+  logic           [31:0] s_luma_tdata = '0;
+  logic                  s_luma_tlast = 1'b0;
+  logic           [ 0:0] s_luma_tuser = '0;
+  logic                  s_chroma_tvalid = 1'b0;
+  logic                  s_chroma_tready;
+  logic           [31:0] s_chroma_tdata = '0;
+  logic                  s_chroma_tlast = 1'b0;
+  logic           [ 0:0] s_chroma_tuser = '0;
+  bly_frame_ctx_t [ 1:0] ctrl_all_frame_ctx = '0;
+  logic                  input_ctrl_sof;
+  logic                  grant_next = 1'b0;
+  logic                  ctx_next = 1'b0;
+  bly_events_t           input_ctrl_events;
+  logic                  input_seq_row_ready;
+  logic           [ 7:0] input_seq_row;
+  logic                  input_seq_row_ctx;
+  logic                  input_seq_frame_close;
+  logic                  input_seq_frame_ctx;
+  logic           [ 7:0] input_seq_frame_rows;
+  bly_slot_t             seq_fetch_slot = '0;
+  bly_slot_t             seq_search_slot = '0;
+  bly_slot_t             seq_idle_slot = '0;
+  logic                  fetch_stage_row_valid;
+  bly_ctu_row_t          fetch_stage_row;
 
   bly_input #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -82,10 +81,34 @@ module bly_input_tb;
       .seq_search_slot      (seq_search_slot),
       .seq_decide_slot      (seq_idle_slot),
       .seq_recon_slot       (seq_idle_slot),
-      .ctubuf_search_entry  (ctubuf_search_entry),
-      .ctubuf_decide_entry  (ctubuf_decide_entry),
-      .ctubuf_recon_entry   (ctubuf_recon_entry)
+      .fetch_stage_row_valid(fetch_stage_row_valid),
+      .fetch_stage_row      (fetch_stage_row)
   );
+
+  // ROW STREAM
+  // Every entry is rebuilt from the rows that fetch sends to the stage copies.
+  bly_ctu_samples_t stream_entry[CTU_BUF_ENTRIES];
+
+  always @(posedge clk) begin
+    if (fetch_stage_row_valid) begin
+      int entry;
+      int row;
+      entry = int'(fetch_stage_row.entry);
+      row   = int'(fetch_stage_row.row);
+      if (row < PLANE_CHROMA_ROW) begin
+        stream_entry[entry].luma[row*CTU_SIZE+:CTU_SIZE] = fetch_stage_row.samples;
+        stream_entry[entry].left_luma[row] = fetch_stage_row.left[0];
+      end else begin
+        row = row - PLANE_CHROMA_ROW;
+        stream_entry[entry].cb[row*CTU_CHROMA_SIZE+:CTU_CHROMA_SIZE] =
+            fetch_stage_row.samples[CTU_CHROMA_SIZE-1:0];
+        stream_entry[entry].cr[row*CTU_CHROMA_SIZE+:CTU_CHROMA_SIZE] =
+            fetch_stage_row.samples[CTU_SIZE-1:CTU_CHROMA_SIZE];
+        stream_entry[entry].left_cb[row] = fetch_stage_row.left[0];
+        stream_entry[entry].left_cr[row] = fetch_stage_row.left[1];
+      end
+    end
+  end
 
   // FRAME CONTEXTS
   bly_frame_ctx_t cfg_next = '0;
@@ -197,7 +220,7 @@ module bly_input_tb;
     string            head;
     string            text;
     int               offset;
-    entry = ctubuf_search_entry;
+    entry = stream_entry[entry_next];
     index = 0;
     for (int i = 0; i < CTU_LUMA_SAMPLES; i++) values[index++] = int'(entry.luma[i]);
     for (int i = 0; i < CTU_CHROMA_SAMPLES; i++) values[index++] = int'(entry.cb[i]);
