@@ -167,8 +167,6 @@ module bly_venc_top
   bly_slot_t                        seq_decide_slot;
   bly_slot_t                        seq_recon_slot;
   bly_slot_t                        seq_code_slot;
-  bly_ctu_samples_t                 ctubuf_search_entry;
-  bly_ctu_samples_t                 ctubuf_recon_entry;
   logic                             fetch_stage_row_valid;
   bly_ctu_row_t                     fetch_stage_row;
 
@@ -204,9 +202,6 @@ module bly_venc_top
       .seq_search_slot      (seq_search_slot),
       .seq_decide_slot      (seq_decide_slot),
       .seq_recon_slot       (seq_recon_slot),
-      .ctubuf_search_entry  (ctubuf_search_entry),
-      .ctubuf_decide_entry  (),
-      .ctubuf_recon_entry   (ctubuf_recon_entry),
       .fetch_stage_row_valid(fetch_stage_row_valid),
       .fetch_stage_row      (fetch_stage_row)
   );
@@ -527,16 +522,14 @@ module bly_venc_top
 
   // UNUSED UNTIL MIP
   // The MIP table copies join the stages with the MIP engine, so the write port and the busy flag
-  // have no load yet. Reconstruct reads its own copy of the CTU buffer, so the input's whole-entry
-  // output for it has no load either.
+  // have no load yet.
   logic unused_top;
   assign unused_top = ^{
           ctrl_mip_wr_valid,
           ctrl_mip_wr_addr,
           ctrl_mip_wr_data,
           core_ctrl_busy,
-          apb_rst_warn,
-          ctubuf_recon_entry
+          apb_rst_warn
       };
 
 endmodule
