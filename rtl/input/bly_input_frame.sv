@@ -267,7 +267,8 @@ module bly_input_frame
         half_n[luma_half_s1] = claimed_half;
         luma_accept_s1 = 1'b1;
       end else begin
-        events.overrun = 1'b1;
+        events.overrun     = 1'b1;
+        events.frame_short = 1'b1;
         close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
         close_count = close_count + 2'd1;
         for (int half = 0; half < 2; half++) begin
@@ -331,7 +332,8 @@ module bly_input_frame
           half_n[chroma_half_s1] = claimed_half;
           chroma_accept_s1 = 1'b1;
         end else begin
-          chroma_events.overrun = 1'b1;
+          chroma_events.overrun     = 1'b1;
+          chroma_events.frame_short = 1'b1;
           close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
           close_count = close_count + 2'd1;
           for (int half = 0; half < 2; half++) begin

@@ -232,6 +232,7 @@ def main():
             stored_luma = 32
             stored_chroma = 16
             events["overrun"] += 1
+            events["frame_short"] += 1
             events["beat_without_sof"] += (luma_count - 32) + (len(chroma_sent) - 16)
         else:
             events["frame_long_line"] += max(0, luma_count - frame.height)
