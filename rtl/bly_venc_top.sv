@@ -50,21 +50,25 @@ module bly_venc_top
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
+  logic apb_rst_gate_next;
+  logic core_rst_gate_next;
 
   bly_reset_sync u_core_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
       .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_gate_next(core_rst_gate_next)
   );
 
   bly_reset_sync u_apb_reset_sync (
       .clk      (clk),
       .rst_n_in (preset_n),
       .rst_n_out(apb_rst_n),
-      .rst_warn (apb_rst_warn),
-      .rst_gate (apb_rst_gate)
+      .rst_warn     (apb_rst_warn),
+      .rst_gate     (apb_rst_gate),
+      .rst_gate_next(apb_rst_gate_next)
   );
 
   // REGISTERS AND FRAME CONTEXTS
@@ -103,6 +107,7 @@ module bly_venc_top
       .apb_rst_n              (apb_rst_n),
       .apb_rst_gate           (apb_rst_gate),
       .core_rst_gate          (core_rst_gate),
+      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -529,7 +534,8 @@ module bly_venc_top
           ctrl_mip_wr_addr,
           ctrl_mip_wr_data,
           core_ctrl_busy,
-          apb_rst_warn
+          apb_rst_warn,
+          apb_rst_gate_next
       };
 
 endmodule

@@ -9,6 +9,7 @@ module bly_reg_file
     input logic apb_rst_n,
     input logic apb_rst_gate,
     input logic core_rst_gate,
+    input logic core_rst_gate_next,
 
     input  logic                  psel,
     input  logic                  penable,
@@ -89,7 +90,7 @@ module bly_reg_file
   logic                  access_done;
   logic                  write_done;
 
-  assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || !core_gate || (pstrb != '1);
+  assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || !core_rst_gate_next || (pstrb != '1);
   assign decode_error = !aligned || (!hit_register && !hit_mip) || (pwrite && hit_read_only)
       || (!pwrite && hit_mip) || (pwrite && hit_mip && mip_refused);
 
@@ -386,7 +387,7 @@ module bly_reg_file
     status_word[STATUS_COMMIT_PENDING] = pending_q;
     status_word[STATUS_CTX0_USED] = ctx_reg_used[0];
     status_word[STATUS_CTX1_USED] = ctx_reg_used[1];
-    status_word[STATUS_CORE_RESET] = !core_gate;
+    status_word[STATUS_CORE_RESET] = !core_rst_gate_next;
     status_word[STATUS_SHADOW_VALID] = shadow_valid;
   end
 

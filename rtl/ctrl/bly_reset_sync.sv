@@ -4,7 +4,8 @@ module bly_reset_sync (
     input  logic rst_n_in,
     output logic rst_n_out,
     output logic rst_warn,
-    output logic rst_gate    // out of reset and not warning, for use as data
+    output logic rst_gate,      // out of reset and not warning, for use as data
+    output logic rst_gate_next  // rst_gate of the next cycle
 );
 
   // SYNCHRONIZER
@@ -21,5 +22,8 @@ module bly_reset_sync (
   assign rst_n_out = reset_n_q;
   assign rst_warn  = reset_n_q & ~sample_q[1];
   assign rst_gate  = reset_n_q & sample_q[1];
+
+  // A response registered one cycle before it completes must see the gate of its own cycle.
+  assign rst_gate_next = sample_q[1] & sample_q[0];
 
 endmodule

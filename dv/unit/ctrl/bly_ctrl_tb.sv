@@ -40,6 +40,7 @@ module bly_ctrl_tb;
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_gate_next;
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
@@ -88,8 +89,9 @@ module bly_ctrl_tb;
       .clk      (clk),
       .rst_n_in (rst_n_raw),
       .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_gate_next(core_rst_gate_next)
   );
 
   bly_reset_sync u_apb_reset (
@@ -111,6 +113,7 @@ module bly_ctrl_tb;
       .apb_rst_n              (apb_rst_n),
       .apb_rst_gate           (apb_rst_gate),
       .core_rst_gate          (core_rst_gate),
+      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
