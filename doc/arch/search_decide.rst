@@ -258,11 +258,11 @@ shapes below are one access with a latency of two cycles.
      - used for
    * - ``PLANE_ROW``, ``y`` a multiple of 4
      - rows ``y`` to ``y + 3``
-     - ``(x + l mod 16, y + l div 16)``
+     - ``((x + l) mod 16, y + l div 16)``
      - the row above a block, row 3 of the strip above it
    * - ``PLANE_BLOCK4``, ``y`` a multiple of 4
      - the same strip as four 4x4 blocks side by side
-     - ``(x + 4 (l div 16) + l mod 4, y + (l mod 16) div 4)``
+     - ``((x + 4 (l div 16) + l mod 4) mod 16, y + (l mod 16) div 4)``
      - not used yet
    * - ``PLANE_COLUMN``, ``y`` = 0, ``x`` a multiple of 4
      - columns ``x`` to ``x + 3`` of the 16 luma rows
@@ -270,7 +270,7 @@ shapes below are one access with a latency of two cycles.
      - the column left of a block, column 3 of the four
    * - ``PLANE_BEAT8``, ``x`` and ``y`` multiples of 8
      - the 8x8 block as four 4x4 blocks in z-order, each in raster order
-     - 4x4 block ``l div 16``
+     - sample ``l mod 16`` of 4x4 block ``l div 16``
      - originals and predictions of a Hadamard job
 
 A write takes the 16-lane shapes of ``bly_plane_ram`` (a row, an aligned 4x4 block or an 8x8 beat)
