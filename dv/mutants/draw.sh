@@ -10,7 +10,7 @@ table=dv/mutants/mutants.tsv
 files=$(ls rtl/*/*.sv | grep -v -e '_pkg\.sv$' -e '_checker\.sv$' -e '^rtl/mem/model/' | LC_ALL=C sort)
 
 candidates=$(perl -e '
-  my %test = (search => "decide", mem => "nbr");
+  my %test = ();
   my @operators = (
     [eq => " == ", " != "], [ne => " != ", " == "], [lt => " < ", " <= "], [gt => " > ", " >= "],
     [ge => " >= ", " > "], [and => " && ", " || "], [or => " || ", " && "],

@@ -37,29 +37,10 @@ module bly_decide_tb;
   bly_slot_t search_slot;
   bly_slot_t decide_slot;
   bly_frame_ctx_t [1:0] frame_ctx;
-  bly_ctu_samples_t search_entry;
-  bly_above_t search_above;
   bly_above_t decide_above;
   bly_ctx_states_t decide_states;
 
-  logic cand_valid;
-  bly_cand_set_t cand;
-  logic complexity_valid;
-  logic [COMPLEXITY_W-1:0] complexity;
   bly_decision_t decision;
-
-  bly_search_stage u_search (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .seq_search_slot           (search_slot),
-      .ctrl_all_frame_ctx        (frame_ctx),
-      .ctubuf_search_entry       (search_entry),
-      .nbr_search_above          (search_above),
-      .search_decide_cand_valid  (cand_valid),
-      .search_decide_cand        (cand),
-      .search_rc_complexity_valid(complexity_valid),
-      .search_rc_complexity      (complexity)
-  );
 
   logic fetch_row_valid;
   bly_ctu_row_t fetch_row;
@@ -105,18 +86,6 @@ module bly_decide_tb;
     return token;
   endfunction
 
-  function automatic bly_ctu_samples_t make_entry(input int ctu);
-    bly_ctu_samples_t entry;
-    entry = '0;
-    for (int index = 0; index < CTU_LUMA_SAMPLES; index++) begin
-      entry.luma[index] = SAMPLE_W'(word(ctu, WORD_LUMA + index));
-    end
-    for (int index = 0; index < CTU_SIZE; index++) begin
-      entry.left_luma[index] = SAMPLE_W'(word(ctu, WORD_LEFT + index));
-    end
-    return entry;
-  endfunction
-
   function automatic bly_above_t make_above(input int ctu);
     bly_above_t above;
     above = '0;
@@ -158,8 +127,8 @@ module bly_decide_tb;
   endfunction
 
   // The CTU in search is written into decide's copy at the fetch counts, entry k mod 4, and its
-  // candidate lists reach decide one block per cycle from CAND_WRITE_COUNT. Search still hands
-  // over its whole set at count 447, so the lists are written here from the reference costs.
+  // candidate lists reach decide one block per cycle from CAND_WRITE_COUNT, written here from the
+  // reference costs. The search stage has its own unit test against the C model.
   localparam int FETCH_ROW_COUNT = 3;
 
   task automatic drive_copy_and_candidates(input int ctu, input int count_value);
@@ -211,8 +180,6 @@ module bly_decide_tb;
       search_slot.start = count_value == 0;
       search_slot.count = SLOT_COUNT_W'(count_value);
       search_slot.token = make_token(search_ctu);
-      search_entry = make_entry(search_ctu);
-      search_above = count_value >= NBR_READY_COUNT ? make_above(search_ctu) : '1;
       frame_ctx[search_ctu%2] = make_frame_ctx(search_ctu);
     end
     if (decide_ctu >= 0) begin
@@ -227,30 +194,6 @@ module bly_decide_tb;
       frame_ctx[decide_ctu%2] = make_frame_ctx(decide_ctu);
     end
   endtask
-
-  // CHECKS
-  always @(posedge clk) begin
-    if (rst_n && complexity_valid) begin
-      if (int'(complexity) != word(ctu_in_search(slot), WORD_COMPLEXITY)) begin
-        $display("BLY_TB ERROR ctu %0d complexity %0d expected %0d", ctu_in_search(slot),
-                 complexity, word(ctu_in_search(slot), WORD_COMPLEXITY));
-        errors++;
-      end
-    end
-    if (rst_n && cand_valid) begin
-      for (int block = 0; block < NUM_BLOCKS; block++) begin
-        if (int'(cand.luma[block][0].cost) != word(
-                ctu_in_search(slot), WORD_CAND_COST + block
-            ) || cand.luma[block][0].mode.index != MODE_DC || cand.luma[block][1].cost != '1 ||
-                cand.luma[block][2].cost != '1) begin
-          $display("BLY_TB ERROR ctu %0d block %0d candidate cost %0d expected %0d", ctu_in_search(
-                   slot), block, cand.luma[block][0].cost, word(ctu_in_search(slot),
-                                                                WORD_CAND_COST + block));
-          errors++;
-        end
-      end
-    end
-  end
 
   // Block distortions and rates are compared as decide stores them, so a wrong decision can be
   // traced to its block.
@@ -336,8 +279,6 @@ module bly_decide_tb;
     search_slot = '0;
     decide_slot = '0;
     frame_ctx = '0;
-    search_entry = '0;
-    search_above = '0;
     decide_above = '0;
     decide_states = '0;
     drive_copy_and_candidates(-1, 0);
