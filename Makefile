@@ -1,6 +1,7 @@
 BUILD     ?= build
 RESULTS   := $(BUILD)/results
 JOBS      ?= $(shell nproc)
+ELAB_JOBS ?= 2
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
@@ -42,30 +43,32 @@ lint:
 	@$(SUMMARY) $(if $(SHIPPED),$(LINT_CHECKS),lint-lists)
 
 # ELABORATION
-# Yosys runs out of time and memory on the whole flattened design, so every top-level unit is
-# elaborated and flattened on its own, the transforms inside the stages are elaborated once by
-# themselves, and the top is read with every unit as a black box to check the wiring between them.
-# A combinational path that leaves a unit and comes back is not seen by this check.
-ELAB_UNITS   := bly_reset_sync bly_reg_file bly_frame_ctx bly_seq bly_rate_ctrl bly_slot_sched \
-                bly_slice_buffer bly_input bly_line_store bly_search_stage bly_decide_stage \
-                bly_recon_stage bly_ec_front bly_ec_ctx_store bly_ec_coder bly_fwd_xform \
-                bly_inv_xform
+# The top-level units are the modules instanced in the top, and make synth uses the same list.
+UNIT_MATCH   := s/^ *(bly_[a-z0-9_]+) +(\#[(]|u_[a-z0-9_]+ +[(]).*/\1/p
+TOP_UNITS    := $(shell sed -nE '$(UNIT_MATCH)' rtl/$(TOP).sv | sort -u)
+
+# The whole design is read flattened with the simulation models of the macros and checked after
+# opt_clean alone, because opt -fast on the flattened top needs more memory than a CI machine has.
+# Every top-level unit is also checked on its own after opt -fast, with the transforms inside the
+# stages as black boxes and the two transforms by themselves.
+ELAB_UNITS   := $(TOP_UNITS) bly_fwd_xform bly_inv_xform
 ELAB_XFORM   := --blackboxed-module bly_fwd_xform --blackboxed-module bly_inv_xform
 ELAB_CHECKS  := $(addprefix elab-,$(ELAB_UNITS) top)
-elab_boxes    = $(if $(filter top,$(1)),$(addprefix --blackboxed-module ,$(ELAB_UNITS)),\
-                $(if $(filter bly_fwd_xform bly_inv_xform,$(1)),,$(ELAB_XFORM)))
+elab_boxes    = $(if $(filter top bly_fwd_xform bly_inv_xform,$(1)),,$(ELAB_XFORM))
 elab_top      = $(if $(filter top,$(1)),$(TOP),$(1))
+elab_opt      = $(if $(filter top,$(1)),opt_clean,opt -fast)
 elab_script   = read_slang --top $(call elab_top,$(1)) $(call elab_boxes,$(1)) -f $(DESIGN_LIST); \
-                hierarchy -check -top $(call elab_top,$(1)); proc; flatten; opt -fast; check -assert; \
-                select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+                hierarchy -check -top $(call elab_top,$(1)); proc; flatten; $(call elab_opt,$(1)); \
+                check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 
 elab:
 	@rm -f $(RESULTS)/elab-*
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run-,$(ELAB_CHECKS)); true
+	@test -n "$(TOP_UNITS)" || { echo "no unit instances found in rtl/$(TOP).sv" >&2; false; }
+	@$(MAKE) --no-print-directory -k -j $(ELAB_JOBS) $(addprefix run-,$(ELAB_CHECKS)); true
 	@$(SUMMARY) $(ELAB_CHECKS)
 
 run-elab-%:
-	@$(CHECK) elab-$* 900 env TMPDIR=/tmp $(YOSYS) -q -p "$(call elab_script,$*)"
+	@$(CHECK) elab-$* 1800 env TMPDIR=/tmp $(YOSYS) -q -p "$(call elab_script,$*)"
 
 # TOP-LEVEL TESTBENCH
 TB_DIR     := $(BUILD)/tb
@@ -135,9 +138,36 @@ summary:
 # OTHER TARGETS
 # IMPLEMENTATION
 # Neither runs in CI. make synth takes the full width, make pnr the 1280-pixel build of the flow.
+# Every unit instanced in the top is synthesized and timed on its own. The transforms go first,
+# because the stages that hold them read their netlists as black boxes. The glue of the top comes
+# last, with every unit as a black box, and its report links all netlists into one hierarchy.
+SYN_DIR     := $(abspath $(BUILD)/synth)
+SYN_JOBS    ?= 2
+SYN_PARTS   := bly_fwd_xform bly_inv_xform
+SYN_UNITS   := $(TOP_UNITS)
+SYN_CHECKS  := $(addprefix synth-,$(SYN_PARTS) $(SYN_UNITS) $(TOP)) \
+               $(addprefix sta-,$(SYN_PARTS) $(SYN_UNITS)) synth-summary
+syn_boxes    = $(if $(filter $(TOP),$(1)),$(SYN_PARTS) $(SYN_UNITS),$(if $(filter $(SYN_PARTS),$(1)),,$(SYN_PARTS)))
+
 synth:
-	@$(CHECK) synth 7200 env TMPDIR=/tmp BLY_OUT=$(abspath $(BUILD)/synth) $(YOSYS) -c syn/synth.tcl
-	@$(CHECK) synth-sta 3600 env BLY_OUT=$(abspath $(BUILD)/synth) sta -exit syn/sta.tcl
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .result,$(SYN_CHECKS)))
+	@test -n "$(TOP_UNITS)" || { echo "no unit instances found in rtl/$(TOP).sv" >&2; false; }
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_PARTS)); true
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_UNITS)) \
+	  $(addprefix run-sta-,$(SYN_PARTS)); true
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) run-synth-$(TOP) \
+	  $(addprefix run-sta-,$(SYN_UNITS)); true
+	@$(CHECK) synth-summary 60 bash dv/tools/bly_synth_summary.sh $(SYN_DIR) $(RESULTS) $(TOP) \
+	  $(SYN_PARTS) $(SYN_UNITS); cat $(SYN_DIR)/summary.txt 2>/dev/null; true
+	@$(SUMMARY) $(SYN_CHECKS)
+
+run-synth-%:
+	@$(CHECK) synth-$* 7200 env TMPDIR=/tmp BLY_TOP=$* BLY_BOXES="$(call syn_boxes,$*)" \
+	  BLY_OUT=$(SYN_DIR) $(YOSYS) -c syn/synth.tcl
+
+run-sta-%:
+	@$(CHECK) sta-$* 3600 --expect "worst slack max" env BLY_TOP=$* BLY_OUT=$(SYN_DIR) \
+	  sta -exit syn/sta.tcl
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; false; }

@@ -1,5 +1,8 @@
-# Full-width synthesis for make synth: yosys -c syn/synth.tcl
-# Environment: BLY_LIST (file list), BLY_TOP, BLY_MAX_WIDTH, BLY_OUT (output folder).
+# Full-width synthesis of one module for make synth: yosys -c syn/synth.tcl
+# Environment: BLY_TOP (module), BLY_BOXES (modules already synthesized, kept as black boxes),
+# BLY_LIST (file list), BLY_MAX_WIDTH, BLY_OUT (output folder).
+# With BLY_TOP set to the top, the glue of the top is synthesized with every unit as a black box,
+# and the unit netlists are then linked under it for the area report of the whole.
 yosys -import
 
 set root [file normalize [file join [file dirname [info script]] ..]]
@@ -9,6 +12,7 @@ proc setting {name default} {
 }
 set list_file [setting BLY_LIST [file join $root rtl bly_venc.f]]
 set top [setting BLY_TOP bly_venc_top]
+set boxes [setting BLY_BOXES ""]
 set max_width [setting BLY_MAX_WIDTH 3840]
 set out [file normalize [setting BLY_OUT [file join $root build synth]]]
 set platform [file join $::env(FLOW_HOME) platforms asap7]
@@ -27,37 +31,85 @@ close $handle
 if {[llength $files] == 0} { error "no sources in $list_file" }
 
 # LIBRARIES
-# abc reads plain Liberty only, so the compressed cell libraries are expanded first.
+# abc reads plain Liberty only, so the compressed cell libraries are expanded first. Each run
+# expands into its own folder because units run in parallel.
+set lib_dir [file join $out lib $top]
+file mkdir $lib_dir
 set cell_libs {}
 foreach pattern {AO_RVT_SS INVBUF_RVT_SS OA_RVT_SS SIMPLE_RVT_SS SEQ_RVT_SS} {
   foreach path [glob [file join $platform lib NLDM asap7sc7p5t_${pattern}_nldm_*.lib*]] {
     set name [file rootname [file tail $path]]
     if {[file extension $path] eq ".gz"} {
-      exec gzip -dc $path > [file join $out $name]
-      lappend cell_libs [file join $out $name]
+      exec gzip -dc $path > [file join $lib_dir $name]
+      lappend cell_libs [file join $lib_dir $name]
     } else {
       lappend cell_libs $path
     }
   }
 }
 set macro_libs [glob [file join $platform lib NLDM fake*.lib]]
+set liberty_args {}
+foreach lib [concat $cell_libs $macro_libs] { lappend liberty_args -liberty $lib }
 foreach lib $macro_libs { read_liberty -lib $lib }
 
 # SYNTHESIS
-read_slang --top $top -G MAX_WIDTH=$max_width {*}$files
+# A module of BLY_BOXES is left out of the elaboration, and its netlist is read as a black box
+# where the design instances it.
+set box_args {}
+foreach box $boxes {
+  if {$box ne $top} { lappend box_args --blackboxed-module $box }
+}
+read_slang --top $top -G MAX_WIDTH=$max_width {*}$box_args {*}$files
+set count_file [file join $lib_dir count.txt]
+set used_boxes {}
+foreach box $boxes {
+  if {$box eq $top} { continue }
+  tee -q -o $count_file select -count t:$box
+  set handle [open $count_file]
+  set count [lindex [read $handle] 0]
+  close $handle
+  if {$count > 0} {
+    read_verilog -lib [file join $out $box.v]
+    lappend used_boxes $box
+  }
+}
 hierarchy -check -top $top
 synth -top $top -flatten
+# Flops take the names of the signals they drive, so the timing reports name them.
+yosys rename -wire -suffix _reg t:\$_*DFF*
 # The same cells are kept out as in the layout flow.
-set liberty_args {}
-foreach lib $cell_libs { lappend liberty_args -liberty $lib }
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
-dfflibmap {*}$liberty_args {*}$dont_use
-abc -D 2083 {*}$liberty_args {*}$dont_use
+set cell_args {}
+foreach lib $cell_libs { lappend cell_args -liberty $lib }
+dfflibmap {*}$cell_args {*}$dont_use
+# The mapping script of the layout flow, cut to one pass, buffers and sizes every net, so that
+# the timing before placement is not ruled by unbuffered fanout.
+set constraints [file join $lib_dir abc.constr]
+set handle [open $constraints w]
+puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $handle "set_load 3.898"
+close $handle
+abc -script [file join $root syn abc.script] -constr $constraints -D 2083 {*}$cell_args {*}$dont_use
 opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-tee -o [file join $out stat.txt] stat {*}$liberty_args
+select -assert-none t:\$*
+tee -o [file join $out $top.stat.txt] stat {*}$liberty_args
 write_verilog -noattr [file join $out $top.v]
+set handle [open [file join $out $top.boxes.txt] w]
+puts $handle [join $used_boxes "\n"]
+close $handle
 
 set handle [open [file join $out libraries.txt] w]
 puts $handle [join [concat $cell_libs $macro_libs] "\n"]
 close $handle
+
+# WHOLE DESIGN
+# The netlists are linked as one hierarchy, so the report of the top counts every unit once.
+if {$used_boxes ne ""} {
+  design -reset
+  foreach lib [concat $cell_libs $macro_libs] { read_liberty -lib $lib }
+  foreach box $boxes { read_verilog [file join $out $box.v] }
+  read_verilog [file join $out $top.v]
+  hierarchy -check -top $top
+  tee -o [file join $out $top.total.txt] stat -top $top {*}$liberty_args
+}

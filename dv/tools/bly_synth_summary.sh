@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Usage: bly_synth_summary.sh SYNTH_DIR RESULTS TOP MODULE...
+# Collects the cells, area, peak memory and worst setup slack of every module of make synth into
+# SYNTH_DIR/summary.txt, and fails when a report or one of its lines is missing.
+set -u
+out=$1
+results=$2
+top=$3
+shift 3
+
+missing=0
+take() {
+  local value
+  value=$(awk "$2" "$1" 2>/dev/null | head -n 1)
+  if [ -z "$value" ]; then
+    echo "missing: $3 in $1" >&2
+    missing=1
+    value="-"
+  fi
+  printf '%s' "$value"
+}
+
+cells='/^ +[0-9]+ +[0-9.]+ +cells$/ { print $1 }'
+area='/^ +Chip area for (module|top module)/ { print $NF }'
+memory='/^End of script\./ { for (i = 1; i < NF; i++) if ($i == "MEM:") print $(i + 1) }'
+slack='/^worst slack max/ { print $NF }'
+
+{
+  printf '%-20s %10s %14s %10s %12s\n' module cells "area (um2)" "peak (MB)" "slack (ps)"
+  for module in "$@"; do
+    printf '%-20s %10s %14s %10s %12s\n' "$module" \
+      "$(take "$out/$module.stat.txt" "$cells" "cell count")" \
+      "$(take "$out/$module.stat.txt" "$area" "chip area")" \
+      "$(take "$results/synth-$module.log" "$memory" "peak memory")" \
+      "$(take "$results/sta-$module.log" "$slack" "worst slack")"
+  done
+  printf '%-20s %10s %14s %10s %12s\n' "$top (glue)" \
+    "$(take "$out/$top.stat.txt" "$cells" "cell count")" \
+    "$(take "$out/$top.stat.txt" "$area" "chip area")" \
+    "$(take "$results/synth-$top.log" "$memory" "peak memory")" "-"
+  printf '%-20s %10s %14s\n' "whole design" \
+    "$(take "$out/$top.total.txt" "$cells" "cell count of the hierarchy")" \
+    "$(take "$out/$top.total.txt" "$area" "chip area of the hierarchy")"
+} >"$out/summary.txt"
+
+[ $missing -eq 0 ]
