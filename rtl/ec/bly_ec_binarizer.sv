@@ -424,6 +424,8 @@ module bly_ec_binarizer
   logic            group_done;
   logic [     3:0] suffix_bits;
   int              suffix_length;
+  logic [     4:0] head_left;
+  logic [     6:0] group_left;
 
   always_comb begin
     int length_x;
@@ -435,6 +437,10 @@ module bly_ec_binarizer
                        (tu_last_y - PREFIX_MIN[prefix_y]));
   end
 
+  // Bins left to walk are computed outside the state machine. Locals of a case arm would hold
+  // their value in every other arm, which elaborates as a combinational loop.
+  assign head_left    = head_total - 5'(walk_index);
+  assign group_left   = cg.ctx_total - walk_index;
   assign qp_delta     = {1'b0, slot_qp} - {1'b0, qp_pred};
   assign qp_magnitude = qp_delta[QP_W] ? QP_W'(-qp_delta) : QP_W'(qp_delta);
 
@@ -559,10 +565,8 @@ module bly_ec_binarizer
 
       ST_TU_HEAD: begin
         if (acc_empty || acc_mine) begin
-          logic [4:0] left;
-          left           = head_total - 5'(walk_index);
           ctx_emit       = 1'b1;
-          ctx_emit_count = (left > 5'(UNIT_CTX_BINS)) ? 4'(UNIT_CTX_BINS) : 4'(left);
+          ctx_emit_count = (head_left > 5'(UNIT_CTX_BINS)) ? 4'(UNIT_CTX_BINS) : 4'(head_left);
           for (int bin = 0; bin < UNIT_CTX_BINS; bin++) begin
             head_bin(5'(walk_index) + 5'(bin), ctx_emit_id[bin], ctx_emit_bin[bin]);
           end
@@ -571,7 +575,7 @@ module bly_ec_binarizer
             push_count   = 2'd1;
             push_code[0] = fixed_code(16'(suffix_bits), suffix_length);
           end
-          if (left <= 5'(UNIT_CTX_BINS)) begin
+          if (head_left <= 5'(UNIT_CTX_BINS)) begin
             ctx_final       = 1'b1;
             walk_index_next = '0;
             if (tu_cbf) state_next = ST_CG_PREP;
@@ -589,10 +593,8 @@ module bly_ec_binarizer
 
       ST_CG_BINS: begin
         if (acc_empty || acc_mine) begin
-          logic [6:0] left;
-          left           = cg.ctx_total - walk_index;
           ctx_emit       = 1'b1;
-          ctx_emit_count = (left > 7'(UNIT_CTX_BINS)) ? 4'(UNIT_CTX_BINS) : 4'(left);
+          ctx_emit_count = (group_left > 7'(UNIT_CTX_BINS)) ? 4'(UNIT_CTX_BINS) : 4'(group_left);
           for (int bin = 0; bin < UNIT_CTX_BINS; bin++) begin
             group_bin(walk_index + 7'(bin), ctx_emit_id[bin], ctx_emit_bin[bin]);
           end
@@ -603,7 +605,7 @@ module bly_ec_binarizer
             push_code[1] = group_code(code_slot[1]);
             walk_position_next = (code_found[1] ? code_slot[1] : code_slot[0]) + 5'd1;
           end
-          if (left <= 7'(UNIT_CTX_BINS)) begin
+          if (group_left <= 7'(UNIT_CTX_BINS)) begin
             ctx_final       = 1'b1;
             walk_index_next = '0;
             if (!cg.coded) group_done = 1'b1;
