@@ -160,6 +160,7 @@ module bly_seq
 
   // ROW ENGINE
   /* verilator lint_off UNUSEDSIGNAL */
+  bly_frame_ctx_t                 head_frame;
   bly_frame_ctx_t                 row_frame;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           row_ctx_q;
@@ -169,31 +170,47 @@ module bly_seq
   logic                           fetch_load;
   logic                           fetch_handoff;
   logic                           more_cols;
+  bly_token_t                     start_token;
+  bly_token_t                     next_token;
   bly_token_t                     fetch_token;
-  logic                           token_ctx;
-  logic           [CTU_ROW_W-1:0] token_row;
-  logic           [CTU_COL_W-1:0] token_col;
+  logic           [CTU_COL_W-1:0] next_col;
 
-  assign row_frame  = ctrl_all_frame_ctx[token_ctx];
+  // Both tokens are built from their own frame context and row_start only picks one, which keeps
+  // it off the context selection.
+  assign head_frame = ctrl_all_frame_ctx[head.ctx];
+  assign row_frame  = ctrl_all_frame_ctx[row_ctx_q];
+  assign next_col   = col_q + CTU_COL_W'(1);
   assign more_cols  = seq_fetch_slot.busy && (col_q != row_frame.ctu_cols - CTU_COL_W'(1));
   assign fetch_load = row_start || (fetch_handoff && more_cols);
-  assign token_ctx  = row_start ? head.ctx : row_ctx_q;
-  assign token_row  = row_start ? head.row : row_q;
-  assign token_col  = row_start ? '0 : col_q + CTU_COL_W'(1);
 
   always_comb begin
-    fetch_token = '0;
-    fetch_token.ctx = token_ctx;
-    fetch_token.row = token_row;
-    fetch_token.col = token_col;
-    fetch_token.qp = row_frame.base_qp;
-    fetch_token.ctu_buf = ctu_buf_q;
-    fetch_token.first_col = (token_col == '0);
-    fetch_token.last_col = (token_col == row_frame.ctu_cols - CTU_COL_W'(1));
-    fetch_token.first_row = (token_row == '0);
-    fetch_token.last_row = (token_row == row_frame.ctu_rows - CTU_ROW_W'(1));
-    fetch_token.above_available = (token_row != '0) && row_frame.inter_row_en;
-    fetch_token.left_available = (token_col != '0);
+    start_token = '0;
+    start_token.ctx = head.ctx;
+    start_token.row = head.row;
+    start_token.col = '0;
+    start_token.qp = head_frame.base_qp;
+    start_token.ctu_buf = ctu_buf_q;
+    start_token.first_col = 1'b1;
+    start_token.last_col = (head_frame.ctu_cols == CTU_COL_W'(1));
+    start_token.first_row = (head.row == '0);
+    start_token.last_row = (head.row == head_frame.ctu_rows - CTU_ROW_W'(1));
+    start_token.above_available = (head.row != '0) && head_frame.inter_row_en;
+    start_token.left_available = 1'b0;
+
+    next_token = '0;
+    next_token.ctx = row_ctx_q;
+    next_token.row = row_q;
+    next_token.col = next_col;
+    next_token.qp = row_frame.base_qp;
+    next_token.ctu_buf = ctu_buf_q;
+    next_token.first_col = (next_col == '0);
+    next_token.last_col = (next_col == row_frame.ctu_cols - CTU_COL_W'(1));
+    next_token.first_row = (row_q == '0);
+    next_token.last_row = (row_q == row_frame.ctu_rows - CTU_ROW_W'(1));
+    next_token.above_available = (row_q != '0) && row_frame.inter_row_en;
+    next_token.left_available = (next_col != '0);
+
+    fetch_token = row_start ? start_token : next_token;
   end
 
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -203,9 +220,9 @@ module bly_seq
       col_q     <= '0;
       ctu_buf_q <= '0;
     end else if (fetch_load) begin
-      row_ctx_q <= token_ctx;
-      row_q     <= token_row;
-      col_q     <= token_col;
+      row_ctx_q <= fetch_token.ctx;
+      row_q     <= fetch_token.row;
+      col_q     <= fetch_token.col;
       ctu_buf_q <= ctu_buf_q + 2'd1;
     end
   end
