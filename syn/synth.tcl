@@ -74,7 +74,8 @@ foreach box $boxes {
   }
 }
 hierarchy -check -top $top
-synth -top $top -flatten
+# Carry chains are mapped to Kogge-Stone lookahead, as in the layout flow.
+synth -top $top -flatten -extra-map [file join $::env(FLOW_HOME) platforms common lcu_kogge_stone.v]
 # Flops take the names of the signals they drive, so the timing reports name them.
 yosys rename -wire -suffix _reg t:\$_*DFF*
 # The same cells are kept out as in the layout flow.
@@ -82,14 +83,14 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 set cell_args {}
 foreach lib $cell_libs { lappend cell_args -liberty $lib }
 dfflibmap {*}$cell_args {*}$dont_use
-# The mapping script of the layout flow, cut to one pass, buffers and sizes every net, so that
-# the timing before placement is not ruled by unbuffered fanout.
+# The mapping script of the layout flow buffers and sizes every net, so that the timing before
+# placement is not ruled by unbuffered fanout.
 set constraints [file join $lib_dir abc.constr]
 set handle [open $constraints w]
 puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $handle "set_load 3.898"
 close $handle
-abc -script [file join $root syn abc.script] -constr $constraints -D 2083 {*}$cell_args {*}$dont_use
+abc -script [file join $::env(FLOW_HOME) scripts abc_speed.script] -constr $constraints -D 2083 {*}$cell_args {*}$dont_use
 opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 select -assert-none t:\$*
