@@ -47,19 +47,21 @@ lint:
 UNIT_MATCH   := s/^ *(bly_[a-z0-9_]+) +(\#[(]|u_[a-z0-9_]+ +[(]).*/\1/p
 TOP_UNITS    := $(shell sed -nE '$(UNIT_MATCH)' rtl/$(TOP).sv | sort -u)
 
-# The whole design is read flattened with the simulation models of the macros and checked after
-# opt_clean alone, because opt -fast on the flattened top needs more memory than a CI machine has.
-# Every top-level unit is also checked on its own after opt -fast, with the transforms inside the
-# stages as black boxes and the two transforms by themselves.
+# The whole design is read with the simulation models of the macros, so nothing is a black box.
+# It is kept hierarchical through proc and opt_clean, which then see one module at a time, and is
+# flattened only for check. The same passes on a design flattened while it is read need more
+# memory than a CI machine has. Every top-level unit is also checked on its own after opt -fast,
+# with the transforms inside the stages as black boxes and the two transforms by themselves.
 ELAB_UNITS   := $(TOP_UNITS) bly_fwd_xform bly_inv_xform
 ELAB_XFORM   := --blackboxed-module bly_fwd_xform --blackboxed-module bly_inv_xform
 ELAB_CHECKS  := $(addprefix elab-,$(ELAB_UNITS) top)
-elab_boxes    = $(if $(filter top bly_fwd_xform bly_inv_xform,$(1)),,$(ELAB_XFORM))
-elab_top      = $(if $(filter top,$(1)),$(TOP),$(1))
-elab_opt      = $(if $(filter top,$(1)),opt_clean,opt -fast)
-elab_script   = read_slang --top $(call elab_top,$(1)) $(call elab_boxes,$(1)) -f $(DESIGN_LIST); \
-                hierarchy -check -top $(call elab_top,$(1)); proc; flatten; $(call elab_opt,$(1)); \
-                check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+ELAB_LATCHES := select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+elab_script   = $(if $(filter top,$(1)),\
+                read_slang --top $(TOP) --best-effort-hierarchy -f $(DESIGN_LIST); \
+                hierarchy -check -top $(TOP); proc; opt_clean; flatten; check -assert; $(ELAB_LATCHES),\
+                read_slang --top $(1) $(if $(filter bly_fwd_xform bly_inv_xform,$(1)),,$(ELAB_XFORM)) \
+                -f $(DESIGN_LIST); hierarchy -check -top $(1); proc; flatten; opt -fast; check -assert; \
+                $(ELAB_LATCHES))
 
 elab:
 	@rm -f $(RESULTS)/elab-*

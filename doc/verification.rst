@@ -23,9 +23,9 @@ All checks are run by three make targets, which CI calls in this order:
      - both tools are clean, or a warning is waived in ``dv/common/bly_lint_waivers.vlt`` with its
        reason
    * - ``make elab``
-     - Yosys ``read_slang`` on the design list, once for every top-level unit (``proc``,
-       ``flatten``, ``opt -fast``, ``check -assert``), once for each transform, and once for the
-       top with every unit as a black box
+     - Yosys ``read_slang`` on the design list, once for the whole design flattened with no black
+       box (``proc``, ``flatten``, ``opt_clean``, ``check -assert``), and once for every top-level
+       unit and each transform (``proc``, ``flatten``, ``opt -fast``, ``check -assert``)
      - no latch cell, no combinational loop, no undriven or multiply driven net
    * - ``make test``
      - the top-level tests of ``dv/tests/top_tests.txt`` and every ``unit-<unit>`` target of
@@ -35,12 +35,20 @@ All checks are run by three make targets, which CI calls in this order:
 The checkers (``bly_*_checker.sv``) are only in the simulation list, because Yosys cannot read
 concurrent assertions and they are never synthesized. They are compiled in every simulation.
 
-Yosys ran out of memory (13 GB, killed after ten minutes) on the whole design flattened at once,
-mostly in the forward and inverse transforms, which are built from general multipliers. ``make
-elab`` therefore checks each top-level unit flattened on its own, with the transforms inside the
-stages as black boxes, the two transforms by themselves, and the wiring of the top with every unit
-as a black box. A combinational path that leaves one unit and returns through another is not seen
-by this check. Verilator's lint reports such loops in the whole design instead.
+The whole-design check (``elab-top``) reads the top with the simulation models of the macros, so
+every module is elaborated and nothing is left as a black box. It runs ``opt_clean`` alone, because
+``opt -fast`` on the flattened top needs far more memory than ``opt_clean``. The top-level units are
+the modules instanced in ``rtl/bly_venc_top.sv``, which the Makefile reads from the file, so a new
+unit is checked without a change to the Makefile. Every unit is also checked on its own after
+``opt -fast``, with the transforms inside the stages as black boxes and the two transforms by
+themselves. ``ELAB_JOBS`` (2 by default) sets how many checks run at once.
+
+Yosys prints "Couldn't topologically sort cells" when a word-level cell loop is found while
+optimizing. The one it printed for the top came from two variables declared inside case arms of
+the binarizer's state machine. Such a variable keeps its value in every other arm, which
+elaborates as a multiplexer feeding itself. Its value was never read outside its own arm, so
+``opt`` removed the loop, but ``check`` before ``opt`` reported it. Both variables are now
+computed outside the state machine, and the message no longer appears.
 
 Each check is run with a time limit and leaves ``build/results/<check>.result`` and a log beside
 it. A check that does not run, times out, crashes or never prints its verdict fails. The closing

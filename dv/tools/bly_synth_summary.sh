@@ -8,20 +8,23 @@ results=$2
 top=$3
 shift 3
 
-missing=0
+# Each value is taken in a subshell, so a missing one is recorded in a file.
+missing="$out/summary.missing"
+rm -f "$missing"
 take() {
   local value
   value=$(awk "$2" "$1" 2>/dev/null | head -n 1)
   if [ -z "$value" ]; then
-    echo "missing: $3 in $1" >&2
-    missing=1
+    echo "missing: $3 in $1" | tee -a "$missing" >&2
     value="-"
   fi
   printf '%s' "$value"
 }
 
-cells='/^ +[0-9]+ +[0-9.]+ +cells$/ { print $1 }'
-area='/^ +Chip area for (module|top module)/ { print $NF }'
+cells='/^ +[0-9.E+]+ +[0-9.E+]+ +cells$/ { print $1 }'
+area='/^ +Chip area for module/ { print $NF }'
+total_cells='/design hierarchy/ { whole = 1 } whole && /^ +[0-9.E+]+ +[0-9.E+]+ +cells$/ { print $1 }'
+total_area='/^ +Chip area for top module/ { print $NF }'
 memory='/^End of script\./ { for (i = 1; i < NF; i++) if ($i == "MEM:") print $(i + 1) }'
 slack='/^worst slack max/ { print $NF }'
 
@@ -39,8 +42,8 @@ slack='/^worst slack max/ { print $NF }'
     "$(take "$out/$top.stat.txt" "$area" "chip area")" \
     "$(take "$results/synth-$top.log" "$memory" "peak memory")" "-"
   printf '%-20s %10s %14s\n' "whole design" \
-    "$(take "$out/$top.total.txt" "$cells" "cell count of the hierarchy")" \
-    "$(take "$out/$top.total.txt" "$area" "chip area of the hierarchy")"
+    "$(take "$out/$top.total.txt" "$total_cells" "cell count of the hierarchy")" \
+    "$(take "$out/$top.total.txt" "$total_area" "chip area of the hierarchy")"
 } >"$out/summary.txt"
 
-[ $missing -eq 0 ]
+[ ! -s "$missing" ]
