@@ -1,8 +1,6 @@
 # Full-width synthesis of one module for make synth: yosys -c syn/synth.tcl
 # Environment: BLY_TOP (module), BLY_BOXES (modules already synthesized, kept as black boxes),
 # BLY_LIST (file list), BLY_MAX_WIDTH, BLY_OUT (output folder).
-# With BLY_TOP set to the top, the glue of the top is synthesized with every unit as a black box,
-# and the unit netlists are then linked under it for the area report of the whole.
 yosys -import
 
 set root [file normalize [file join [file dirname [info script]] ..]]
@@ -90,7 +88,8 @@ set handle [open $constraints w]
 puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $handle "set_load 3.898"
 close $handle
-abc -script [file join $::env(FLOW_HOME) scripts abc_speed.script] -constr $constraints -D 2083 {*}$cell_args {*}$dont_use
+abc -script [file join $::env(FLOW_HOME) scripts abc_speed.script] -constr $constraints -D 2083 \
+  {*}$cell_args {*}$dont_use
 opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 select -assert-none t:\$*
@@ -104,8 +103,9 @@ set handle [open [file join $out libraries.txt] w]
 puts $handle [join [concat $cell_libs $macro_libs] "\n"]
 close $handle
 
-# WHOLE DESIGN
-# The netlists are linked as one hierarchy, so the report of the top counts every unit once.
+# HIERARCHY
+# A module that holds black boxes is linked with their netlists, so the report of a stage counts
+# its transforms and the report of the top counts the whole design.
 if {$used_boxes ne ""} {
   design -reset
   foreach lib [concat $cell_libs $macro_libs] { read_liberty -lib $lib }
