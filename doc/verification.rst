@@ -23,9 +23,9 @@ All checks are run by three make targets, which CI calls in this order:
      - both tools are clean, or a warning is waived in ``dv/common/bly_lint_waivers.vlt`` with its
        reason
    * - ``make elab``
-     - Yosys ``read_slang`` on the design list, once for every top-level unit (``proc``,
-       ``flatten``, ``opt -fast``, ``check -assert``), once for each transform, and once for the
-       top with every unit as a black box
+     - Yosys ``read_slang`` on the design list, once for the whole design flattened with no black
+       box (``proc``, ``flatten``, ``opt_clean``, ``check -assert``), and once for every top-level
+       unit and each transform (``proc``, ``flatten``, ``opt -fast``, ``check -assert``)
      - no latch cell, no combinational loop, no undriven or multiply driven net
    * - ``make test``
      - the top-level tests of ``dv/tests/top_tests.txt``, every ``unit-<unit>`` target of
@@ -41,12 +41,28 @@ row or definition that it cannot parse, or a definition that matches nothing, fa
 The checkers (``bly_*_checker.sv``) are only in the simulation list, because Yosys cannot read
 concurrent assertions and they are never synthesized. They are compiled in every simulation.
 
-Yosys ran out of memory (13 GB, killed after ten minutes) on the whole design flattened at once,
-mostly in the forward and inverse transforms, which are built from general multipliers. ``make
-elab`` therefore checks each top-level unit flattened on its own, with the transforms inside the
-stages as black boxes, the two transforms by themselves, and the wiring of the top with every unit
-as a black box. A combinational path that leaves one unit and returns through another is not seen
-by this check. Verilator's lint reports such loops in the whole design instead.
+The whole-design check (``elab-top``) reads the top with the simulation models of the macros, so
+every module is elaborated and nothing is left as a black box. The design is kept hierarchical
+through ``proc`` and ``opt_clean``, which then work on one module at a time, and is flattened only
+for ``check``. The same passes on a design that ``read_slang`` flattens while reading need more
+memory: ``proc`` alone reached 9 GB that way before it was killed. The top-level units are the
+modules instanced in ``rtl/bly_venc_top.sv``, which the Makefile reads from the file, so a new unit
+is checked without a change to the Makefile. Every unit is also checked on its own after ``opt -fast``, with the
+transforms inside the stages as black boxes and the two transforms by themselves. ``ELAB_JOBS``
+(2 by default) sets how many checks run at once.
+
+``elab-top`` does not pass yet. On the design with the CTU buffer in flops and the transforms
+built from general multipliers, it read and cleaned the hierarchy within 3.5 GB in about 12
+minutes, then reached 8.6 GB in ``flatten`` and ``check`` and was killed out of memory after 25
+minutes on a shared machine. It is listed in ``dv/tests/known_issues.txt`` until those arrays move
+into RAM.
+
+Yosys prints "Couldn't topologically sort cells" when a word-level cell loop is found while
+optimizing. The one it printed for the top came from two variables declared inside case arms of
+the binarizer's state machine. Such a variable keeps its value in every other arm, which
+elaborates as a multiplexer feeding itself. Its value was never read outside its own arm, so
+``opt`` removed the loop, but ``check`` before ``opt`` reported it. Both variables are now
+computed outside the state machine, and the message no longer appears.
 
 Each check is run with a time limit and leaves ``build/results/<check>.result`` and a log beside
 it. A check that does not run, times out, crashes or never prints its verdict fails. The closing

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Usage: bly_synth_summary.sh SYNTH_DIR RESULTS TOP MODULE...
+# Collects the cells, area, peak memory and worst setup slack of every module of make synth into
+# SYNTH_DIR/summary.txt, and fails when a report or one of its lines is missing.
+set -u
+out=$1
+results=$2
+top=$3
+shift 3
+
+# Each value is taken in a subshell, so a missing one is recorded in a file.
+missing="$out/summary.missing"
+rm -f "$missing"
+take() {
+  local value
+  value=$(awk "$2" "$1" 2>/dev/null | head -n 1)
+  if [ -z "$value" ]; then
+    echo "missing: $3 in $1" | tee -a "$missing" >&2
+    value="-"
+  fi
+  printf '%s' "$value"
+}
+
+cells='/^ +[0-9.E+]+ +[0-9.E+]+ +cells$/ { print $1 }'
+area='/^ +Chip area for module/ { print $NF }'
+total_cells='/design hierarchy/ { whole = 1 } whole && /^ +[0-9.E+]+ +[0-9.E+]+ +cells$/ { print $1 }'
+total_area='/^ +Chip area for top module/ { print $NF }'
+memory='/^End of script\./ { for (i = 1; i < NF; i++) if ($i == "MEM:") print $(i + 1) }'
+slack='/^worst slack max/ { print $NF }'
+
+{
+  printf '%-20s %10s %14s %10s %12s\n' module cells "area (um2)" "peak (MB)" "slack (ps)"
+  for module in "$@"; do
+    printf '%-20s %10s %14s %10s %12s\n' "$module" \
+      "$(take "$out/$module.stat.txt" "$cells" "cell count")" \
+      "$(take "$out/$module.stat.txt" "$area" "chip area")" \
+      "$(take "$results/synth-$module.log" "$memory" "peak memory")" \
+      "$(take "$results/sta-$module.log" "$slack" "worst slack")"
+  done
+  printf '%-20s %10s %14s %10s %12s\n' "$top (glue)" \
+    "$(take "$out/$top.stat.txt" "$cells" "cell count")" \
+    "$(take "$out/$top.stat.txt" "$area" "chip area")" \
+    "$(take "$results/synth-$top.log" "$memory" "peak memory")" "-"
+  printf '%-20s %10s %14s\n' "whole design" \
+    "$(take "$out/$top.total.txt" "$total_cells" "cell count of the hierarchy")" \
+    "$(take "$out/$top.total.txt" "$total_area" "chip area of the hierarchy")"
+} >"$out/summary.txt"
+
+[ ! -s "$missing" ]
