@@ -21,16 +21,25 @@ module bly_xform_cols
     output logic signed     [LANES-1:0][OUT_W-1:0] cols_pass_data
 );
 
-  localparam int ACC_STAGES = 3;  // products, pair sums, quad sums
+  localparam int ACC_STAGES = 3;  // operands, products, row group sums
+  localparam int PRODUCT_BITS = IN_W + KERNEL_COEF_W - 1;
+  localparam int GROUP_W = PRODUCT_BITS + 2;
   localparam int OUT_MAX = (1 << (OUT_W - 1)) - 1;
   localparam int OUT_MIN = -(1 << (OUT_W - 1));
-  localparam int HALF = LANES / 2;
-  localparam int QUARTER = LANES / 4;
+  localparam int SLOTS = LANES;
 
   typedef logic signed [XFORM_ACC_W-1:0] acc_t;
+  typedef logic signed [KERNEL_COEF_W-1:0] coef_t;
 
   function automatic logic [3:0] size_mask(input logic [1:0] log2_size_m2);
     return 4'((5'd4 << log2_size_m2) - 5'd1);
+  endfunction
+
+  // Weight of input row in_row for output row out_row.
+  function automatic coef_t weight(input bly_kernel_e kernel, input logic [1:0] log2_size_m2,
+                                   input logic [3:0] out_row, input logic [3:0] in_row);
+    if (INVERSE) return kernel_coef(kernel, log2_size_m2, in_row, out_row);
+    return kernel_coef(kernel, log2_size_m2, out_row, in_row);
   endfunction
 
   // INPUT BEAT INDEX
@@ -74,61 +83,79 @@ module bly_xform_cols
     end
   end
 
-  // PRODUCTS
-  // Product (v, l) weights input lane l, which sits in TU row beat x rows + l / N, for output
-  // row v of the same column l mod N.
-  acc_t products_s1[LANES][LANES];
+  // OPERANDS
+  // Multiplier (s, l) feeds slot s of lane l. A 16x16 beat uses it for output row s. An 8x8 beat
+  // pairs multipliers s and s + 4 (s < 4) for output row 2s + l / 8, one per input row of the
+  // beat, and a 4x4 beat adds multipliers 0, 4, 8 and 12 for output row l / 4. The weights depend
+  // only on the kernel, the beat and at most four lane groups, so each slot looks up seven.
+  logic signed [ IN_W-1:0] operand_s1[SLOTS][LANES];
+  coef_t                   weight_s1 [SLOTS][LANES];
 
   always_ff @(posedge clk) begin
     if (pass_cols_valid) begin
-      for (int row = 0; row < LANES; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        coef_t weight16;
+        coef_t weight8[2];
+        coef_t weight4[4];
+        weight16 = weight(pass_cols_kernel, SIZE_16, 4'(slot), beat_index_s0);
+        for (int half = 0; half < 2; half++) begin
+          weight8[half] = weight(pass_cols_kernel, SIZE_8, 4'(2 * (slot % 4) + half),
+                                 4'({beat_index_s0[2:0], 1'b0} + 4'(slot / 4)));
+        end
+        for (int quarter = 0; quarter < 4; quarter++) begin
+          weight4[quarter] = weight(pass_cols_kernel, SIZE_4, 4'(quarter), 4'(slot / 4));
+        end
         for (int lane = 0; lane < LANES; lane++) begin
-          logic [3:0] input_row;
-          logic signed [KERNEL_COEF_W-1:0] coef;
-          input_row = 4'((beat_index_s0 << log2_rows_per_beat(pass_cols_beat.tu.log2_size_m2)) +
-                         (4'(lane) >> (3'd2 + 3'(pass_cols_beat.tu.log2_size_m2))));
-          if (4'(row) > size_mask(pass_cols_beat.tu.log2_size_m2)) coef = '0;
-          else if (INVERSE)
-            coef = kernel_coef(
-              pass_cols_kernel, pass_cols_beat.tu.log2_size_m2, input_row, 4'(row)
-            );
-          else
-            coef = kernel_coef(
-              pass_cols_kernel, pass_cols_beat.tu.log2_size_m2, 4'(row), input_row
-            );
-          products_s1[row][lane] <= acc_t'(coef) * acc_t'($signed(pass_cols_data[lane]));
+          case (pass_cols_beat.tu.log2_size_m2)
+            SIZE_16: begin
+              operand_s1[slot][lane] <= $signed(pass_cols_data[lane]);
+              weight_s1[slot][lane]  <= weight16;
+            end
+            SIZE_8: begin
+              operand_s1[slot][lane] <= (slot < 8) ?
+                  $signed(pass_cols_data[lane%8+8*(slot/4)]) : '0;
+              weight_s1[slot][lane] <= (slot < 8) ? weight8[lane/8] : '0;
+            end
+            default: begin
+              operand_s1[slot][lane] <= (slot % 4 == 0) ?
+                  $signed(pass_cols_data[lane%4+slot]) : '0;
+              weight_s1[slot][lane] <= (slot % 4 == 0) ? weight4[lane/4] : '0;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // PRODUCTS
+  logic signed [PRODUCT_BITS-1:0] products_s2[SLOTS][LANES];
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[0]) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          products_s2[slot][lane] <= operand_s1[slot][lane] * weight_s1[slot][lane];
         end
       end
     end
   end
 
   // ROW GROUP SUMS
-  // An 8x8 beat adds lanes l and l + 8, a 4x4 beat adds all four lanes of a column.
-  acc_t pairs_s2[LANES][LANES];
-  acc_t quads_s3[LANES][LANES];
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[0]) begin
-      for (int row = 0; row < LANES; row++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (lane < HALF && beat_pipe[0].tu.log2_size_m2 != SIZE_16) begin
-            pairs_s2[row][lane] <= products_s1[row][lane] + products_s1[row][lane+HALF];
-          end else begin
-            pairs_s2[row][lane] <= products_s1[row][lane];
-          end
-        end
-      end
-    end
-  end
+  logic signed [GROUP_W-1:0] groups_s3[SLOTS][LANES];
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      for (int row = 0; row < LANES; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          if (lane < QUARTER && beat_pipe[1].tu.log2_size_m2 == SIZE_4) begin
-            quads_s3[row][lane] <= pairs_s2[row][lane] + pairs_s2[row][lane+QUARTER];
+          if (beat_pipe[1].tu.log2_size_m2 == SIZE_16) begin
+            groups_s3[slot][lane] <= GROUP_W'(products_s2[slot][lane]);
+          end else if (beat_pipe[1].tu.log2_size_m2 == SIZE_8) begin
+            groups_s3[slot][lane] <= (slot < 4) ?
+                GROUP_W'(products_s2[slot][lane]) + GROUP_W'(products_s2[slot+4][lane]) : '0;
           end else begin
-            quads_s3[row][lane] <= pairs_s2[row][lane];
+            groups_s3[slot][lane] <= (slot == 0) ?
+                GROUP_W'(products_s2[0][lane]) + GROUP_W'(products_s2[4][lane]) +
+                GROUP_W'(products_s2[8][lane]) + GROUP_W'(products_s2[12][lane]) : '0;
           end
         end
       end
@@ -136,24 +163,27 @@ module bly_xform_cols
   end
 
   // ACCUMULATE
-  // The finished sums move to the hold array on the last beat, so the next TU can accumulate
-  // while this one is read out.
-  acc_t accumulator[LANES][LANES];
-  acc_t hold[LANES][LANES];
-  acc_t total[LANES][LANES];
+  // Slot s of the accumulator holds output beat s, so the finished sums move to the hold
+  // registers as they are and shift out one beat a cycle while the next TU accumulates. The
+  // rounding offset is the starting value.
+  acc_t accumulator[SLOTS][LANES];
+  acc_t hold       [SLOTS][LANES];
+  acc_t total      [SLOTS][LANES];
+  acc_t rounding;
+
+  assign rounding = acc_t'(1) <<< (shift_pipe[2] - SHIFT_W'(1));
 
   always_comb begin
-    for (int row = 0; row < LANES; row++) begin
-      for (int column = 0; column < LANES; column++) begin
-        total[row][column] = (beat_pipe[2].first ? acc_t'(0) : accumulator[row][column]) +
-                             quads_s3[row][column];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        total[slot][lane] = (beat_pipe[2].first ? rounding : accumulator[slot][lane]) +
+                            acc_t'(groups_s3[slot][lane]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) accumulator <= total;
-    if (valid_pipe[2] && beat_pipe[2].last) hold <= total;
   end
 
   // READOUT
@@ -180,51 +210,28 @@ module bly_xform_cols
 
   always_ff @(posedge clk) begin
     if (capture) begin
+      hold       <= total;
       hold_tu    <= beat_pipe[2].tu;
       hold_shift <= shift_pipe[2];
-    end
-  end
-
-  // ROUNDING
-  logic                          round_valid;
-  bly_xform_beat_t               round_beat;
-  logic            [SHIFT_W-1:0] round_shift;
-  acc_t                          rounded     [LANES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) round_valid <= 1'b0;
-    else round_valid <= reading;
-  end
-
-  always_ff @(posedge clk) begin
-    if (reading) begin
-      round_beat.first <= (read_beat == 4'd0);
-      round_beat.last  <= (5'(read_beat) + 5'd1 == xform_beats(hold_tu.log2_size_m2));
-      round_beat.tu    <= hold_tu;
-      round_shift      <= hold_shift;
-      for (int lane = 0; lane < LANES; lane++) begin
-        logic [3:0] row;
-        logic [3:0] column;
-        row = 4'((read_beat << log2_rows_per_beat(hold_tu.log2_size_m2)) +
-                 (4'(lane) >> (3'd2 + 3'(hold_tu.log2_size_m2))));
-        column = 4'(lane) & size_mask(hold_tu.log2_size_m2);
-        rounded[lane] <= hold[row][column] + (acc_t'(1) <<< (hold_shift - SHIFT_W'(1)));
-      end
+    end else if (reading) begin
+      for (int slot = 0; slot < SLOTS - 1; slot++) hold[slot] <= hold[slot+1];
     end
   end
 
   // SHIFT AND CLIP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cols_pass_valid <= 1'b0;
-    else cols_pass_valid <= round_valid;
+    else cols_pass_valid <= reading;
   end
 
   always_ff @(posedge clk) begin
-    if (round_valid) begin
-      cols_pass_beat <= round_beat;
+    if (reading) begin
+      cols_pass_beat.first <= (read_beat == 4'd0);
+      cols_pass_beat.last  <= (5'(read_beat) + 5'd1 == xform_beats(hold_tu.log2_size_m2));
+      cols_pass_beat.tu    <= hold_tu;
       for (int lane = 0; lane < LANES; lane++) begin
         acc_t shifted;
-        shifted = rounded[lane] >>> round_shift;
+        shifted = hold[0][lane] >>> hold_shift;
         if (shifted > acc_t'(OUT_MAX)) cols_pass_data[lane] <= OUT_W'(OUT_MAX);
         else if (shifted < acc_t'(OUT_MIN)) cols_pass_data[lane] <= OUT_W'(OUT_MIN);
         else cols_pass_data[lane] <= OUT_W'(shifted);
