@@ -469,20 +469,31 @@ module bly_xform_rows
   end
 
   // ADDER TREE
-  // One registered level per stage, because the inverse sums pass 24 bits.
-  acc_t tree[1:TREE_LEVELS][LANES][LANES/2];
+  // One registered level per stage, because the inverse sums pass 24 bits. Level n is TERM_W + n
+  // bits wide at most.
+  for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_level
+    localparam int SUM_W = (TERM_W + level < ACC_W) ? TERM_W + level : ACC_W;
+    logic signed [SUM_W-1:0] sums[LANES][LANES>>level];
 
-  always_ff @(posedge clk) begin
-    for (int level = 1; level <= TREE_LEVELS; level++) begin
-      if (valid_pipe[level+1]) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          for (int term = 0; term < (LANES >> level); term++) begin
-            if (level == 1) begin
-              tree[level][lane][term] <= acc_t'(terms_s3[lane][2*term]) +
-                                         acc_t'(terms_s3[lane][2*term+1]) +
-                                         ((term == 0) ? acc_t'(correction_s3[lane]) : acc_t'(0));
-            end else begin
-              tree[level][lane][term] <= tree[level-1][lane][2*term] + tree[level-1][lane][2*term+1];
+    if (level == 1) begin : g_first
+      always_ff @(posedge clk) begin
+        if (valid_pipe[2]) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            for (int term = 0; term < LANES / 2; term++) begin
+              sums[lane][term] <= SUM_W'(terms_s3[lane][2*term]) +
+                                  SUM_W'(terms_s3[lane][2*term+1]) +
+                                  ((term == 0) ? SUM_W'(correction_s3[lane]) : SUM_W'(0));
+            end
+          end
+        end
+      end
+    end else begin : g_next
+      always_ff @(posedge clk) begin
+        if (valid_pipe[level+1]) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            for (int term = 0; term < (LANES >> level); term++) begin
+              sums[lane][term] <= SUM_W'(g_level[level-1].sums[lane][2*term]) +
+                                  SUM_W'(g_level[level-1].sums[lane][2*term+1]);
             end
           end
         end
@@ -497,7 +508,7 @@ module bly_xform_rows
     for (int lane = 0; lane < LANES; lane++) begin
       acc_t sum;
       acc_t shifted;
-      sum = tree[TREE_LEVELS][lane][0];
+      sum = acc_t'(g_level[TREE_LEVELS].sums[lane][0]);
       if (!INVERSE && kernel_pipe[PIPE_STAGES-2] == KERNEL_DCT8 && lane % 2 == 1) sum = ~sum;
       shifted = sum >>> shift_pipe[PIPE_STAGES-2];
       if (shifted > acc_t'(OUT_MAX)) clipped[lane] = OUT_W'(OUT_MAX);

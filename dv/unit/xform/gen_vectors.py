@@ -10,6 +10,10 @@ SIZES = (4, 8, 16)
 DEPTHS = (8, 10, 12)
 
 
+def sign_pattern(kernel, index):
+    return np.where(kernel[index] >= 0, 1, -1)
+
+
 def residual_blocks(rng, size, depth, hor, ver):
     top = (1 << depth) - 1
     yield rng.integers(-top, top + 1, (size, size))
@@ -20,7 +24,13 @@ def residual_blocks(rng, size, depth, hor, ver):
     mh = model.int_kernel(hor, size)
     mv = model.int_kernel(ver, size)
     k, l = rng.integers(0, size, 2)
-    yield top * np.outer(np.where(mv[k] >= 0, 1, -1), np.where(mh[l] >= 0, 1, -1))
+    yield top * np.outer(sign_pattern(mv, k), sign_pattern(mh, l))
+    # full scale on the basis functions with the largest magnitude sums, the 16-point DST-VII rows
+    # with 935 among them
+    k = int(np.argmax(np.abs(mv).sum(axis=1)))
+    l = int(np.argmax(np.abs(mh).sum(axis=1)))
+    yield top * np.outer(sign_pattern(mv, k), sign_pattern(mh, l))
+    yield -top * np.outer(sign_pattern(mv, k), sign_pattern(mh, l))
 
 
 def coefficient_blocks(rng, size, depth, hor, ver):
@@ -30,6 +40,14 @@ def coefficient_blocks(rng, size, depth, hor, ver):
     yield sparse
     yield np.full((size, size), model.COEF_MAX)
     yield np.full((size, size), model.COEF_MIN)
+    # full-scale coefficients signed along the largest column of each kernel drive both clips
+    mh = model.int_kernel(hor, size)
+    mv = model.int_kernel(ver, size)
+    y = int(np.argmax(np.abs(mv).sum(axis=0)))
+    x = int(np.argmax(np.abs(mh).sum(axis=0)))
+    pattern = np.outer(np.where(mv[:, y] >= 0, 1, -1), np.where(mh[:, x] >= 0, 1, -1))
+    yield np.where(pattern > 0, model.COEF_MAX, model.COEF_MIN)
+    yield np.where(pattern > 0, model.COEF_MIN, model.COEF_MAX)
     for residual in residual_blocks(rng, size, depth, hor, ver):
         yield model.fwd2d(residual, hor, ver, depth)
 

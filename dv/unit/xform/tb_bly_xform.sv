@@ -6,6 +6,7 @@ module tb_bly_xform;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MAX_TUS = 4096;
+  localparam int XFORM_LATENCY = 13;  // last input beat to first output beat of one transform
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -274,6 +275,11 @@ module tb_bly_xform;
     drive();
     while (checked_tus < tu_count) @(posedge clk);
     repeat (20) @(posedge clk);
+    if (!chain && (latency_min != XFORM_LATENCY || latency_max != XFORM_LATENCY)) begin
+      $display("ERROR latency %0d to %0d cycles, expected %0d", latency_min, latency_max,
+               XFORM_LATENCY);
+      errors++;
+    end
     if (errors != 0) $fatal(1, "FAIL %s: %0d mismatches in %0d TUs", path, errors, tu_count);
     $display("PASS %s: %0d TUs %s, latency %0d to %0d cycles", path, tu_count,
              chain ? "chained" : inverse ? "inverse" : "forward", latency_min, latency_max);
