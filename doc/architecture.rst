@@ -181,10 +181,13 @@ testbench rebuilds the committed CTU from the reconstruction writes through a bo
 Transforms
 ^^^^^^^^^^
 
-Every product in a transform is a sample or coefficient of its natural width times an 8-bit kernel
-constant. DCT-II runs in even-odd form, and DST-VII and DCT-VIII share one set of constant
-multipliers, because DCT-VIII is DST-VII applied to the reversed input with alternating output
-signs. The multiplier count of each transform instance is listed with the transforms.
+Every product in a transform is an 8-bit kernel constant times a sample, a coefficient or a
+butterfly sum at its natural width. DCT-II runs in even-odd form, so the forward products of a
+13-bit residual are 14, 15 and 16 bits wide by butterfly level. DST-VII and DCT-VIII share one set of
+constant multipliers. The forward DCT-VIII is DST-VII applied to the reversed input with alternating
+output signs, and the inverse DCT-VIII is the inverse DST-VII of the input with alternating signs,
+reversed at the output. The multiplier count of each transform instance is listed with the
+transforms.
 
 Units
 -----

@@ -121,23 +121,96 @@ writes the table only while the encoder is idle.
 Transforms
 ^^^^^^^^^^
 
-Both transforms are built from two passes with a fixed kernel table. The table holds every entry of
-the three kernels at the three sizes and is computed from the magnitudes at elaboration, so the
-multipliers see constant coefficients selected by kernel, size and position.
+Both transforms are built from a row pass, ``bly_xform_rows``, which transforms along the lanes of
+each beat, and a column pass, ``bly_xform_cols``, which transforms across the beats of a TU. The
+forward transform runs rows then columns, the inverse columns then rows, so both take and deliver TU
+rows in the order the coefficient buffer stores them. Every product is an 8-bit kernel entry times a
+sample, a coefficient or a butterfly sum at its natural width, and no general multiplier is wider
+than 16 x 8 bits.
 
-- ``bly_xform_rows`` transforms along the lanes of each beat. Its 256 multipliers cover one 16-point
-  row, two 8-point rows or four 4-point rows. The 16 products of an output lane are added in four
-  registered levels, then rounded and clipped, seven stages in all.
-- ``bly_xform_cols`` transforms across beats. For every beat it multiplies each lane by the kernel
-  entries of all 16 output rows, adds the lanes of one column within the beat (two lanes at 8x8,
-  four at 4x4) and accumulates into a 16 x 16 array. On the last beat the sums move to a hold
-  array, and a readout rounds, shifts and clips one beat a cycle while the next TU accumulates.
+Row pass
+""""""""
 
-The forward transform runs rows then columns, the inverse columns then rows, so both take and
-deliver TU rows in the order the coefficient buffer stores them. No add wider than 24 bits shares
-a stage with a multiply or another add.
+The row pass takes one beat per cycle, which is one 16-point row, two 8-point rows or four 4-point
+rows, in eight stages.
 
-The hold array is the only hazard. A TU may start once the readout of the previous TU ends no
+- Stage 1 is the input register. The forward pass also forms the first butterfly level for all
+  three sizes and mirrors the lanes of each row for DCT-VIII.
+- In stage 2 the forward pass forms the second and third butterfly levels of the even halves. Both
+  directions route every butterfly output or coefficient to the product unit of its frequency class.
+- Stage 3 holds the constant products and the choice of 16 terms for every output lane by kernel
+  and size.
+- Stages 4 to 7 are a four-level adder tree, one level per stage.
+- Stage 8 shifts and clips, and reverses the lanes of the inverse DCT-VIII.
+
+DCT-II runs in even-odd (partial butterfly) form. Its products fall into four classes, and the units
+of the smaller classes are shared between sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - magnitudes
+     - units x inputs
+     - forward input (16, 8, 4 points)
+     - forward width
+   * - odd of 16 points
+     - 90, 87, 80, 70, 57, 43, 25, 9
+     - 1 x 8
+     - level 1
+     - 14 bits
+   * - odd of 8 points
+     - 89, 75, 50, 18
+     - 2 x 4
+     - level 2, level 1
+     - 15 bits
+   * - odd of 4 points
+     - 83, 36
+     - 4 x 2
+     - level 3, level 2, level 1
+     - 16 bits
+   * - even pair
+     - 64 (shift only)
+     - 4 x 2
+     - level 3, level 2, level 1
+     - 16 bits
+
+The widths are those of a 13-bit residual. Each butterfly level adds one bit, so a 16-point row
+multiplies 14-, 15- and 16-bit sums. The inverse pass multiplies the 16-bit coefficients of each
+class directly, and the output butterflies become signed terms of the adder tree.
+
+DST-VII multiplies every input lane by each magnitude that its column of the 4-, 8- and 16-point
+kernels holds. A product that two sizes need (17 and 85 at 8 and 16 points, 55 at 4 and 16) is
+built once, which leaves 327 constant multipliers per pass. DCT-VIII uses the same multipliers,
+because on the integer tables of the Decoding process entry ``(k, n)`` of DCT-VIII equals
+``(-1)^k`` times entry ``(k, N - 1 - n)`` of DST-VII at all three sizes. The row pass checks this
+identity at elaboration. It is applied differently in the two directions:
+
+- Forward, DCT-VIII is DST-VII of the mirrored row with the odd outputs negated.
+- Inverse, DCT-VIII is the inverse DST-VII of the input with alternating signs, and the output row
+  is mirrored.
+
+A negative kernel entry enters the tree as the inverted product. The count of inverted terms of a
+lane is a constant of kernel and size, and it is added with the rounding offset at the first tree
+level, which gives the exact sum. An odd forward DCT-VIII output adds ``-(rounding + 1)`` instead and
+is inverted after the tree, which yields the rounding offset minus the sum without another adder.
+The same signs carry the alternating input signs of the inverse DCT-VIII.
+
+Column pass
+"""""""""""
+
+For every beat, 256 multipliers each take a 16-bit coefficient and an 8-bit kernel entry that kernel,
+size, beat and position select. Multiplier ``(s, l)`` serves output row ``s`` of column ``l`` at
+16 points. At 8 points multipliers ``s`` and ``s + 4`` (``s < 4``) weight the two rows of the beat
+for output row ``2s + l / 8``, and at 4 points multipliers 0, 4, 8 and 12 weight the four rows for
+output row ``l / 4``. The pass has five stages: operands and entries, products, the sums of the rows
+of one beat, accumulation and, after the TU, shift and clip.
+
+The accumulator holds the TU in output beat order and starts from the rounding offset. On the last
+beat it is copied to the hold registers, which shift one beat per cycle into the shift and clip
+stage while the next TU accumulates. Neither array is read by index, so both stay in flops.
+
+The hold registers are the only hazard. A TU may start once the readout of the previous TU ends no
 later than the cycle the new TU's last beat reaches the accumulator. ``inv_stage_ready`` applies
 this rule for the size offered on the input, so same-size TUs run back to back and a 4x4 after a
 16x16 waits 15 cycles. ``fwd_stage_ready`` applies it at twice the distance, so a 4x4 after a
@@ -164,6 +237,67 @@ may have gaps but must not interleave with another TU.
 
 The inverse output is saturated to ``-4096 .. 4095``. Reconstruction clips ``pred + r`` to the
 sample range afterwards, so the narrowing never changes a reconstructed sample.
+
+Multipliers
+"""""""""""
+
+Constant multipliers are shift-add networks that synthesis builds from a fixed operand. The column
+pass multipliers take their kernel entry from a small table, so they are general 16 x 8 bit
+multipliers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - constant multipliers
+     - 16 x 8 bit multipliers
+   * - ``bly_fwd_xform``
+     - 439 (327 sine, 112 DCT-II), 13 to 16 bits wide
+     - 256
+   * - ``bly_inv_xform``
+     - 439 (327 sine, 112 DCT-II), 16 bits wide
+     - 256
+   * - ``bly_recon_fdct4``, each of 2
+     - 16 (83 and 36 on four odd pairs), 14 and 17 bits wide
+     - none
+   * - ``bly_recon_idct4``, each of 2
+     - 16 (83 and 36 on four odd pairs), 16 bits wide
+     - none
+
+Synthesis
+"""""""""
+
+Each transform was synthesized alone with the flow of ``make synth`` (``syn/synth.tcl`` with
+``BLY_TOP`` set to the module) and timed with ``syn/sta.tcl`` at 480 MHz and the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area
+     - worst setup slack
+   * - ``bly_fwd_xform``
+     - 387,019
+     - 53,763 um2, 26% in flops
+     - -187.9 ns
+   * - ``bly_inv_xform``
+     - 398,159
+     - 55,113 um2, 26% in flops
+     - -185.9 ns
+   * - ``bly_recon_fdct4``
+     - 8,370
+     - 1,104 um2
+     - -1.11 ns
+   * - ``bly_recon_idct4``
+     - 9,233
+     - 1,177 um2
+     - -0.78 ns
+
+The flow inserts no buffers, so the slack is set by fanout, not by logic depth. The worst paths of
+the transforms start at the valid and readout flops that enable whole register banks, with up to
+10,723 loads on one net and more than 100 ns on the first gate. In the 4-point kernels a shift
+amount drives every lane, and the 1.27 ns of its unbuffered inverter is most of the violation.
 
 Quantizer and dequantizer
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -192,9 +326,11 @@ substitutes sample by sample, not run by run.
      - result
    * - ``unit-xform``
      - kernel bounds against SciPy and the defining formulas, including 12-bit full scale through
-       the 16-point DST-VII; 450 forward and 810 inverse TUs over every size, MTS pair and bit
-       depth, with random and full-scale blocks, back to back and with 30% input gaps; 450 TUs
-       through the forward transform straight into the inverse transform
+       the 16-point DST-VII; 630 forward and 1,170 inverse TUs over every size, MTS pair and bit
+       depth, with random blocks, full-scale blocks and full-scale sign patterns of the basis
+       functions with the largest magnitude sums, back to back and with 30% input gaps; 630 TUs
+       through the forward transform straight into the inverse transform. The latency of every TU
+       is checked.
      - pass, latency 13 cycles
    * - ``unit-quant``
      - 1,728 beats over every QP of every bit depth and size, scalar and dependent with random Q1
@@ -211,7 +347,6 @@ Known limits:
 - ``bly_mip`` reads 64 weights per cycle, so a 16x16 MIP block occupies the table for 8 cycles.
   The search stage's plan of 48 weights per cycle is not supported.
 - The transforms are built for 16 lanes only.
-- The latencies above add up to 41 cycles from prediction to reconstruction for one 4x4
-  block, which exceeds the 20-cycle 4x4 loop of the reconstruct stage. Reconstruct needs a
-  shorter path for 4x4 blocks, which these modules do not offer yet.
-- No synthesis or timing run has been made on these modules.
+- The slack figures above come from netlists without buffering. They do not show whether the
+  logic of every stage fits 2.083 ns, which needs a run with fanout repair (``make pnr``) or
+  duplicated enable flops in the RTL.
