@@ -201,12 +201,13 @@ through a bound monitor.
 Transforms
 ^^^^^^^^^^
 
-Every product in a transform is an operand of its own width times an 8-bit kernel constant. DCT-II
-runs in even-odd form, where the butterflies come before the products and widen the operand by one
-bit per level. DST-VII and DCT-VIII share one set of constant multipliers. The forward DCT-VIII is
-the forward DST-VII of the reversed input with alternating output signs, and the inverse DCT-VIII is
-the inverse DST-VII of the input with alternating signs, reversed at the output. The operand widths
-and the multiplier count of each transform instance are listed with the transforms.
+Every product in a transform is an 8-bit kernel constant times a sample, a coefficient or a
+butterfly sum at its natural width. DCT-II runs in even-odd form, so the forward products of a
+13-bit residual are 14, 15 and 16 bits wide by butterfly level. DST-VII and DCT-VIII share one set of
+constant multipliers. The forward DCT-VIII is DST-VII applied to the reversed input with alternating
+output signs, and the inverse DCT-VIII is the inverse DST-VII of the input with alternating signs,
+reversed at the output. The multiplier count of each transform instance is listed with the
+transforms.
 
 Units
 -----
@@ -217,7 +218,7 @@ Units
    * - unit
      - top-level modules
    * - 1 input and row buffer
-     - ``bly_input`` (stream sinks, line and frame checks, row buffer, fetch, CTU buffer)
+     - ``bly_input`` (stream sinks, line and frame checks, row buffer, fetch and the row stream to the stage copies of the CTU buffer)
    * - 2 neighbor store
      - ``bly_line_store``
    * - 3 predictor, 4 MIP engine
