@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and saw only the
 requirements and the plan. They worked concrete cases through it and reported faults they could
-show. A second reading of the plan against the requirements added cases D1 to D5. Each finding
+show. A second reading of the plan against the requirements added cases D1 to D5. The move of
+the CTU-sized arrays into RAM was read the same way, against the requirements and the
+microarchitecture only, before its RTL was written, and gave cases S1 to S14. Each finding
 below was fixed in the plan or the specification. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -156,3 +158,96 @@ covers it, or says that it does not exist yet.
      - Reconstruct has a dedicated 4x4 loop of 18 cycles for DC and DCT-II. With the trellis it
        needs two cycles more than the window, which is open.
      - unit-recon, which fails a run if any block takes more than 20 cycles
+   * - S1
+     - In a fully split CTU the boundary registers hold (3, 7) and (7, 3) when block (4, 4) is
+       predicted, so its above-left corner (3, 3) is lost. The 8x8 CU at (8, 8) loses (7, 7) the same
+       way.
+     - high
+     - A 3x3 register keeps the bottom-right sample of every rebuilt 4x4 unit. The CTU top row and
+       left column take their corners from the line store and the held left column.
+     - unit-recon, which compares the corner, runs and availability of every luma TU with the
+       reference at its issue (a copy with the corner taken from the bottom-row register fails 19 of
+       24 CTUs)
+   * - S2
+     - The row above is loaded into the boundary register at count 0, but the line store output is
+       only valid from count 24, so every CTU with a row above predicts from zeros.
+     - high
+     - Blocks in the CTU top row read ``nbr_recon_above`` directly at count 24 or later.
+     - unit-recon and every top-level test, which decode each slice and compare the reconstruction
+   * - S3
+     - With entries given out as column modulo 4, at a width of five CTUs CTU 4 of row n and CTU 0 of
+       row n + 1 share entry 0, and fetch overwrites it while search reads it.
+     - medium
+     - The sequencer gives entries out by the count of fetch loads modulo 4, continuous across rows
+       and frames. The input checker asserts that fetch never writes an entry another stage holds.
+     - unit-input and the top-level tests corners and width_change
+   * - S4
+     - The reconstruct copy has one read port, but the fallback sums need three rows per cycle at
+       counts 0 to 7, and the 16x16 TU and the Cb TU both read at counts 29 to 32.
+     - medium
+     - The fallback reads rows 0 to 23 at counts 0 to 23, the port goes to the 4x4 loop, fallback,
+       chroma and luma in that order, and the luma TU engine issues at count 28 + 80 q.
+     - unit-recon and the recon checker, which asserts one reader per cycle
+   * - S5
+     - One prediction park cannot hold the 16x16 luma TU and the Cb TU, which park together from count
+       31 with two writes per cycle.
+     - medium
+     - Each lane has its own park: luma 16 beats, chroma 4, the 4x4 loop one block.
+     - unit-recon
+   * - S6
+     - A single 64-lane search copy of 9,216 bits would be a macro, and the write of a 16-sample row
+       would clobber the rest of a 64-sample word.
+     - medium
+     - The search copy is four plane maps split by ``y mod 4``, each bank in flops with one write per
+       cycle.
+     - unit-search, which checks every read and write shape of the copy against a plain array
+   * - S7
+     - The inverse DCT-VIII built as the reversed DST-VII with alternating output signs gives wrong
+       residuals. Only the forward identity holds.
+     - medium
+     - The inverse alternates the input signs, runs the inverse DST-VII and reverses the output.
+     - unit-xform, inverse TUs of every MTS pair with DCT-VIII
+   * - S8
+     - One 4x4 group read per cycle cannot also deliver the neighbour template two positions to the
+       right and below, and the two-cycle read latency lengthens the TU setup.
+     - medium
+     - The binarizer reads each group while the previous one is prepared, keeps the template edges in
+       registers and records each group's last position as rows are written.
+     - unit-ec, with the binarizer finish count unchanged (393 worst case), and the front-end checker
+   * - S9
+     - If decide measures distortion in the sample domain, its inverse-transform outputs need the
+       original and the prediction a second time while residual reads still run.
+     - medium
+     - Decide parks the original and predicted beats when they are first read and takes the distortion
+       from the park.
+     - unit-decide
+   * - S10
+     - The even-odd forward DCT-II multiplies butterfly sums, which are wider than the residual.
+     - low
+     - The widths are stated per butterfly level (14, 15 and 16 bits for a 13-bit residual).
+     - unit-xform
+   * - S11
+     - The unit chapters still described the flop CTU buffer, the whole-entry ports and the
+       observation port of reconstruct.
+     - low
+     - The chapters, checkers and tests follow the new storage. The testbench rebuilds the committed
+       CTU through a monitor.
+     - every top-level test, which compares each CTU with the decoder through the monitor
+   * - S12
+     - A left column of 384 bits written in 24 pieces needs a write mask that the wrappers do not
+       have.
+     - low
+     - The left column is kept one plane row per word.
+     - unit-mem
+   * - S13
+     - A candidate buffer of 5,040 bits in one array would be placed in a macro.
+     - low
+     - The two halves are two arrays of 2,520 bits each.
+     - unit-decide
+   * - S14
+     - Every plane bank holds fewer than 4,096 bits, so the copies are flops: about 57 kbit against 18
+       kbit before.
+     - low
+     - Stated in the microarchitecture. The read multiplexers are one bank deep instead of a whole CTU
+       wide.
+     - not measured on the whole design, because make synth has not completed
