@@ -308,7 +308,9 @@ the points hit and missed.
 Sign-off checks
 ---------------
 
-``make signoff`` runs three more checks after lint, elaboration and tests, and ``.ci/run`` calls it.
+``make signoff`` runs three more checks after lint, elaboration and tests. ``.ci/run`` runs only
+``make mutants`` of them until every unit and tool runs at the top level, and ``make formal`` and
+``make coverage`` are run before a landing that changes what they check.
 
 .. list-table::
    :header-rows: 1
@@ -337,8 +339,14 @@ These are deliberate test bugs. The lines of ``dv/mutants/mutants.tsv`` were dra
 ``dv/mutants/draw.sh`` with a fixed seed, 15 in control logic and 15 in datapath logic, and each
 fault is the first operator of a fixed list that fits its line. The table was written before any
 run. A row leaves it only if it does not build or its line is gone, and later draws only add
-rows. One row did not build and left the table, so 29 rows remain. A surviving fault needs a new
-test or an equivalence proof by eqy or mcy, and at most two may be waived with a reason.
+rows. One row did not build and left the first draw. When the CTU buffer moved into the stages
+and the transforms were rebuilt, five rows lost their lines (M02, M08, M21, M25 and M28) and
+left, rows whose lines only moved were renumbered, and a second draw
+(``dv/mutants/draw.sh beauly-mutants-2 4``) added eight rows, so 32 rows remain, 17 in control
+and 15 in datapath logic. A surviving fault needs a new test or an equivalence proof by eqy or
+mcy, and at most two may be waived with a reason in ``dv/mutants/waivers.tsv``. A survivor with a
+configuration in ``dv/mutants/eqy/`` is compared with the original by eqy in the same run, and
+only a completed proof counts. An undecided or failed proof leaves it a survivor.
 
 Known limits
 ------------

@@ -36,17 +36,23 @@ The register header for software is `sw/bly_venc_regs.h`.
 The RTL runs end to end with the first-release tool set:
 
 - both input streams with line and frame checks, the ping-pong row buffer and fetch with edge
-  replication,
+  replication, which sends each CTU row by row to the stages,
+- a banked copy of the CTU buffer in each of search, decide and reconstruct, so every stage reads a
+  row, a column, a 4x4 block or an 8x8 beat of the original in one access and no port carries a
+  whole CTU,
 - DC prediction, DCT-II at 4, 8 and 16 points and scalar quantization in search, decide and
   reconstruct, with the partition choice of 16x16, 8x8 and 4x4 CUs,
-- the closed-loop reconstruction with its dedicated 4x4 loop, the fallback beside it and the commit,
+- the closed-loop reconstruction from boundary registers, with its dedicated 4x4 loop, the
+  fallback beside it and the commit,
 - the binarizer, context store, arithmetic coder and byte packer,
 - rate control, the slot scheduler with cut and dropped slices, the registers with the shadow and
   pending banks, counters and interrupt.
 
-The predictor (planar, 33 angles, MIP), the DST-VII and DCT-VIII kernels and the dependent
-dequantizer are built and unit-tested, but the stages do not use them yet. The C encoder model and
-the C decoder cover the whole format, every tool included.
+The transforms multiply only by kernel constants at the operands' own widths, with DCT-II in
+even-odd form and one product set for DST-VII and DCT-VIII. The predictor (planar, 33 angles, MIP),
+the DST-VII and DCT-VIII kernels and the dependent dequantizer are built and unit-tested, but the
+stages do not use them yet. The C encoder model and the C decoder cover the whole format, every
+tool included.
 
 ## Building and testing
 
@@ -56,9 +62,17 @@ The test command is:
 make -k lint elab test
 ```
 
-`.ci/run` installs what the checks need and calls it. Other targets are `make formal`,
-`make coverage`, `make mutants`, `make synth` and `make pnr`. Each check leaves a log and a result
-under `build/results/` and the run closes with a line `N passed, N failed`.
+`.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
+whose own tests pass. It took @CI_TIME@ on @CI_CORES@ cores. Other targets are `make formal`,
+`make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
+top level. Each check leaves a log and a result under `build/results/` and the run closes with a
+line `N passed, N failed`.
+
+`make elab` reads the whole design with no black box, kept hierarchical until `check`, and every
+top-level unit on its own. `make synth` synthesizes each unit instanced in the top on its own at
+MAX_WIDTH 3840, with the transforms first and kept as black boxes in the stages, then the glue of
+the top, and times each unit netlist with OpenSTA at the slow corner before placement, on data
+pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst setup slack.
 
 ## Measured results
 
@@ -69,10 +83,40 @@ under `build/results/` and the run closes with a line `N passed, N failed`.
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
-| line and branch coverage of `rtl/` | 90% | lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
-| mutants killed | 30, at most two waived | 23 of 29 killed, 6 survive | `make mutants` |
+| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
+| mutants killed | 30, at most two waived | @MUTANTS@ | `make mutants` |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images | at least 95% | not measured | none yet |
 | mean RD cost against exhaustive search | within 4% | not measured on the RTL | none yet |
+
+Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `make synth` calls
+them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
+transforms were made unit by unit with the same scripts while `make synth` as a whole had not
+completed, and the decide and reconstruct figures have the transforms and the predictor as black
+boxes.
+
+| unit | cells | area | worst setup slack |
+| --- | --- | --- | --- |
+| bly_reset_sync | 6 | 1.4 | +1,269 ps |
+| bly_reg_file | 7,373 | 1,056 | +427 ps |
+| bly_frame_ctx | 1,544 | 227 | +572 ps |
+| bly_seq | 3,544 | 489 | +709 ps |
+| bly_rate_ctrl | 2,176 | 262 | +38 ps |
+| bly_slot_sched | 3,544 | 465 | +579 ps |
+| bly_slice_buffer | 996 | 26,946 | +1,084 ps |
+| bly_line_store | 19,091 | 8,411 | +1,142 ps |
+| bly_ec_ctx_store | 56,372 | 7,799 | +47 ps |
+| bly_ec_coder | 17,327 | 3,121 | +334 ps |
+| bly_ec_front | 92,265 | 11,877 | -9.38 ns |
+| bly_input | 17,084 | 2,516 | -2.43 ns |
+| bly_search_stage | 176,514 | 25,438 | -14.5 ns |
+| bly_decide_stage, without transforms and predictor | 171,215 | 24,842 | -66.9 ns |
+| bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
+| bly_fwd_xform | 387,019 | 53,763 | -187.9 ns |
+| bly_inv_xform | 398,159 | 55,113 | -185.9 ns |
+| whole design | not run | | |
+
+The input unit was about 157,600 cells before its CTU buffer moved into the stages.
 
 ## Known issues
 
@@ -86,32 +130,37 @@ failing CI while they are still counted as failed.
 - The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
-- `make synth` has not completed on the full design. Yosys was killed out of memory. The input
-  unit alone synthesizes to about 162,000 cells at 3840 wide (`BLY_TOP=bly_input make synth`),
-  most of it the CTU buffer held in flops, and each transform is built from 512 general
-  multipliers.
-- `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the line store
-  alone at 1280 wide (not a make target) passed placement, clock tree and global route with +776 ps
-  of setup slack, and detailed routing was stopped after one hour. That was the second layout
-  attempt, so the miss stands with this figure.
-  Timing at 480 MHz is closed nowhere, and the gate-level check from X in Icarus has not been run.
-- `make elab` checks each unit on its own and the top with the units as black boxes, because the
-  whole flattened design needs more than 13 GB in Yosys. A combinational path through two units is
-  not checked by Yosys. An unfinished flattened run printed "Couldn't topologically sort cells" for
-  the top, which has not been traced.
-- Branch coverage is 88.2% against 90%, mostly in the predictor, search and transforms, whose
-  unused modes the stages never reach, and 11 of the 22 cover points of the test plan have no
-  recording in the testbench yet (`make coverage`).
-- Six mutants survive (`make mutants`). M09, M10 and M24 were shown equivalent by eqy in a run
-  whose configuration is not committed yet, M14 is equivalent by reasoning and its eqy run did not
-  finish, and M05 and M11 change reset values that are overwritten before any read.
+- Timing at 480 MHz is not closed. The control, scheduling, line store and coder units meet it
+  before placement. The input unit, the entropy front end, the three stages and the transforms
+  miss by 2 to 190 ns, and every worst path read so far starts at a valid, count or read-address
+  flop whose net drives thousands of loads, which the synthesis flow does not buffer. In the
+  search stage the read address of the copy and of the prediction store comes through a gate with
+  7.4 ns on such a net, in reconstruct a net of 9,225 loads starts at the decision record, and in
+  the transforms the valid, readout and shift-amount flops drive up to 10,723 loads. The fix is to
+  register each read request one cycle earlier and duplicate the wide enables, which has not been
+  made. These figures are the second attempt for the control units and the first for the stages.
+- `make synth` has not completed on the whole design. Each transform maps to about 390,000 cells
+  with 439 constant products and 256 narrow 16 x 8 multipliers, and its run takes more than 40
+  minutes, so the whole-design area is not measured.
+- `make elab` does not pass `elab-top`, the whole design with no black box: @ELAB@
+- `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
+  coder alone at 1280 wide (not a make target) passed placement, clock tree and global route with
+  18,657 cells and +51 ps of setup slack, and detailed routing was killed out of memory at 10%
+  while other builds shared the machine. The earlier run on the line store stopped in detailed
+  routing after one hour. The gate-level check from X in Icarus has not been run.
+- The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
+  18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
+- Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
+  against 90%, and 11 of the 22 cover points of the test plan had no recording (`make coverage`).
+- @MUTANT_ISSUE@
 - Slot fill and the RD cost against exhaustive search are not measured on the RTL, and no make
   target measures them yet. A first look with the C model's front end (`-x`) showed its coarse
   angle search missing the angles that the exhaustive search picks on a gradient image, so the RD
   target is at risk once angular prediction is in.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
-- The testbench does not overrun the row buffer. Every test paces its input at one row period or
-  slower.
 - The commit deadline of the binarizer is shown only for the CTUs of the unit tests.
 - The overrun margin at 4K30 is about 400 cycles, so a row start delayed by more than that closes
   the frame as short.
+- Building the top-level testbench takes about 7 minutes on an idle 8-core machine and more than
+  30 minutes on a loaded one, most of it one generated C++ file of the test sequences and the
+  row-pass products.
