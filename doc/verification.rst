@@ -47,15 +47,14 @@ through ``proc`` and ``opt_clean``, which then work on one module at a time, and
 for ``check``. The same passes on a design that ``read_slang`` flattens while reading need more
 memory: ``proc`` alone reached 9 GB that way before it was killed. The top-level units are the
 modules instanced in ``rtl/bly_venc_top.sv``, which the Makefile reads from the file, so a new unit
-is checked without a change to the Makefile. Every unit is also checked on its own after ``opt -fast``, with the
-transforms inside the stages as black boxes and the two transforms by themselves. ``ELAB_JOBS``
-(2 by default) sets how many checks run at once.
+is checked without a change to the Makefile. Every unit is also checked on its own after
+``opt -fast``, with the transforms inside the stages as black boxes and the two transforms by
+themselves. ``ELAB_JOBS`` (2 by default) sets how many checks run at once.
 
-``elab-top`` does not pass yet. On the design with the CTU buffer in flops and the transforms
-built from general multipliers, it read and cleaned the hierarchy within 3.5 GB in about 12
-minutes, then reached 8.6 GB in ``flatten`` and ``check`` and was killed out of memory after 25
-minutes on a shared machine. It is listed in ``dv/tests/known_issues.txt`` until those arrays move
-into RAM.
+``elab-top`` passes in about 7 minutes on 8 cores once the CTU buffer sits in the stage copies and
+the transforms multiply by constants. Its peak memory was not measured. With the CTU buffer in
+flops and general multipliers it reached 8.6 GB in ``flatten`` and ``check`` and was killed out of
+memory.
 
 Yosys prints "Couldn't topologically sort cells" when a word-level cell loop is found while
 optimizing. The one it printed for the top came from two variables declared inside case arms of

@@ -63,7 +63,7 @@ make -k lint elab test
 ```
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
-whose own tests pass. It took @CI_TIME@ on @CI_CORES@ cores. Other targets are `make formal`,
+whose own tests pass. It took 31.5 minutes on 8 cores. Other targets are `make formal`,
 `make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
 top level. Each check leaves a log and a result under `build/results/` and the run closes with a
 line `N passed, N failed`.
@@ -82,9 +82,10 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
+| whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
-| mutants killed | 30, at most two waived | @MUTANTS@ | `make mutants` |
+| mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 4 survive (M10, M14, M24, M38) | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images | at least 95% | not measured | none yet |
 | mean RD cost against exhaustive search | within 4% | not measured on the RTL | none yet |
@@ -142,7 +143,6 @@ failing CI while they are still counted as failed.
 - `make synth` has not completed on the whole design. Each transform maps to about 390,000 cells
   with 439 constant products and 256 narrow 16 x 8 multipliers, and its run takes more than 40
   minutes, so the whole-design area is not measured.
-- `make elab` does not pass `elab-top`, the whole design with no black box: @ELAB@
 - `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
   coder alone at 1280 wide (not a make target) passed placement, clock tree and global route with
   18,657 cells and +51 ps of setup slack, and detailed routing was killed out of memory at 10%
@@ -152,7 +152,12 @@ failing CI while they are still counted as failed.
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
   against 90%, and 11 of the 22 cover points of the test plan had no recording (`make coverage`).
-- @MUTANT_ISSUE@
+- Four mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
+  has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
+  configuration for M14 hits a partition conflict, so neither is committed. M38 survives because
+  no test ends a chroma line while chroma waits in its lead window, where the `NO_SOF_LINE` count
+  depends on the frame being 4:2:0 or 4:0:0. M05 and M11 are waived with their reasons in
+  `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run.
 - Slot fill and the RD cost against exhaustive search are not measured on the RTL, and no make
   target measures them yet. A first look with the C model's front end (`-x`) showed its coarse
   angle search missing the angles that the exhaustive search picks on a gradient image, so the RD
