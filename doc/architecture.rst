@@ -303,11 +303,11 @@ counts of the named stage.
      - each stage, line store
      - ``bly_slot_t``
      - token, start pulse, busy and count of each stage
-   * - ``<stage>_ctubuf_read``, ``ctubuf_<stage>_samples``
-     - search, decide, reconstruct; input (CTU buffer)
-     - input (CTU buffer); the stage
-     - ``bly_plane_read_t``, 16 or 64 samples
-     - a read of the stage's copy of the entry named by its token, data two cycles later
+   * - ``fetch_stage_row_valid``, ``fetch_stage_row``
+     - input (fetch)
+     - search, decide, reconstruct
+     - ``bly_ctu_row_t``
+     - one row of a CTU buffer entry per cycle, written into each stage's own copy
    * - ``nbr_search_above``, ``nbr_decide_above``, ``nbr_recon_above``
      - line store
      - search, decide, reconstruct
