@@ -56,15 +56,6 @@ module bly_decide_cost
   endfunction
 
   // SNAPSHOT COSTS
-  logic [LUMA_CLASSES-1:0][BIN_COST_W-1:0] cost_sig0;
-  logic [LUMA_CLASSES-1:0][BIN_COST_W-1:0] cost_sig1;
-  logic [1:0][BIN_COST_W-1:0] cost_gt1;
-  logic [1:0][BIN_COST_W-1:0] cost_par;
-  logic [1:0][BIN_COST_W-1:0] cost_gt3;
-  logic [2:0][BIN_COST_W-1:0] cost_cbf0;
-  logic [2:0][BIN_COST_W-1:0] cost_cbf1;
-  logic [1:0][BIN_COST_W-1:0] cost_split16;
-  logic [1:0][BIN_COST_W-1:0] cost_split8;
   logic [LAMBDA_W-1:0] lambda;
 
   // The snapshot is sampled once, at count 0, so that every rate of the CTU uses the same states
@@ -82,6 +73,7 @@ module bly_decide_cost
   } snapshot_costs_t;
 
   snapshot_costs_t snapshot_costs;
+  snapshot_costs_t costs_q;
 
   always_comb begin
     for (int position_class = 0; position_class < LUMA_CLASSES; position_class++) begin
@@ -112,40 +104,32 @@ module bly_decide_cost
 
   always_ff @(posedge clk) begin
     if (slot_start) begin
-      cost_sig0    <= snapshot_costs.sig0;
-      cost_sig1    <= snapshot_costs.sig1;
-      cost_gt1     <= snapshot_costs.gt1;
-      cost_par     <= snapshot_costs.par;
-      cost_gt3     <= snapshot_costs.gt3;
-      cost_cbf0    <= snapshot_costs.cbf0;
-      cost_cbf1    <= snapshot_costs.cbf1;
-      cost_split16 <= snapshot_costs.split16;
-      cost_split8  <= snapshot_costs.split8;
-      lambda       <= decide_lambda(seq_decide_slot.token.qp);
+      costs_q <= snapshot_costs;
+      lambda  <= decide_lambda(seq_decide_slot.token.qp);
     end
   end
 
-  assign cost_rate_sig0 = cost_sig0;
-  assign cost_rate_sig1 = cost_sig1;
-  assign cost_rate_cbf0 = cost_cbf0;
-  assign cost_rate_cbf1 = cost_cbf1;
+  assign cost_rate_sig0 = costs_q.sig0;
+  assign cost_rate_sig1 = costs_q.sig1;
+  assign cost_rate_cbf0 = costs_q.cbf0;
+  assign cost_rate_cbf1 = costs_q.cbf1;
 
   // RATE TERMS OF STATE 0
   always_ff @(posedge clk) begin
     if (at_count(slot_active, count, 1)) begin
       for (int position_class = 0; position_class < LUMA_CLASSES; position_class++) begin
         logic [RHO_W-1:0] significant;
-        significant = RHO_W'(cost_sig1[position_class]) + RHO_W'(16);
-        cost_rate_rho0[position_class][0] <= RHO_W'(cost_sig0[position_class]);
-        cost_rate_rho0[position_class][1] <= significant + RHO_W'(cost_gt1[0]);
-        cost_rate_rho0[position_class][2] <= significant + RHO_W'(cost_gt1[1]) +
-            RHO_W'(cost_par[0]) + RHO_W'(cost_gt3[0]);
-        cost_rate_rho0[position_class][3] <= significant + RHO_W'(cost_gt1[1]) +
-            RHO_W'(cost_par[1]) + RHO_W'(cost_gt3[0]);
-        cost_rate_rho0[position_class][4] <= significant + RHO_W'(cost_gt1[1]) +
-            RHO_W'(cost_par[0]) + RHO_W'(cost_gt3[1]);
-        cost_rate_rho0[position_class][5] <= significant + RHO_W'(cost_gt1[1]) +
-            RHO_W'(cost_par[1]) + RHO_W'(cost_gt3[1]);
+        significant = RHO_W'(costs_q.sig1[position_class]) + RHO_W'(16);
+        cost_rate_rho0[position_class][0] <= RHO_W'(costs_q.sig0[position_class]);
+        cost_rate_rho0[position_class][1] <= significant + RHO_W'(costs_q.gt1[0]);
+        cost_rate_rho0[position_class][2] <= significant + RHO_W'(costs_q.gt1[1]) +
+            RHO_W'(costs_q.par[0]) + RHO_W'(costs_q.gt3[0]);
+        cost_rate_rho0[position_class][3] <= significant + RHO_W'(costs_q.gt1[1]) +
+            RHO_W'(costs_q.par[1]) + RHO_W'(costs_q.gt3[0]);
+        cost_rate_rho0[position_class][4] <= significant + RHO_W'(costs_q.gt1[1]) +
+            RHO_W'(costs_q.par[0]) + RHO_W'(costs_q.gt3[1]);
+        cost_rate_rho0[position_class][5] <= significant + RHO_W'(costs_q.gt1[1]) +
+            RHO_W'(costs_q.par[1]) + RHO_W'(costs_q.gt3[1]);
       end
     end
   end
@@ -157,8 +141,8 @@ module bly_decide_cost
   always_ff @(posedge clk) begin
     if (at_count(slot_active, count, 2)) begin
       for (int bin = 0; bin < 2; bin++) begin
-        split16_cost[bin] <= BLOCK_COST_W'(lambda) * BLOCK_COST_W'(cost_split16[bin]);
-        split8_cost[bin]  <= BLOCK_COST_W'(lambda) * BLOCK_COST_W'(cost_split8[bin]);
+        split16_cost[bin] <= BLOCK_COST_W'(lambda) * BLOCK_COST_W'(costs_q.split16[bin]);
+        split8_cost[bin]  <= BLOCK_COST_W'(lambda) * BLOCK_COST_W'(costs_q.split8[bin]);
       end
     end
   end
