@@ -22,14 +22,18 @@ rtl/decide/bly_decide_residual.sv
 rtl/decide/bly_decide_stage.sv
 rtl/decide/bly_decision_buffer.sv
 rtl/ec/bly_ec_binarizer.sv
+rtl/ec/bly_ec_bin_output.sv
 rtl/ec/bly_ec_coder.sv
 rtl/ec/bly_ec_coef_buf.sv
 rtl/ec/bly_ec_commit.sv
 rtl/ec/bly_ec_ctx_store.sv
+rtl/ec/bly_ec_cu_syntax.sv
 rtl/ec/bly_ec_front.sv
+rtl/ec/bly_ec_group_bins.sv
 rtl/ec/bly_ec_group_prep.sv
 rtl/ec/bly_ec_grouper.sv
 rtl/ec/bly_ec_packer.sv
+rtl/ec/bly_ec_tu_head.sv
 rtl/input/bly_fetch.sv
 rtl/input/bly_input.sv
 rtl/input/bly_input_frame.sv
