@@ -16,6 +16,8 @@ module bly_ec_front_checker
     input logic        [ GROUP_COUNT_W-1:0] grouper_commit_groups,
     input logic                             grouper_queue_room,
     input logic                             grouper_commit_done,
+    input logic                             grouper_commit_overflow,
+    input logic                             commit_bound_over,
     input logic                             coef_read,
     input bly_comp_e                        coef_read_comp,
     input logic        [               3:0] coef_read_group,
@@ -83,8 +85,15 @@ module bly_ec_front_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       front_code_wr_valid |-> front_code_wr_addr[BIN_BUF_ADDR_W-1] == commit_slot_half);
 
-  // The schedule is met when the binarizer is done before the commit; a miss is a fallback
-  // the encoder model does not make, so it is covered rather than asserted.
+  // BINARIZER DEADLINE
+  // The binarizer must be done at the commit check unless the CTU already falls back whatever
+  // its remaining bins. The record overflow is sticky and the bound sums only grow, so either one
+  // seen early decides the fallback the encoder model makes as well.
+  a_binarizer_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_recon_slot.busy && seq_recon_slot.count == SLOT_COUNT_W'(COMMIT_COUNT - 1) |->
+      grouper_commit_done || grouper_commit_overflow || commit_bound_over);
+
   c_binarizer_late :
   cover property (@(posedge clk) disable iff (!rst_n)
       ec_recon_commit_valid && !grouper_commit_done);
@@ -103,6 +112,8 @@ bind bly_ec_front bly_ec_front_checker u_checker (
     .grouper_commit_groups(grouper_commit_groups),
     .grouper_queue_room(int'(u_grouper.queue_used) + int'(u_grouper.close_count) <= RECORD_QUEUE_DEPTH),
     .grouper_commit_done(grouper_commit_done),
+    .grouper_commit_overflow(grouper_commit_overflow),
+    .commit_bound_over($signed({2'b00, u_commit.normal_bound}) > u_commit.margin),
     .coef_read(binarizer_coef_read),
     .coef_read_comp(binarizer_coef_comp),
     .coef_read_group({binarizer_coef_read_group_y, binarizer_coef_read_group_x}),
