@@ -66,38 +66,40 @@ module bly_ec_binarizer
   assign active = seq_recon_slot.busy && (seq_recon_slot.count < SLOT_COUNT_W'(COMMIT_COUNT - 1));
 
   // REGISTERS
-  state_e                                    state;
-  logic      [            3:0]               cu_block;
-  bly_comp_e                                 tu_comp;
-  logic      [            3:0]               tu_block;
-  logic                                      tu_cbf;
-  logic      [            3:0]               tu_last_group;
-  logic      [            3:0]               tu_last_pos;
-  logic      [            3:0]               tu_last_x;
-  logic      [            3:0]               tu_last_y;
-  logic      [            6:0]               walk_index;
-  logic      [            4:0]               walk_position;
-  logic      [            3:0]               group;
-  logic      [            1:0]               dq_state;
-  logic                                      bypass_mode;
-  logic      [CTX_COUNT_W-1:0]               ctx_bins;
-  logic      [     BLOCKS-1:0]               luma_ready;
-  logic                                      cb_ready;
-  logic                                      cr_ready;
+  state_e state;
+  logic [3:0] cu_block;
+  bly_comp_e tu_comp;
+  logic [3:0] tu_block;
+  logic tu_cbf;
+  logic [3:0] tu_last_group;
+  logic [3:0] group_start;  // scan position of the group's first level
+  logic group_last;  // the group is the TU's last
+  logic group_zero;
+  logic [3:0] tu_last_x;
+  logic [3:0] tu_last_y;
+  logic [6:0] walk_index;
+  logic [4:0] walk_position;
+  logic [3:0] group;
+  logic [1:0] dq_state;
+  logic bypass_mode;
+  logic [CTX_COUNT_W-1:0] ctx_bins;
+  logic [BLOCKS-1:0] luma_ready;
+  logic cb_ready;
+  logic cr_ready;
 
   // PREDICTION SYNTAX
-  logic                                      cu_sequencer_qp_coded;
-  code_t                                     cu_sequencer_qp_code;
-  logic      [            3:0]               cu_sequencer_mode_count;
-  logic      [            1:0][CTX_ID_W-1:0] cu_sequencer_mode_ctx_id;
-  logic      [            1:0]               cu_sequencer_mode_ctx_bin;
-  code_t                                     cu_sequencer_mode_code;
-  logic      [            3:0]               cu_sequencer_next;
-  logic                                      cu_sequencer_last;
-  logic      [            1:0]               cu_sequencer_tu_size;
-  logic      [            3:0]               cu_sequencer_tu_next;
-  logic                                      cu_sequencer_tu_last;
-  logic      [  RESERVE_W-1:0]               cu_sequencer_reserve;
+  logic cu_sequencer_qp_coded;
+  code_t cu_sequencer_qp_code;
+  logic [3:0] cu_sequencer_mode_count;
+  logic [1:0][CTX_ID_W-1:0] cu_sequencer_mode_ctx_id;
+  logic [1:0] cu_sequencer_mode_ctx_bin;
+  code_t cu_sequencer_mode_code;
+  logic [3:0] cu_sequencer_next;
+  logic cu_sequencer_last;
+  logic [1:0] cu_sequencer_tu_size;
+  logic [3:0] cu_sequencer_tu_next;
+  logic cu_sequencer_tu_last;
+  logic [RESERVE_W-1:0] cu_sequencer_reserve;
 
   bly_ec_cu_syntax u_cu_syntax (
       .clk                      (clk),
@@ -144,6 +146,18 @@ module bly_ec_binarizer
     group_reserve = tu_chroma ? RESERVE_W'(GROUP_RESERVE_CHROMA) :
         (tu_size == 2'd1) ? RESERVE_W'(GROUP_RESERVE_LUMA8) :
         (tu_size == 2'd2) ? RESERVE_W'(GROUP_RESERVE_LUMA16) : '0;
+  end
+
+  // The reserve is taken from a register. A TU starts at least two cycles before its first group
+  // is prepared, so the register always holds the reserve of the current TU by then.
+  logic [RESERVE_W-1:0] tu_reserve_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tu_reserve_q <= '0;
+    end else begin
+      tu_reserve_q <= cu_sequencer_reserve + group_reserve;
+    end
   end
 
   // TU GROUP FLAGS AND LAST GROUP
@@ -228,13 +242,14 @@ module bly_ec_binarizer
       .tu_group_x0                (tu_group_x0),
       .tu_group_y0                (tu_group_y0),
       .tu_group_nonzero           (tu_group_nonzero),
-      .tu_last_group              (tu_last_group),
-      .tu_last_pos                (tu_last_pos),
+      .group_last                 (group_last),
+      .group_zero                 (group_zero),
+      .group_start                (group_start),
       .group                      (group),
       .dq_state                   (dq_state),
       .bypass_mode                (bypass_mode),
       .ctx_bins                   (ctx_bins),
-      .reserve                    (cu_sequencer_reserve + group_reserve),
+      .reserve                    (tu_reserve_q),
       .luma_nonzero               (coef_binarizer_luma_nonzero),
       .cb_nonzero                 (coef_binarizer_cb_nonzero),
       .cr_nonzero                 (coef_binarizer_cr_nonzero),
@@ -295,7 +310,7 @@ module bly_ec_binarizer
   assign binarizer_coef_tu_start = active && state == ST_TU_WAIT && tu_ready;
   assign binarizer_coef_take = active && state == ST_CG_PREP;
   assign binarizer_coef_read = (binarizer_coef_tu_start && cbf_found) ||
-                               (binarizer_coef_take && group != '0);
+                               (binarizer_coef_take && !group_zero);
   assign read_group = (state == ST_TU_WAIT) ? last_group_found : group - 4'd1;
   assign read_position = group_position(tu_size, read_group);
   assign binarizer_coef_read_group_x = tu_group_x0 + read_position[1:0];
@@ -484,7 +499,7 @@ module bly_ec_binarizer
 
     // next group of the TU, or the next TU once group 0 or a zero cbf is done
     if (group_done) begin
-      if (group == '0 || !tu_cbf) begin
+      if (group_zero || !tu_cbf) begin
         walk_done = 1'b1;
         if (tu_comp == COMP_Y && cu_sequencer_tu_last) state_next = ST_FINISH;
         else state_next = ST_TU_WAIT;
@@ -503,7 +518,9 @@ module bly_ec_binarizer
       tu_block      <= '0;
       tu_cbf        <= 1'b0;
       tu_last_group <= '0;
-      tu_last_pos   <= '0;
+      group_start   <= '0;
+      group_last    <= 1'b0;
+      group_zero    <= 1'b0;
       tu_last_x     <= '0;
       tu_last_y     <= '0;
       walk_index    <= '0;
@@ -531,12 +548,14 @@ module bly_ec_binarizer
         tu_cbf        <= cbf_found;
         tu_last_group <= last_group_found;
         group         <= last_group_found;
+        group_last    <= 1'b1;
+        group_zero    <= (last_group_found == '0);
         dq_state      <= '0;
       end
       if (state == ST_TU_LAST) begin
         logic [3:0] position;
         position = group_position(tu_size, tu_last_group);
-        tu_last_pos <= coef_binarizer_last_pos;
+        group_start <= coef_binarizer_last_pos;
         tu_last_x   <= {position[1:0], SCAN4_X[coef_binarizer_last_pos]};
         tu_last_y   <= {position[3:2], SCAN4_Y[coef_binarizer_last_pos]};
       end
@@ -544,7 +563,12 @@ module bly_ec_binarizer
         if (groups_sequencer_coded && !groups_sequencer_flag_mode) bypass_mode <= 1'b1;
         if (groups_sequencer_coded) dq_state <= groups_sequencer_state;
       end
-      if (group_done && !walk_done) group <= group - 4'd1;
+      if (group_done && !walk_done) begin
+        group       <= group - 4'd1;
+        group_start <= 4'd15;
+        group_last  <= 1'b0;
+        group_zero  <= (group == 4'd1);
+      end
       if (walk_done) begin
         case (tu_comp)
           COMP_CB: begin

@@ -35,35 +35,36 @@ module bly_ec_cu_syntax
 );
 
   // PARTITION
-  logic                   split16;
-  logic [       3:0]      split8;
+  // The decision is stable from count 0 and its CUs are first read at count 3, so the partition
+  // is decoded into registers.
   logic [BLOCKS-1:0]      cu_start;
   logic [BLOCKS-1:0][1:0] cu_size;  // log2 size less 2
-  logic [BLOCKS-1:0][3:0] cu_cover;
   logic [BLOCKS-1:0][5:0] block_mode;
 
-  assign split16 = decide_recon_decision.split16;
-  assign split8  = decide_recon_decision.split8;
-
-  always_comb begin
-    for (int block = 0; block < BLOCKS; block++) begin
-      if (!split16) begin
-        cu_start[block] = (block == 0);
-        cu_size[block]  = 2'd2;
-        cu_cover[block] = 4'd0;
-      end else if (!split8[block>>2]) begin
-        cu_start[block] = (block[1:0] == 2'd0);
-        cu_size[block]  = 2'd1;
-        cu_cover[block] = 4'(block & 12);
-      end else begin
-        cu_start[block] = 1'b1;
-        cu_size[block]  = 2'd0;
-        cu_cover[block] = 4'(block);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cu_start   <= '0;
+      cu_size    <= '0;
+      block_mode <= '0;
+    end else begin
+      for (int block = 0; block < BLOCKS; block++) begin
+        logic [3:0] first_block;
+        if (!decide_recon_decision.split16) begin
+          cu_start[block] <= (block == 0);
+          cu_size[block]  <= 2'd2;
+          first_block = 4'd0;
+        end else if (!decide_recon_decision.split8[block>>2]) begin
+          cu_start[block] <= (block[1:0] == 2'd0);
+          cu_size[block]  <= 2'd1;
+          first_block = 4'(block & 12);
+        end else begin
+          cu_start[block] <= 1'b1;
+          cu_size[block]  <= 2'd0;
+          first_block = 4'(block);
+        end
+        block_mode[block] <= decide_recon_decision.luma_mode[first_block].mip ? MODE_PLANAR :
+            decide_recon_decision.luma_mode[first_block].index;
       end
-    end
-    for (int block = 0; block < BLOCKS; block++) begin
-      block_mode[block] = decide_recon_decision.luma_mode[cu_cover[block]].mip ? MODE_PLANAR :
-          decide_recon_decision.luma_mode[cu_cover[block]].index;
     end
   end
 

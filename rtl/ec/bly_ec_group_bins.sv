@@ -11,8 +11,9 @@ module bly_ec_group_bins
     input logic [1:0] tu_group_x0,
     input logic [1:0] tu_group_y0,
     input logic [GROUPS_LUMA-1:0] tu_group_nonzero,
-    input logic [3:0] tu_last_group,
-    input logic [3:0] tu_last_pos,
+    input logic group_last,
+    input logic group_zero,
+    input logic [3:0] group_start,
     input logic [3:0] group,
     input logic [1:0] dq_state,
     input logic bypass_mode,
@@ -54,9 +55,10 @@ module bly_ec_group_bins
       .tu_group_x0     (tu_group_x0),
       .tu_group_y0     (tu_group_y0),
       .tu_group_nonzero(tu_group_nonzero),
-      .tu_last_group   (tu_last_group),
-      .tu_last_pos     (tu_last_pos),
       .group           (group),
+      .group_last      (group_last),
+      .group_zero      (group_zero),
+      .group_start     (group_start),
       .dq_state        (dq_state),
       .bypass_mode     (bypass_mode),
       .ctx_bins        (ctx_bins),
@@ -122,17 +124,21 @@ module bly_ec_group_bins
     end
   end
 
-  function automatic code_t group_code(input logic [4:0] entry);
-    if (entry == 5'(GROUP_POSITIONS)) begin
-      return fixed_code(cg.sign_bits >> (5'd16 - cg.sign_count), int'(cg.sign_count));
+  // Every entry's code is formed from the register, so that only the selection follows the walk.
+  code_t [GROUP_POSITIONS:0] entry_code;
+
+  always_comb begin
+    for (int entry = 0; entry < GROUP_POSITIONS; entry++) begin
+      entry_code[entry] = rice_code(cg.code_value[entry], cg.code_rice[entry]);
     end
-    return rice_code(cg.code_value[entry[3:0]], cg.code_rice[entry[3:0]]);
-  endfunction
+    entry_code[GROUP_POSITIONS] =
+        fixed_code(cg.sign_bits >> (5'd16 - cg.sign_count), int'(cg.sign_count));
+  end
 
   assign groups_sequencer_code_found = code_found[0];
   assign groups_sequencer_code_count = code_found[1] ? 2'd2 : {1'b0, code_found[0]};
-  assign groups_sequencer_code[0]    = group_code(code_slot[0]);
-  assign groups_sequencer_code[1]    = group_code(code_slot[1]);
+  assign groups_sequencer_code[0]    = entry_code[code_slot[0]];
+  assign groups_sequencer_code[1]    = entry_code[code_slot[1]];
   assign groups_sequencer_code_next  = (code_found[1] ? code_slot[1] : code_slot[0]) + 5'd1;
   assign groups_sequencer_code_final = !code_found[1] || code_slot[1] == 5'(GROUP_POSITIONS);
 

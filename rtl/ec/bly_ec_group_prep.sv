@@ -5,24 +5,25 @@ module bly_ec_group_prep
   import bly_ec_bin_pkg::*;
   import bly_ec_tables_pkg::*;
 (
-    input  logic                                                             frame_dq_en,
-    input  bly_comp_e                                                        tu_comp,
-    input  logic           [              1:0]                               tu_size,
-    input  logic           [              1:0]                               tu_group_x0,
-    input  logic           [              1:0]                               tu_group_y0,
-    input  logic           [  GROUPS_LUMA-1:0]                               tu_group_nonzero,
-    input  logic           [              3:0]                               tu_last_group,
-    input  logic           [              3:0]                               tu_last_pos,
-    input  logic           [              3:0]                               group,
-    input  logic           [              1:0]                               dq_state,
-    input  logic                                                             bypass_mode,
-    input  logic           [  CTX_COUNT_W-1:0]                               ctx_bins,
-    input  logic           [    RESERVE_W-1:0]                               reserve,
-    input  logic           [  GROUPS_LUMA-1:0]                               luma_nonzero,
-    input  logic           [GROUPS_CHROMA-1:0]                               cb_nonzero,
-    input  logic           [GROUPS_CHROMA-1:0]                               cr_nonzero,
-    input  logic signed    [  WINDOW_SIZE-1:0][WINDOW_SIZE-1:0][LEVEL_W-1:0] window,
-    output ec_group_prep_t                                                   prep
+    input logic frame_dq_en,
+    input bly_comp_e tu_comp,
+    input logic [1:0] tu_size,
+    input logic [1:0] tu_group_x0,
+    input logic [1:0] tu_group_y0,
+    input logic [GROUPS_LUMA-1:0] tu_group_nonzero,
+    input logic [3:0] group,
+    input logic group_last,
+    input logic group_zero,
+    input logic [3:0] group_start,  // scan position of its first level
+    input logic [1:0] dq_state,
+    input logic bypass_mode,
+    input logic [CTX_COUNT_W-1:0] ctx_bins,
+    input logic [RESERVE_W-1:0] reserve,
+    input logic [GROUPS_LUMA-1:0] luma_nonzero,
+    input logic [GROUPS_CHROMA-1:0] cb_nonzero,
+    input logic [GROUPS_CHROMA-1:0] cr_nonzero,
+    input logic signed [WINDOW_SIZE-1:0][WINDOW_SIZE-1:0][LEVEL_W-1:0] window,
+    output ec_group_prep_t prep
 );
 
   typedef logic [CTX_ID_W-1:0] ctx_id_t;
@@ -46,9 +47,9 @@ module bly_ec_group_prep
     logic [3:0] group_xy;
 
     group_xy = group_position(tu_size, group);
-    prep.middle = (group != tu_last_group) && (group != 4'd0);
+    prep.middle = !group_last && !group_zero;
     prep.coded = !prep.middle || tu_group_nonzero[group];
-    start_position = (group == tu_last_group) ? tu_last_pos : 4'd15;
+    start_position = group_start;
     prep.positions = 5'(start_position) + 5'd1;
     right_nonzero = (group_xy[1:0] < tu_side_m1) && group_nonzero(
       tu_comp,
@@ -105,7 +106,7 @@ module bly_ec_group_prep
       tu_y = 5'({group_xy[3:2], 2'b00}) + 5'(y);
       tu_extent = 5'(4) << tu_size;
       valid = (5'(step) < prep.positions);
-      last_here = (group == tu_last_group) && (step == 0);
+      last_here = group_last && (step == 0);
       level_negative = window[y][x][LEVEL_W-1];
       magnitude = level_negative ? magnitude_t'(-window[y][x]) : magnitude_t'(window[y][x]);
 

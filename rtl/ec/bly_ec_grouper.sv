@@ -51,17 +51,14 @@ module bly_ec_grouper
   end
 
   // BOUND AND COUNTS
-  logic [UNIT_CTX_BINS-1:0][7:0] bin_bound;
-  logic [  BOUND_SUM_W-1:0]      unit_bound;
+  // The state lookup of a unit and its sum take a stage each. The sum is still complete a cycle
+  // before the done flag that the commit reads with it.
+  logic [UNIT_CTX_BINS-1:0][7:0] bin_bound_s1;
+  logic                          bound_valid_s1;
+  logic [  BOUND_SUM_W-1:0]      unit_bound_s1;
 
   always_comb begin
-    unit_bound = '0;
     for (int bin = 0; bin < UNIT_CTX_BINS; bin++) begin
-      logic [CTX_STATE_W-1:0] state;
-      state = store_front_states[unit.ctx_id[bin]];
-      bin_bound[bin] = (unit.ctx_count > 4'(bin)) ?
-          BOUND16[lps_index(state)][unit.ctx_bin[bin]^state_mps(state)] : 8'd0;
-      unit_bound = unit_bound + BOUND_SUM_W'(bin_bound[bin]);
       front_store_count_valid[bin] = unit_valid && (unit.ctx_count > 4'(bin));
       front_store_count_id[bin] = unit.ctx_id[bin];
       front_store_count_bin[bin] = unit.ctx_bin[bin];
@@ -70,13 +67,57 @@ module bly_ec_grouper
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grouper_commit_bound_sum   <= '0;
+      bound_valid_s1 <= 1'b0;
+    end else if (slot_start) begin
+      bound_valid_s1 <= 1'b0;
+    end else begin
+      bound_valid_s1 <= unit_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_valid) begin
+      for (int bin = 0; bin < UNIT_CTX_BINS; bin++) begin
+        logic [CTX_STATE_W-1:0] state;
+        state = store_front_states[unit.ctx_id[bin]];
+        bin_bound_s1[bin] <= (unit.ctx_count > 4'(bin)) ? BOUND16[lps_index(
+            state
+        )][unit.ctx_bin[bin]^state_mps(
+            state
+        )] : 8'd0;
+      end
+    end
+  end
+
+  // eight bounds summed as a tree
+  always_comb begin
+    logic [3:0][8:0] pair;
+    logic [1:0][9:0] quad;
+    for (int index = 0; index < 4; index++) begin
+      pair[index] = 9'(bin_bound_s1[2*index]) + 9'(bin_bound_s1[2*index+1]);
+    end
+    for (int index = 0; index < 2; index++) begin
+      quad[index] = 10'(pair[2*index]) + 10'(pair[2*index+1]);
+    end
+    unit_bound_s1 = BOUND_SUM_W'(quad[0]) + BOUND_SUM_W'(quad[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grouper_commit_bound_sum <= '0;
+    end else if (slot_start) begin
+      grouper_commit_bound_sum <= '0;
+    end else if (bound_valid_s1) begin
+      grouper_commit_bound_sum <= grouper_commit_bound_sum + unit_bound_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       grouper_commit_bypass_bins <= '0;
     end else if (slot_start) begin
-      grouper_commit_bound_sum   <= '0;
       grouper_commit_bypass_bins <= '0;
     end else if (unit_valid) begin
-      grouper_commit_bound_sum   <= grouper_commit_bound_sum + unit_bound;
       grouper_commit_bypass_bins <= grouper_commit_bypass_bins + BITS_W'(unit.bypass_count);
     end
   end
