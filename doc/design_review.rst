@@ -150,7 +150,8 @@ covers it, or says that it does not exist yet.
        binarizing at the commit count when the binarizer takes 4 context-coded bins per cycle.
      - high
      - The binarizer takes 8 context-coded and 16 bypass bins per cycle.
-     - unit-ec worst-case runs, which finish the largest kept CTU by count 393
+     - unit-ec worst-case runs, which finish the largest kept CTU by count 393, and the front end
+       checker's deadline assertion at count 431 in every unit and top-level test
    * - D9
      - The generic pipelined predictor, transforms and quantizers take 42 cycles from a 4x4 block's
        issue to its reconstruction, against 20 for the z-order loop.

@@ -17,9 +17,19 @@ Everything the two slots exchange is named by the CTU, so neither stage ever wai
      - levels of the CTU in reconstruct in a plane RAM, with a nonzero flag and last position per
        4x4 group and the template registers
    * - ``bly_ec_binarizer``
-     - CTU syntax to bins, the 768-bin switch and the exact context-bin count
+     - syntax sequencing: the state machine, TU setup, group reads, the 768-bin switch and the
+       exact context-bin count
+   * - ``bly_ec_cu_syntax``
+     - partition, QP delta and luma mode codes, the reserve of the TUs still to come, and the QP
+       and mode predictors carried from CTU to CTU
+   * - ``bly_ec_tu_head``
+     - the TU head list (cbf, MTS index, last position prefixes) and the last position suffix
+   * - ``bly_ec_group_bins``
+     - the prepared group register, its bin list eight bins at a time and its codes two at a time
    * - ``bly_ec_group_prep``
      - one 4x4 group in one cycle: templates, quantizer states, context selection and bypass codes
+   * - ``bly_ec_bin_output``
+     - the 128-bit bypass accumulator and the unit of bins handed to the grouper
    * - ``bly_ec_grouper``
      - group records, bound sums and bin counts; writes four records per bin buffer word
    * - ``bly_ec_commit``
@@ -58,7 +68,23 @@ Each group then takes:
 The grouper splits each unit into six parts of at most two context-coded or eight bypass bins and
 closes at most one record per part. Closed records wait in a 16-entry queue and leave four per bin
 buffer word, one word per cycle; the last word of the CTU may hold fewer. The bound sums (eight
-table lookups per cycle) and the bin counts for the store are taken from the same units.
+table lookups per cycle) and the bin counts for the store are taken from the same units. The
+states of a unit's bins are looked up in one stage and their bounds summed in the next, so the
+bound sum is complete one cycle before the done flag that the commit reads with it.
+
+Three registers keep the binarizer's long decisions out of its step cycle, and none of them moves a
+count:
+
+- the partition (CU starts, sizes and the mode each 4x4 block shows its neighbours) is decoded
+  from the decision record every cycle. The record is stable from count 0 and the first CU is
+  coded at count 3 at the earliest.
+- the reserve of the TUs after the current one is registered. A TU starts at least two cycles
+  before its first group is prepared.
+- the group to prepare carries its own flags (last group of the TU, group 0) and the scan position
+  of its first level, set when the group is entered instead of compared in the preparation.
+
+The codes of all 16 positions and the signs of the prepared group are formed from its register in
+parallel, so the code walk only selects two of them each cycle.
 
 We run the binarizer at four times the coder's context-coded rate rather than the twice named in
 the architecture. At twice the rate a single 16x16 CU with about 420 records, whose levels reach
@@ -197,8 +223,12 @@ marked as the slice's last, and ``code_slot_done`` follows that entry.
 Known limits
 ^^^^^^^^^^^^
 
-- That every CTU the commit keeps is binarized by count 431 is shown only for the CTUs of the unit
-  test, not in general. A CTU that misses it falls back in the RTL and not in the model.
+- The front end checker asserts at count 431 that the binarizer is done, unless the CTU falls back
+  whatever its remaining bins would add: its record count has already overflowed or its partial
+  bound already exceeds the margin. Both only grow, so such a CTU falls back in the model too. The
+  assertion runs in every unit and top-level test, so the deadline is shown for the CTUs of those
+  tests and not in general. A kept CTU that missed it would fall back in the RTL and not in the
+  model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
 - The group preparation, the 128-bit carry add of the packer and the two chained context-coded bins

@@ -163,7 +163,8 @@ failing CI while they are still counted as failed.
   angle search missing the angles that the exhaustive search picks on a gradient image, so the RD
   target is at risk once angular prediction is in.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
-- The commit deadline of the binarizer is shown only for the CTUs of the unit tests.
+- The binarizer's commit deadline is asserted by the front end checker in every unit and
+  top-level test, so it is shown for the CTUs of those tests and not in general.
 - The overrun margin at 4K30 is about 400 cycles, so a row start delayed by more than that closes
   the frame as short.
 - Building the top-level testbench takes about 7 minutes on an idle 8-core machine and more than
