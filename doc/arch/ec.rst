@@ -231,8 +231,9 @@ Known limits
   model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
-- The group preparation, the 128-bit carry add of the packer and the two chained context-coded bins
-  of the range recurrence are long paths for 480 MHz that synthesis has not yet checked.
+- Before placement the front end misses 480 MHz by 119 ps, on the paths from the slot input
+  through the push gate into the bypass accumulator. Between its own registers it has 135 ps to
+  spare, and its worst such path runs through the group preparation.
 - The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
   done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
   up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.

@@ -108,7 +108,11 @@ boxes.
 | bly_line_store | 19,091 | 8,411 | +1,142 ps |
 | bly_ec_ctx_store | 56,372 | 7,799 | +47 ps |
 | bly_ec_coder | 17,327 | 3,121 | +334 ps |
-| bly_ec_front | 92,265 | 11,877 | -9.38 ns |
+| bly_ec_front | 139,718 | 16,308 | -119 ps |
+| bly_ec_group_bins, with bly_ec_group_prep, on its own | 63,334 | 6,661 | -726 ps, port to port |
+| bly_ec_cu_syntax, on its own | 2,442 | 283 | -667 ps, port to port |
+| bly_ec_bin_output, on its own | 3,259 | 377 | +272 ps |
+| bly_ec_tu_head, on its own | 1,415 | 149 | +53 ps |
 | bly_input | 17,084 | 2,516 | -2.43 ns |
 | bly_search_stage | 176,514 | 25,438 | -14.5 ns |
 | bly_decide_stage, without transforms and predictor | 171,215 | 24,842 | -66.9 ns |
@@ -118,6 +122,16 @@ boxes.
 | whole design | not run | | |
 
 The input unit was about 157,600 cells before its CTU buffer moved into the stages.
+
+The entropy front end measured 122,982 cells, 14,422 square micrometres and -599 ps with the same
+scripts before its binarizer got the registers described in the Microarchitecture document and its
+grouper a stage for the bound lookup. Its remaining failing paths run from the slot input
+(`seq_recon_slot`, which the constraints give 30% of the period) through the push gate of the
+bypass accumulator into the accumulator, at -119 ps on 121 endpoints. The worst path between its
+own registers has +135 ps, from the first scan position of the group through the preparation into
+the prepared group register. The binarizer's modules on their own spend the 30% input and output
+budgets on both ends of their combinational port-to-port paths, so their negative slack does not
+occur inside the front end.
 
 ## Known issues
 
@@ -132,8 +146,9 @@ failing CI while they are still counted as failed.
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units meet it
-  before placement. The input unit, the entropy front end, the three stages and the transforms
-  miss by 2 to 190 ns, and every worst path read so far starts at a valid, count or read-address
+  before placement. The entropy front end misses by 119 ps on the paths from its slot input into
+  the bypass accumulator. The input unit, the three stages and the transforms miss by 2 to 190 ns,
+  and every worst path read so far starts at a valid, count or read-address
   flop whose net drives thousands of loads, which the synthesis flow does not buffer. In the
   search stage the read address of the copy and of the prediction store comes through a gate with
   7.4 ns on such a net, in reconstruct a net of 9,225 loads starts at the decision record, and in
@@ -154,7 +169,12 @@ failing CI while they are still counted as failed.
   against 90%, and 11 of the 22 cover points of the test plan had no recording (`make coverage`).
 - Four mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
   has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
-  configuration for M14 hits a partition conflict, so neither is committed. M38 survives because
+  configuration for M14 hits a partition conflict, so neither is committed. A second attempt on
+  M10 split `bly_decide_rate` into one partition per register and proved them with ABC's PDR. The
+  partition of the last-position registers holds the lane position logic with its divisions by
+  the TU width, and its X-propagation step passed 2.7 GB before it was stopped. Without
+  X-propagation eqy called partitions that the fault cannot reach not equivalent, so that run
+  proves nothing either. M38 survives because
   no test ends a chroma line while chroma waits in its lead window, where the `NO_SOF_LINE` count
   depends on the frame being 4:2:0 or 4:0:0. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run.
