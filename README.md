@@ -94,7 +94,9 @@ Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `
 them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
 transforms were made unit by unit with the same scripts while `make synth` as a whole had not
 completed, and the decide and reconstruct figures have the transforms and the predictor as black
-boxes.
+boxes. The input unit and the search stage were run again on the current RTL, and the worst path
+of each is named below the table. The decide and reconstruct figures are from an earlier RTL,
+because their runs on the current one did not complete (see Known issues).
 
 | unit | cells | area | worst setup slack |
 | --- | --- | --- | --- |
@@ -109,15 +111,21 @@ boxes.
 | bly_ec_ctx_store | 56,372 | 7,799 | +47 ps |
 | bly_ec_coder | 17,327 | 3,121 | +334 ps |
 | bly_ec_front | 92,265 | 11,877 | -9.38 ns |
-| bly_input | 17,084 | 2,516 | -2.43 ns |
-| bly_search_stage | 176,514 | 25,438 | -14.5 ns |
+| bly_input | 20,021 | 103,356 | +26 ps |
+| bly_search_stage | 206,862 | 27,946 | +439 ps |
 | bly_decide_stage, without transforms and predictor | 171,215 | 24,842 | -66.9 ns |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_fwd_xform | 387,019 | 53,763 | -187.9 ns |
 | bly_inv_xform | 398,159 | 55,113 | -185.9 ns |
 | whole design | not run | | |
 
-The input unit was about 157,600 cells before its CTU buffer moved into the stages.
+The input unit was about 157,600 cells before its CTU buffer moved into the stages. Its area is
+nearly all the 30 row buffer macros (fakeram7_2048x39). Its worst path runs from the frame
+context input, with the 30% input delay of the constraints, to the frame close queue of
+`bly_input_frame`. The worst path of the search stage runs inside the predictor, from the
+registered reference of the gather to the DC group sums (`group_sum_s3`). The read of the search
+copy from the slot count comes next, at +468 ps including the input delay, and ends at the bank
+registers of the copy.
 
 ## Known issues
 
