@@ -42,6 +42,41 @@ module bly_decide_rate
   logic [3:0] beat;
   assign beat = quant_rate_first ? 4'd0 : beat_index;
 
+  // LANE POSITIONS
+  // The scan index and position class of every lane depend only on the TU size and the beat, so
+  // both are constant tables indexed by the two, and no lane divides by the TU width.
+  localparam int SIZE_CODES = 4;
+  localparam int BEATS = 16;
+
+  typedef struct packed {
+    logic [SCAN_W-1:0] scan;
+    logic [1:0]        position_class;
+  } lane_place_t;
+
+  typedef lane_place_t [SIZE_CODES-1:0][BEATS-1:0][LANES-1:0] lane_place_table_t;
+
+  function automatic lane_place_table_t build_lane_places();
+    lane_place_table_t places;
+    places = '0;
+    for (int size_code = 0; size_code < 3; size_code++) begin
+      for (int beat_number = 0; beat_number < BEATS; beat_number++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          int x;
+          int y;
+          x = beat_x(2'(size_code), lane);
+          y = beat_y(2'(size_code), 4'(beat_number), lane);
+          if (y < (4 << size_code)) begin
+            places[size_code][beat_number][lane].scan = SCAN_INDEX[size_code][y][x];
+            places[size_code][beat_number][lane].position_class = luma_position_class(x, y);
+          end
+        end
+      end
+    end
+    return places;
+  endfunction
+
+  localparam lane_place_table_t LANE_PLACES = build_lane_places();
+
   // LANE TERMS
   logic s1_valid;
   logic s1_first;
@@ -89,12 +124,13 @@ module bly_decide_rate
       lane_position_t latest;
       for (int lane = 0; lane < LANES; lane++) begin
         logic [LEVEL_W-2:0] magnitude;
+        lane_place_t place;
         logic [1:0] position_class;
         logic [2:0] level_class;
         magnitude = quant_rate_level[lane][LEVEL_W-1] ? (LEVEL_W - 1)'(-quant_rate_level[lane]) :
             (LEVEL_W - 1)'(quant_rate_level[lane]);
-        position_class =
-            luma_position_class(beat_x(quant_rate_size, lane), beat_y(quant_rate_size, beat, lane));
+        place = LANE_PLACES[quant_rate_size][beat][lane];
+        position_class = place.position_class;
         if (magnitude >= (LEVEL_W - 1)'(4)) begin
           level_class = magnitude[0] ? 3'd5 : 3'd4;
         end else begin
@@ -105,8 +141,7 @@ module bly_decide_rate
             magnitude
         ), 4'b0000}) : '0);
         lanes[lane].nonzero = magnitude != '0;
-        lanes[lane].scan = SCAN_INDEX[quant_rate_size][beat_y(quant_rate_size, beat, lane)][
-            beat_x(quant_rate_size, lane)];
+        lanes[lane].scan = place.scan;
         lanes[lane].position_class = position_class;
       end
       latest = latest_position(lanes);
@@ -137,14 +172,19 @@ module bly_decide_rate
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      logic [BEAT_SUM_W-1:0] beat_sum;
+      logic [LANES-1:0][BEAT_SUM_W-1:0] partial;
       logic keep_any;
-      beat_sum = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        beat_sum = beat_sum + BEAT_SUM_W'(s1_rho[lane]);
+        partial[lane] = BEAT_SUM_W'(s1_rho[lane]);
+      end
+      // Balanced adder tree
+      for (int width = LANES / 2; width >= 1; width = width / 2) begin
+        for (int index = 0; index < width; index++) begin
+          partial[index] = partial[2*index] + partial[2*index+1];
+        end
       end
       keep_any = s2_any && !s1_first;
-      s2_total <= (s1_first ? '0 : s2_total) + RATE_W'(beat_sum);
+      s2_total <= (s1_first ? '0 : s2_total) + RATE_W'(partial[0]);
       if (s1_any && (!keep_any || s1_scan > s2_scan)) begin
         s2_scan  <= s1_scan;
         s2_class <= s1_class;
@@ -197,9 +237,12 @@ module bly_decide_rate
   always_ff @(posedge clk) begin
     if (s3_valid) begin
       if (s3_any) begin
-        rate_stage_rate <= RATE_W'(table_rate_cbf1[s3_size]) +
-            RATE_W'(32 * (int'(s3_size) + 2)) + s3_total - RATE_W'(s3_sig1) -
-            RATE_W'(s3_tail[0]) - RATE_W'(s3_tail[1]) - RATE_W'(s3_tail[2]);
+        logic [RATE_W-1:0] gained;
+        logic [RATE_W-1:0] saved;
+        gained = (RATE_W'(table_rate_cbf1[s3_size]) + RATE_W'(32 * (int'(s3_size) + 2))) + s3_total;
+        saved = (RATE_W'(s3_sig1) + RATE_W'(s3_tail[0])) +
+            (RATE_W'(s3_tail[1]) + RATE_W'(s3_tail[2]));
+        rate_stage_rate <= gained - saved;
       end else begin
         rate_stage_rate <= RATE_W'(table_rate_cbf0[s3_size]);
       end
