@@ -192,6 +192,10 @@ so the whole chain from reference gathering to the written reconstruction has to
 next window opens. The lane therefore sends 4x4 CUs to a dedicated loop (``bly_recon_loop4``) and
 only 8x8 and 16x16 TUs to the TU engine. The loop is described in its own section below.
 
+The lane takes the TU of each window from the decision record and registers it in the cycle
+before the window opens. The decision record therefore drives only these registers, and the
+reference selection of the loop and the engine starts from them.
+
 The 8x8 and 16x16 paths stream 16 samples per cycle through the TU engine. An 8x8 TU spends 4
 cycles in prediction, 8 in the forward transform, 32 in the trellis and 8 in the inverse transform,
 so it closes well inside its 76 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels

@@ -1,6 +1,7 @@
 // Queue that turns level beats of one lane into coefficient buffer rows.
 module bly_recon_level_rows
   import bly_pkg::*;
+  import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 #(
     parameter int DEPTH = 4
@@ -79,17 +80,31 @@ module bly_recon_level_rows
   assign rows_top_valid = (fill != '0);
   assign row_in_tu      = beat_row(head.tu.log2_size_m2, head.beat, 0) + 4'(row_in_beat);
 
+  // A beat holds four rows of a 4x4 TU, two of an 8x8 TU or one of a 16x16 TU, so the row is
+  // picked by a case on the size rather than an index scaled by it.
   always_comb begin
-    int unsigned size;
-    size                      = tu_size(head.tu.log2_size_m2);
     rows_top_row              = '0;
     rows_top_row.comp         = head.tu.comp;
     rows_top_row.y            = head.tu.y0 + row_in_tu;
     rows_top_row.x0           = head.tu.x0;
     rows_top_row.log2_size_m2 = head.tu.log2_size_m2;
-    for (int u = 0; u < CTU_SIZE; u++) begin
-      if (u < size) rows_top_row.level[u] = head.level[int'(row_in_beat)*size+u];
-    end
+    case (head.tu.log2_size_m2)
+      SIZE_4: begin
+        for (int u = 0; u < 4; u++) begin
+          rows_top_row.level[u] = head.level[{row_in_beat, 2'(u)}];
+        end
+      end
+      SIZE_8: begin
+        for (int u = 0; u < 8; u++) begin
+          rows_top_row.level[u] = head.level[{row_in_beat[0], 3'(u)}];
+        end
+      end
+      default: begin
+        for (int u = 0; u < CTU_SIZE; u++) begin
+          rows_top_row.level[u] = head.level[u];
+        end
+      end
+    endcase
   end
 
   // TU NOTICE

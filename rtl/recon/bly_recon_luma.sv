@@ -69,35 +69,61 @@ module bly_recon_luma
   end
 
   // NEXT TU
-  logic                window_open;
-  bly_recon_tu_t       next_tu;
-  logic          [1:0] quadrant;
-
-  assign quadrant = block[3:2];
+  // The TU of a window is registered in the cycle before the window opens, from the block that
+  // the timer moves to. The decision record then drives only these registers, and the reference
+  // selects below start from flops.
+  logic                               window_open;
+  bly_recon_tu_t                      next_tu;
+  logic          [BLOCK4_INDEX_W-1:0] upcoming_block;
+  logic                               upcoming_open;
+  bly_recon_tu_t                      upcoming_tu;
 
   always_comb begin
-    logic [BLOCK4_INDEX_W-1:0] cu_block;
-    next_tu             = '0;
-    next_tu.comp        = COMP_Y;
-    next_tu.chroma_mode = CHROMA_DC;
-    window_open         = 1'b0;
-    if (!decide_recon_decision.split16) begin
-      window_open          = (block == '0);
-      next_tu.log2_size_m2 = SIZE_16;
-    end else if (!decide_recon_decision.split8[quadrant]) begin
-      window_open          = (block[1:0] == 2'd0);
-      next_tu.log2_size_m2 = SIZE_8;
-      next_tu.x0           = {quadrant[0], 3'd0};
-      next_tu.y0           = {quadrant[1], 3'd0};
-    end else begin
-      window_open          = 1'b1;
-      next_tu.log2_size_m2 = SIZE_4;
-      next_tu.x0           = {block[2], block[0], 2'd0};
-      next_tu.y0           = {block[3], block[1], 2'd0};
+    upcoming_block = block;
+    if (top_luma_count == SLOT_COUNT_W'(LUMA_START_COUNT - 1)) begin
+      upcoming_block = '0;
+    end else if (running && tick == TICK_W'(BLOCK4_CYCLES - 1)) begin
+      upcoming_block = block + 1'b1;
     end
-    cu_block          = block4_z(next_tu.x0[3:2], next_tu.y0[3:2]);
-    next_tu.luma_mode = decide_recon_decision.luma_mode[cu_block];
-    next_tu.mts       = top_luma_mts_en ? decide_recon_decision.mts[cu_block] : '0;
+  end
+
+  always_comb begin
+    logic [1:0] quadrant;
+    logic [BLOCK4_INDEX_W-1:0] cu_block;
+    quadrant                = upcoming_block[3:2];
+    upcoming_tu             = '0;
+    upcoming_tu.comp        = COMP_Y;
+    upcoming_tu.chroma_mode = CHROMA_DC;
+    upcoming_open           = 1'b0;
+    if (!decide_recon_decision.split16) begin
+      upcoming_open            = (upcoming_block == '0);
+      upcoming_tu.log2_size_m2 = SIZE_16;
+    end else if (!decide_recon_decision.split8[quadrant]) begin
+      upcoming_open            = (upcoming_block[1:0] == 2'd0);
+      upcoming_tu.log2_size_m2 = SIZE_8;
+      upcoming_tu.x0           = {quadrant[0], 3'd0};
+      upcoming_tu.y0           = {quadrant[1], 3'd0};
+    end else begin
+      upcoming_open            = 1'b1;
+      upcoming_tu.log2_size_m2 = SIZE_4;
+      upcoming_tu.x0           = {upcoming_block[2], upcoming_block[0], 2'd0};
+      upcoming_tu.y0           = {upcoming_block[3], upcoming_block[1], 2'd0};
+    end
+    cu_block              = block4_z(upcoming_tu.x0[3:2], upcoming_tu.y0[3:2]);
+    upcoming_tu.luma_mode = decide_recon_decision.luma_mode[cu_block];
+    upcoming_tu.mts       = top_luma_mts_en ? decide_recon_decision.mts[cu_block] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open <= 1'b0;
+    end else if (top_luma_busy) begin
+      window_open <= upcoming_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (top_luma_busy) next_tu <= upcoming_tu;
   end
 
   // 4x4 CUs go to the dedicated loop, larger TUs to the TU engine. The engine starts
