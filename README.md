@@ -94,9 +94,9 @@ Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `
 them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
 transforms were made unit by unit with the same scripts while `make synth` as a whole had not
 completed, and the decide and reconstruct figures have the transforms and the predictor as black
-boxes. The input unit and the search stage were run again on the current RTL, and the worst path
-of each is named below the table. The decide and reconstruct figures are from an earlier RTL,
-because their runs on the current one did not complete (see Known issues).
+boxes. The input unit and the search and decide stages were run again on the current RTL, and the
+worst path of each is named below the table. The reconstruct figure is from an earlier RTL,
+because its run on the current one needs more memory than the shared machine had free.
 
 | unit | cells | area | worst setup slack |
 | --- | --- | --- | --- |
@@ -113,7 +113,7 @@ because their runs on the current one did not complete (see Known issues).
 | bly_ec_front | 92,265 | 11,877 | -9.38 ns |
 | bly_input | 20,021 | 103,356 | +26 ps |
 | bly_search_stage | 206,862 | 27,946 | +439 ps |
-| bly_decide_stage, without transforms and predictor | 171,215 | 24,842 | -66.9 ns |
+| bly_decide_stage, without transforms and predictor | 258,061 | 37,273 | -38 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_fwd_xform | 387,019 | 53,763 | -187.9 ns |
 | bly_inv_xform | 398,159 | 55,113 | -185.9 ns |
@@ -125,7 +125,9 @@ context input, with the 30% input delay of the constraints, to the frame close q
 `bly_input_frame`. The worst path of the search stage runs inside the predictor, from the
 registered reference of the gather to the DC group sums (`group_sum_s3`). The read of the search
 copy from the slot count comes next, at +468 ps including the input delay, and ends at the bank
-registers of the copy.
+registers of the copy. The same path is the worst of the decide stage, from the slot count
+through the read address of its CTU copy to the bank registers, and misses by 38 ps (total
+negative slack 538 ps) because its copy has four entries and 96 words per bank.
 
 ## Known issues
 
@@ -139,15 +141,20 @@ failing CI while they are still counted as failed.
 - The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
-- Timing at 480 MHz is not closed. The control, scheduling, line store and coder units meet it
-  before placement. The input unit, the entropy front end, the three stages and the transforms
-  miss by 2 to 190 ns, and every worst path read so far starts at a valid, count or read-address
-  flop whose net drives thousands of loads, which the synthesis flow does not buffer. In the
-  search stage the read address of the copy and of the prediction store comes through a gate with
-  7.4 ns on such a net, in reconstruct a net of 9,225 loads starts at the decision record, and in
-  the transforms the valid, readout and shift-amount flops drive up to 10,723 loads. The fix is to
-  register each read request one cycle earlier and duplicate the wide enables, which has not been
-  made. These figures are the second attempt for the control units and the first for the stages.
+- Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
+  unit and the search stage meet it before placement. The decide stage misses by 38 ps on the
+  read address of its CTU copy, which comes from the slot count in the same cycle as the bank
+  read. Registering the bank word of each read inside `bly_plane_ram` and putting the lanes in
+  order after the bank outputs removes that path and keeps the read latency at two, but it has not
+  been run through the top-level tests. The entropy front end and the transforms miss by 9 to
+  190 ns, and in the transforms the valid, readout and shift-amount flops drive up to 10,723
+  loads. The reconstruct figure is from an earlier RTL. Since then two deep paths of decide and
+  reconstruct have been removed: the rate unit of decide found the scan position of every lane by
+  dividing by the TU width, and the level rows of reconstruct indexed a beat by a product of two
+  signals. The rate unit alone went from a run stopped out of memory at 178,000 cells before
+  mapping to 10,609 cells and +243 ps. The luma lane of reconstruct also registers the TU of each
+  window a cycle ahead, so the decision record drives only those registers. Reconstruct has not
+  been timed whole since.
 - `make synth` has not completed on the whole design. Each transform maps to about 390,000 cells
   with 439 constant products and 256 narrow 16 x 8 multipliers, and its run takes more than 40
   minutes, so the whole-design area is not measured.
