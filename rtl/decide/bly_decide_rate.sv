@@ -57,15 +57,15 @@ module bly_decide_rate
 
   function automatic lane_place_table_t build_lane_places();
     lane_place_table_t places;
-    places = '0;
-    for (int size_code = 0; size_code < 3; size_code++) begin
+    for (int size_code = 0; size_code < SIZE_CODES; size_code++) begin
       for (int beat_number = 0; beat_number < BEATS; beat_number++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           int x;
           int y;
           x = beat_x(2'(size_code), lane);
           y = beat_y(2'(size_code), 4'(beat_number), lane);
-          if (y < (4 << size_code)) begin
+          places[size_code][beat_number][lane] = '0;
+          if (size_code < 3 && y < (4 << size_code)) begin
             places[size_code][beat_number][lane].scan = SCAN_INDEX[size_code][y][x];
             places[size_code][beat_number][lane].position_class = luma_position_class(x, y);
           end
