@@ -142,18 +142,19 @@ failing CI while they are still counted as failed.
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
-  unit and the search stage meet it before placement. The decide stage misses by 38 ps on the
-  read address of its CTU copy, which comes from the slot count in the same cycle as the bank
-  read. Registering the bank word of each read inside `bly_plane_ram` and putting the lanes in
-  order after the bank outputs removes that path and keeps the read latency at two, but it has not
-  been run through the top-level tests. The entropy front end and the transforms miss by 9 to
-  190 ns, and in the transforms the valid, readout and shift-amount flops drive up to 10,723
-  loads. The reconstruct figure is from an earlier RTL. Since then two deep paths of decide and
-  reconstruct have been removed: the rate unit of decide found the scan position of every lane by
-  dividing by the TU width, and the level rows of reconstruct indexed a beat by a product of two
-  signals. The rate unit alone went from a run stopped out of memory at 178,000 cells before
-  mapping to 10,609 cells and +243 ps. The luma lane of reconstruct also registers the TU of each
-  window a cycle ahead, so the decision record drives only those registers. Reconstruct has not
+  unit and the search stage meet it before placement. The decide stage misses by 38 ps on the read
+  address of its CTU copy, which comes from the slot count in the same cycle as the bank read.
+  Registering the bank word of each read inside `bly_plane_ram`, with the lanes put in order after
+  the bank outputs, would take that path off and keep the read latency at two. A read issued in the
+  cycle before the reset warning would then be blocked as well. The change is not in the RTL,
+  because it has been neither synthesized nor run at the top level. The entropy front end and the
+  transforms miss by 9 to 190 ns, and in the transforms the valid, readout and shift-amount flops
+  drive up to 10,723 loads. The reconstruct figure is from an earlier RTL. Since then two deep paths
+  of decide and reconstruct have been removed. The rate unit of decide found the scan position of
+  every lane by dividing by the TU width, and the level rows of reconstruct indexed a beat by a
+  product of two signals. The rate unit alone went from a run stopped out of memory at 178,000 cells
+  before mapping to 10,609 cells and +243 ps. The luma lane of reconstruct also registers the TU of
+  each window a cycle ahead, so the decision record drives only those registers. Reconstruct has not
   been timed whole since.
 - `make synth` has not completed on the whole design. Each transform maps to about 390,000 cells
   with 439 constant products and 256 narrow 16 x 8 multipliers, and its run takes more than 40
