@@ -42,6 +42,18 @@ beats of two rows and a 16x16 block sixteen beats of one row.
      - scalar and dependent dequantization
      - one beat per cycle
      - 4 cycles
+   * - ``bly_trellis_step``
+     - two trellis positions of one of two interleaved TUs
+     - one pair per cycle, a slot's pairs two cycles apart
+     - 14 cycles
+   * - ``bly_trellis_engine``
+     - step, decision RAM and traceback
+     - one pair per cycle on the slot of ``trellis_stage_turn``
+     - first level pair 19 or 20 cycles after the last pair
+   * - ``bly_trellis_rates``
+     - trellis rate tables from a context snapshot
+     - one snapshot per slot
+     - tables valid 20 cycles after the start
 
 The package ``bly_xform_pkg`` holds the shared records (``bly_pred_req_t``, ``bly_ref_t``,
 ``bly_ref_avail_t``, ``bly_xform_tu_t``, ``bly_quant_tu_t``), the kernel table and the QP tables.
@@ -309,6 +321,264 @@ comparison against constants, so no divider is built. The dequantizer takes
 state machine supplies in coding order. In the dependent case it multiplies ``2 l - sign(l)`` and
 works on ``QP + 1`` with one more bit of shift. A net left shift skips the rounding add, because
 the result is exact.
+
+Trellis
+^^^^^^^
+
+The dependent quantizer's trellis of the Encoder algorithm is built from three modules and the
+package ``bly_trellis_pkg``. ``bly_trellis_rates`` turns the context snapshot into rate tables at
+the start of a slot. ``bly_trellis_step`` advances the four path metrics by two positions per cycle
+and reports the best branch into every state. ``bly_trellis_engine`` wraps the step with a decision
+RAM and the traceback, and returns the levels in scan order. Reconstruct can use the step on its own.
+
+We step two positions at once because every end state of a pair is reached from every start state
+through exactly one middle state: states 0 and 1 lead to states 0 and 2, and states 2 and 3 lead
+to states 1 and 3. The step therefore precomputes a two-step branch cost ``B(s, s'')`` for the 16
+pairs of states, adds it to the metric of ``s`` and keeps the smallest sum for every ``s''``, ties
+to the lower ``s``. This returns the path of the one-position search with its tie-breaks:
+
+- The level of a branch depends only on its state and parity, so the cheaper level of each parity
+  is chosen before the metrics, ties to the lower level. Level 0 is always an even candidate.
+- The one-position search breaks a tie at ``s''`` by the middle state and then by ``s``. The lower
+  middle state always has the lower start states, so that order is the order of ``s``.
+- Only state 0 is valid at the start of a TU, and every state is valid after the first pair.
+
+Pairs run from (last, last - 1) down to (1, 0). The position coded first is called high (scan
+index ``2j + 1``) and the other low (``2j``).
+
+Step pipeline
+"""""""""""""
+
+The metric loop has an add stage and a select stage, so the step keeps the metrics of two slots
+and interleaves two TUs. A pair of a slot may enter two cycles after the previous pair of the same
+slot, never one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work, for both positions of the pair
+   * - 1
+     - operands, ``q = QP + 1`` split by comparison
+   * - 2
+     - ``a x Q[q mod 6]``
+   * - 3
+     - shift to the whole steps ``m``, capped at 65,536
+   * - 4
+     - candidate levels ``k0``, ``k0 + 1``, ``k1``, ``k1 + 1``, capped at 32,767, and their multiples
+   * - 5
+     - multiple times the dequantizer scale, remainder bins of every candidate
+   * - 6
+     - rounding add, remainder bins times the remainder unit
+   * - 7
+     - shift and clip to the dequantized magnitude ``t``
+   * - 8
+     - errors ``a - t`` and the rate sums from the table
+   * - 9
+     - squares
+   * - 10
+     - branch costs for the three state groups and three candidates
+   * - 11
+     - best level of each state group and parity
+   * - 12
+     - the 16 two-step branch costs
+   * - 13
+     - metric plus two-step cost
+   * - 14
+     - selection, metrics written back, decision out
+
+States 0 and 1 share their quantizer and contexts, so the branch costs are computed for three state
+groups (states 0 and 1, state 2, state 3). Every multiply and every add wider than 24 bits has a
+stage of its own, except that the 42-bit metric add of stage 13 is the only logic of its stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - bits
+     - bound
+   * - coefficient magnitude ``a``
+     - 16
+     - 32,768
+   * - whole steps ``m``
+     - 17
+     - 65,536
+   * - level
+     - 15
+     - 32,767
+   * - table rate term
+     - 29
+     - below 2^28.2
+   * - branch cost of one position
+     - 34
+     - below 2^32.2
+   * - two-step branch cost
+     - 35
+     - below 2^33.2
+   * - path metric
+     - 42
+     - below 2^40.2 after 256 positions
+
+The bounds hold for the QP range of the Decoding process at each bit depth, because ``lambda <<
+K-`` stays below 2^31 there.
+
+Rate tables
+"""""""""""
+
+The record ``bly_trellis_rates_t`` holds, for one component at one TU size, the term
+``((lambda x rho0) << K-) >> 12`` for every position class, state group and level kind (0, 1, 2, 3,
+and 4 or more by parity), and the remainder unit ``(lambda << K-) >> 8``. A set of four records
+(``bly_trellis_rate_set_t``) covers luma 4x4, 8x8 and 16x16 and chroma 8x8, and the TU record
+names its table. The builder registers the snapshot, lambda and bit depth at its start pulse,
+forms ``rho0`` for the 15 rows of component, class and state group, and multiplies one row of six
+entries per cycle. The set is valid 20 cycles after the start pulse and stays valid until the next
+one. The caller must not present pairs before that.
+
+Engine
+""""""
+
+The engine keeps the decisions in one ``bly_sram_1r1w`` of 512 words of 58 bits (a macro). A word
+holds the whole steps of both positions and, for every end state, the start state and the two
+candidate indices. The address is the slot, a bank and the pair index, so a slot writes one bank
+while the other is traced back. A bank is busy from the first pair of its TU until its traceback
+ends, and ``trellis_stage_ready`` of a slot is low while the bank it would write next is busy.
+
+After the last pair the engine picks the end state of lowest metric, ties to the lower state. The
+traceback of a slot reads in the cycles of that slot's turn, one pair every two cycles from pair 0
+up, so the tracebacks of both slots share the read port. A TU that finishes while the previous TU
+of its slot is still traced back waits in its bank. A level pair leaves with the Q1 flag of each
+position, which ``bly_dequant`` takes.
+
+A 16x16 TU spends 256 cycles in the forward pass and 256 in the traceback, which overlaps the next
+TU of its slot. An engine therefore finishes two TUs of ``P`` pairs every ``2P`` cycles.
+
+Ports
+"""""
+
+``bly_trellis_step``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``stage_step_rates``
+     - in
+     - ``bly_trellis_rate_set_t``
+     - rate tables, stable while pairs are in flight
+   * - ``stage_step_valid``, ``stage_step_slot``
+     - in
+     - logic
+     - a pair of slot 0 or 1, at least two cycles after the slot's previous pair
+   * - ``stage_step_first``, ``stage_step_last``
+     - in
+     - logic
+     - pair (last, last - 1) and pair (1, 0) of the TU
+   * - ``stage_step_tu``
+     - in
+     - ``bly_trellis_tu_t``
+     - size, QP, bit depth and rate table of the TU
+   * - ``stage_step_magnitude``
+     - in
+     - ``logic [1:0][15:0]``
+     - ``|C|`` of the low position (index 0) and the high position (index 1)
+   * - ``stage_step_class``
+     - in
+     - ``logic [1:0][1:0]``
+     - position classes, in the same order
+   * - ``step_stage_valid``, ``step_stage_slot``, ``step_stage_first``, ``step_stage_last``,
+       ``step_stage_tu``
+     - out
+     - as the inputs
+     - the pair, 14 cycles after it entered
+   * - ``step_stage_decision``
+     - out
+     - ``bly_trellis_decision_t``
+     - whole steps of both positions, and the start state and two candidate indices of the best
+       branch into every end state
+   * - ``step_stage_metric``
+     - out
+     - ``bly_trellis_metrics_t``
+     - the four path metrics after the pair
+
+``bly_trellis_engine`` adds ``rst_warn`` for its RAM wrapper:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``stage_trellis_rates``
+     - in
+     - ``bly_trellis_rate_set_t``
+     - rate tables, stable while any TU is in the engine
+   * - ``trellis_stage_turn``
+     - out
+     - logic
+     - the slot whose pair may be presented in this cycle, alternating from 0 after reset
+   * - ``trellis_stage_ready``
+     - out
+     - ``logic [1:0]``
+     - the slot may present the first pair of a TU
+   * - ``stage_trellis_valid``, ``stage_trellis_slot``, ``stage_trellis_first``,
+       ``stage_trellis_last``, ``stage_trellis_tu``, ``stage_trellis_magnitude``,
+       ``stage_trellis_class``
+     - in
+     - as the step
+     - one pair, with ``stage_trellis_slot`` equal to ``trellis_stage_turn``
+   * - ``trellis_stage_valid``, ``trellis_stage_slot``, ``trellis_stage_first``,
+       ``trellis_stage_last``
+     - out
+     - logic
+     - one level pair of a slot, pair 0 first
+   * - ``trellis_stage_pair``
+     - out
+     - ``logic [6:0]``
+     - pair index ``j``
+   * - ``trellis_stage_level``
+     - out
+     - ``logic [1:0][14:0]``
+     - level magnitudes of positions ``2j`` (index 0) and ``2j + 1``, without sign
+   * - ``trellis_stage_q1``
+     - out
+     - ``logic [1:0]``
+     - the position is coded in state 2 or 3, in the same order
+
+``bly_trellis_rates``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``stage_rates_start``
+     - in
+     - logic
+     - one cycle, samples the three inputs below
+   * - ``stage_rates_states``
+     - in
+     - ``bly_ctx_states_t``
+     - context snapshot
+   * - ``stage_rates_lambda``
+     - in
+     - ``logic [28:0]``
+     - lambda of the CTU's QP, 8 fractional bits
+   * - ``stage_rates_depth``
+     - in
+     - ``bly_depth_e``
+     - bit depth
+   * - ``rates_stage_valid``, ``rates_stage_set``
+     - out
+     - ``bly_trellis_rate_set_t``
+     - the four tables, valid from 20 cycles after the start until the next start
+
+The signs stay with the caller, which applies each coefficient's sign to its nonzero level.
 
 Verification
 ^^^^^^^^^^^^
