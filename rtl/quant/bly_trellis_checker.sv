@@ -16,15 +16,15 @@ module bly_trellis_checker
     input logic                                     final_bank_q,
     input logic [TRELLIS_SLOTS-1:0][1:0]            pending_q,
     input logic                                     read_enable,
-    input logic [8:0]                               read_address,
-    input logic                                     step_valid,
+    input logic [5:0]                               read_address,
+    input logic                                     write_enable,
     input logic                                     step_slot,
     input logic                                     write_bank,
     input logic [PAIR_INDEX_W-1:0]                  write_pair,
     input logic                                     trellis_stage_valid,
     input logic                                     trellis_stage_slot,
     input logic                                     trellis_stage_first,
-    input logic [PAIR_INDEX_W-1:0]                  trellis_stage_pair
+    input logic [GROUP_INDEX_W-1:0]                 trellis_stage_group
 );
 
   // INPUT RULES
@@ -44,26 +44,31 @@ module bly_trellis_checker
   // DECISION RAM
   read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_enable && step_valid |-> read_address != {step_slot, write_bank, write_pair});
+      read_enable && write_enable |->
+      read_address != {step_slot, write_bank, write_pair[PAIR_INDEX_W-1:3]});
 
   pending_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       final_valid_q |-> !pending_q[final_slot_q][final_bank_q]);
 
   // LEVEL ORDER
-  logic [TRELLIS_SLOTS-1:0][PAIR_INDEX_W-1:0] next_pair_q;
+  logic [TRELLIS_SLOTS-1:0][GROUP_INDEX_W-1:0] next_group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_pair_q <= '0;
+      next_group_q <= '0;
     end else if (trellis_stage_valid) begin
-      next_pair_q[trellis_stage_slot] <= trellis_stage_pair + PAIR_INDEX_W'(1);
+      next_group_q[trellis_stage_slot] <= trellis_stage_group + GROUP_INDEX_W'(1);
     end
   end
 
-  pairs_ascend :
+  groups_ascend :
   assert property (@(posedge clk) disable iff (!rst_n)
       trellis_stage_valid && !trellis_stage_first |->
-      trellis_stage_pair == next_pair_q[trellis_stage_slot]);
+      trellis_stage_group == next_group_q[trellis_stage_slot]);
+
+  first_group_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trellis_stage_valid && trellis_stage_first |-> trellis_stage_group == '0);
 
 endmodule

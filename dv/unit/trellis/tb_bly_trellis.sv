@@ -62,9 +62,9 @@ module tb_bly_trellis;
   logic                                              out_slot;
   logic                                              out_first;
   logic                                              out_last;
-  logic                  [    PAIR_INDEX_W-1:0]      out_pair;
-  logic                  [                 1:0][TRELLIS_LEVEL_W-1:0] out_level;
-  logic                  [                 1:0]      out_q1;
+  logic                  [   GROUP_INDEX_W-1:0]      out_group;
+  logic                  [ GROUP_POSITIONS-1:0][TRELLIS_LEVEL_W-1:0] out_level;
+  logic                  [ GROUP_POSITIONS-1:0]      out_q1;
 
   bly_trellis_rates u_rates (
       .clk               (clk),
@@ -95,7 +95,7 @@ module tb_bly_trellis;
       .trellis_stage_slot     (out_slot),
       .trellis_stage_first    (out_first),
       .trellis_stage_last     (out_last),
-      .trellis_stage_pair     (out_pair),
+      .trellis_stage_group    (out_group),
       .trellis_stage_level    (out_level),
       .trellis_stage_q1       (out_q1)
   );
@@ -110,6 +110,9 @@ module tb_bly_trellis;
   int case_expect   [MAX_CASES][256];
   int case_q1       [MAX_CASES][256];
   int case_count;
+  longint case_end[MAX_CASES];
+  longint cycle = 0;
+  int drain_max[3] = '{0, 0, 0};
   int group_qp;
   int group_depth;
   int errors = 0;
@@ -242,6 +245,7 @@ module tb_bly_trellis;
       int slot;
       @(negedge clk);
       cycles++;
+      cycle++;
       if (cycles > 200000) begin
         $display("ERROR group timed out with %0d cases left", remaining);
         errors++;
@@ -277,7 +281,10 @@ module tb_bly_trellis;
           pair_magnitude[half] = MAGNITUDE_W'(value < 0 ? -value : value);
           pair_class[half] = 2'(trellis_ref_class(case_luma[index], size, raster));
         end
-        if (active_pair[slot] == 0) active_case[slot] = -1;
+        if (active_pair[slot] == 0) begin
+          case_end[index] = cycle;
+          active_case[slot] = -1;
+        end
         else active_pair[slot]--;
       end
 
@@ -295,26 +302,31 @@ module tb_bly_trellis;
       return 0;
     end
     index = trace_queue[out_slot][0];
-    for (int half = 0; half < 2; half++) begin
-      int position = 2 * int'(out_pair) + half;
-      if (out_level[half] != '0) nonzero_levels++;
-      if (out_q1[half]) q1_positions++;
-      if (int'(out_level[half]) != case_expect[index][position] ||
-          int'(out_q1[half]) != case_q1[index][position]) begin
+    for (int offset = 0; offset < GROUP_POSITIONS; offset++) begin
+      int position = GROUP_POSITIONS * int'(out_group) + offset;
+      if (out_level[offset] != '0) nonzero_levels++;
+      if (out_q1[offset]) q1_positions++;
+      if (int'(out_level[offset]) != case_expect[index][position] ||
+          int'(out_q1[offset]) != case_q1[index][position]) begin
         if (errors < 20) begin
           $display("ERROR case %0d size %0d luma %0d qp %0d depth %0d position %0d: level %0d q1 %0d, model %0d q1 %0d",
                    index, case_size[index], case_luma[index], group_qp, group_depth, position,
-                   out_level[half], out_q1[half], case_expect[index][position],
+                   out_level[offset], out_q1[offset], case_expect[index][position],
                    case_q1[index][position]);
         end
         errors++;
       end
     end
-    if (out_first != (out_pair == 0)) errors++;
+    if (out_first != (out_group == 0)) errors++;
     if (out_last) begin
-      if (int'(out_pair) != case_size[index] * case_size[index] / 2 - 1) begin
-        $display("ERROR case %0d ended at pair %0d", index, out_pair);
+      if (int'(out_group) != case_size[index] * case_size[index] / GROUP_POSITIONS - 1) begin
+        $display("ERROR case %0d ended at group %0d", index, out_group);
         errors++;
+      end
+      begin
+        int drain = int'(cycle - case_end[index]);
+        int size_index = log2_of(case_size[index]) - 2;
+        if (drain > drain_max[size_index]) drain_max[size_index] = drain;
       end
       void'(trace_queue[out_slot].pop_front());
       tus_checked++;
@@ -428,6 +440,8 @@ module tb_bly_trellis;
       $display("PASS seed %0d: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1",
                seed, tus_checked, groups_run, nonzero_levels, q1_positions);
     end
+    $display("cycles from the last pair to the last group, at most: 4x4 %0d, 8x8 %0d, 16x16 %0d",
+             drain_max[0], drain_max[1], drain_max[2]);
     $finish;
   end
 
