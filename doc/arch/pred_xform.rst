@@ -49,7 +49,7 @@ beats of two rows and a 16x16 block sixteen beats of one row.
    * - ``bly_trellis_engine``
      - step, decision RAM and traceback
      - one pair per cycle on the slot of ``trellis_stage_turn``
-     - first level pair 19 or 20 cycles after the last pair
+     - last group of a 16x16 TU 51 cycles after its last pair, at most
    * - ``bly_trellis_rates``
      - trellis rate tables from a context snapshot
      - one snapshot per slot
@@ -437,20 +437,25 @@ one. The caller must not present pairs before that.
 Engine
 """"""
 
-The engine keeps the decisions in one ``bly_sram_1r1w`` of 512 words of 58 bits (a macro). A word
-holds the whole steps of both positions and, for every end state, the start state and the two
-candidate indices. The address is the slot, a bank and the pair index, so a slot writes one bank
-while the other is traced back. A bank is busy from the first pair of its TU until its traceback
-ends, and ``trellis_stage_ready`` of a slot is low while the bank it would write next is busy.
+The engine keeps the decisions in one ``bly_sram_1r1w`` of 64 words of 464 bits (a macro). A word
+holds the eight pairs of one coefficient group of 16 positions, and every pair holds the whole
+steps of both positions and, for every end state, the start state and the two candidate indices.
+The seven upper pairs of a group wait in a staging register of their slot until pair ``8g``
+completes the word. The address is the slot, a bank and the group, so a slot writes one bank while
+the other is traced back. A bank is busy from the first pair of its TU until its traceback ends,
+and ``trellis_stage_ready`` of a slot is low while the bank it would write next is busy.
 
 After the last pair the engine picks the end state of lowest metric, ties to the lower state. The
-traceback of a slot reads in the cycles of that slot's turn, one pair every two cycles from pair 0
-up, so the tracebacks of both slots share the read port. A TU that finishes while the previous TU
-of its slot is still traced back waits in its bank. A level pair leaves with the Q1 flag of each
-position, which ``bly_dequant`` takes.
+traceback of a slot reads one group in the cycles of that slot's turn, from group 0 up, so the
+tracebacks of both slots share the read port. The eight links of a group are walked in one cycle,
+because each link is a four-way select of a 2-bit state. A TU that finishes while the previous TU
+of its slot is still traced back waits in its bank. A group leaves with the level magnitudes of its
+16 positions and the Q1 flag of each, which ``bly_dequant`` takes.
 
-A 16x16 TU spends 256 cycles in the forward pass and 256 in the traceback, which overlaps the next
-TU of its slot. An engine therefore finishes two TUs of ``P`` pairs every ``2P`` cycles.
+A 16x16 TU spends 256 cycles in the forward pass and 32 in the traceback, which overlaps the next
+TU of its slot. An engine therefore finishes two TUs of ``P`` pairs every ``2P`` cycles. The unit
+test measures at most 51 cycles from the last pair of a 16x16 TU to its last group, 27 for 8x8 and
+37 for a 4x4 TU that waits behind the traceback of its slot's previous TU.
 
 Ports
 """""
@@ -534,18 +539,18 @@ Ports
        ``trellis_stage_last``
      - out
      - logic
-     - one level pair of a slot, pair 0 first
-   * - ``trellis_stage_pair``
+     - one coefficient group of a slot, group 0 first, a slot's groups two cycles apart
+   * - ``trellis_stage_group``
      - out
-     - ``logic [6:0]``
-     - pair index ``j``
+     - ``logic [3:0]``
+     - group index ``g``
    * - ``trellis_stage_level``
      - out
-     - ``logic [1:0][14:0]``
-     - level magnitudes of positions ``2j`` (index 0) and ``2j + 1``, without sign
+     - ``logic [15:0][14:0]``
+     - level magnitudes of scan positions ``16g`` (index 0) to ``16g + 15``, without sign
    * - ``trellis_stage_q1``
      - out
-     - ``logic [1:0]``
+     - ``logic [15:0]``
      - the position is coded in state 2 or 3, in the same order
 
 ``bly_trellis_rates``:
@@ -606,6 +611,14 @@ substitutes sample by sample, not run by run.
      - 1,728 beats over every QP of every bit depth and size, scalar and dependent with random Q1
        flags, extreme levels and coefficients
      - pass
+   * - ``unit-trellis``
+     - ``bly_trellis_engine`` and ``bly_trellis_rates`` against the C model's trellis
+       (``bly_model_trellis``) with a random snapshot per group: all-zero TUs at every bit depth,
+       one full-scale coefficient at the lowest and highest QP, the last position at every scan
+       position of luma 4x4, 8x8 and 16x16 and chroma 8x8, 12-bit full-scale coefficients, every
+       QP of every bit depth with 20% pair gaps, and 60 random groups. Three seeds of 2,052 TUs,
+       levels and Q1 flags checked at every position.
+     - pass
    * - ``unit-pred``
      - 1,500 blocks of every mode, MIP included, every size and bit depth, with random, edge and
        empty availability, at 16 and 64 lanes and with 30% request gaps, the MIP table loaded
@@ -614,6 +627,8 @@ substitutes sample by sample, not run by run.
 
 Known limits:
 
+- Every TU starts the trellis in state 0, as the Encoder algorithm defines, so no other start
+  state is tested. Chroma is tested at 8x8 only, the one chroma TU size of a 4:2:0 CTU.
 - ``bly_mip`` reads 64 weights per cycle, so a 16x16 MIP block occupies the table for 8 cycles.
   The search stage's plan of 48 weights per cycle is not supported.
 - The transforms are built for 16 lanes only.
