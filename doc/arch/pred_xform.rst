@@ -450,7 +450,8 @@ traceback of a slot reads one group in the cycles of that slot's turn, from grou
 tracebacks of both slots share the read port. The eight links of a group are walked in one cycle,
 because each link is a four-way select of a 2-bit state. A TU that finishes while the previous TU
 of its slot is still traced back waits in its bank. A group leaves with the level magnitudes of its
-16 positions and the Q1 flag of each, which ``bly_dequant`` takes.
+16 positions and the state of each, whose bit 1 is the Q1 flag that ``bly_dequant`` takes and
+which the residual rate needs.
 
 A 16x16 TU spends 256 cycles in the forward pass and 32 in the traceback, which overlaps the next
 TU of its slot. An engine therefore finishes two TUs of ``P`` pairs every ``2P`` cycles. The unit
@@ -548,10 +549,11 @@ Ports
      - out
      - ``logic [15:0][14:0]``
      - level magnitudes of scan positions ``16g`` (index 0) to ``16g + 15``, without sign
-   * - ``trellis_stage_q1``
+   * - ``trellis_stage_state``
      - out
-     - ``logic [15:0]``
-     - the position is coded in state 2 or 3, in the same order
+     - ``logic [15:0][1:0]``
+     - quantizer state of each position, in the same order. Bit 1 is the Q1 flag of
+       ``bly_dequant``
 
 ``bly_trellis_rates``:
 
@@ -617,7 +619,7 @@ substitutes sample by sample, not run by run.
        one full-scale coefficient at the lowest and highest QP, the last position at every scan
        position of luma 4x4, 8x8 and 16x16 and chroma 8x8, 12-bit full-scale coefficients, every
        QP of every bit depth with 20% pair gaps, and 60 random groups. Three seeds of 2,052 TUs,
-       levels and Q1 flags checked at every position.
+       levels and states checked at every position.
      - pass
    * - ``unit-pred``
      - 1,500 blocks of every mode, MIP included, every size and bit depth, with random, edge and

@@ -27,7 +27,7 @@ module bly_trellis_engine
     output logic                                                trellis_stage_last,
     output logic [  GROUP_INDEX_W-1:0]                          trellis_stage_group,
     output logic [GROUP_POSITIONS-1:0][TRELLIS_LEVEL_W-1:0]     trellis_stage_level,
-    output logic [GROUP_POSITIONS-1:0]                          trellis_stage_q1
+    output logic [GROUP_POSITIONS-1:0][        STATE_W-1:0]     trellis_stage_state
 );
 
   localparam int BANKS = 2;
@@ -359,8 +359,8 @@ module bly_trellis_engine
                                                     level_choice_q[pair].low_choice);
         trellis_stage_level[2*pair+1] <= choice_level(
             level_high_steps_q[pair], level_choice_q[pair].from, level_choice_q[pair].high_choice);
-        trellis_stage_q1[2*pair] <= level_middle_q[pair][1];
-        trellis_stage_q1[2*pair+1] <= level_choice_q[pair].from[1];
+        trellis_stage_state[2*pair] <= level_middle_q[pair];
+        trellis_stage_state[2*pair+1] <= level_choice_q[pair].from;
       end
     end
   end

@@ -64,7 +64,7 @@ module tb_bly_trellis;
   logic                                              out_last;
   logic                  [   GROUP_INDEX_W-1:0]      out_group;
   logic                  [ GROUP_POSITIONS-1:0][TRELLIS_LEVEL_W-1:0] out_level;
-  logic                  [ GROUP_POSITIONS-1:0]      out_q1;
+  logic                  [ GROUP_POSITIONS-1:0][STATE_W-1:0] out_state;
 
   bly_trellis_rates u_rates (
       .clk               (clk),
@@ -97,7 +97,7 @@ module tb_bly_trellis;
       .trellis_stage_last     (out_last),
       .trellis_stage_group    (out_group),
       .trellis_stage_level    (out_level),
-      .trellis_stage_q1       (out_q1)
+      .trellis_stage_state    (out_state)
   );
 
   bind bly_trellis_engine bly_trellis_checker u_checker (.*);
@@ -108,7 +108,7 @@ module tb_bly_trellis;
   int case_luma     [MAX_CASES];
   int case_coef     [MAX_CASES][256];
   int case_expect   [MAX_CASES][256];
-  int case_q1       [MAX_CASES][256];
+  int case_state    [MAX_CASES][256];
   int case_count;
   longint case_end[MAX_CASES];
   longint cycle = 0;
@@ -154,7 +154,7 @@ module tb_bly_trellis;
       int level = trellis_ref_level(raster);
       int magnitude = level < 0 ? -level : level;
       case_expect[case_count][i] = magnitude;
-      case_q1[case_count][i] = state >= 2 ? 1 : 0;
+      case_state[case_count][i] = state;
       state = int'(next_state(STATE_W'(state), 1'(magnitude)));
     end
     case_size[case_count] = size;
@@ -305,14 +305,14 @@ module tb_bly_trellis;
     for (int offset = 0; offset < GROUP_POSITIONS; offset++) begin
       int position = GROUP_POSITIONS * int'(out_group) + offset;
       if (out_level[offset] != '0) nonzero_levels++;
-      if (out_q1[offset]) q1_positions++;
+      if (out_state[offset] >= 2'd2) q1_positions++;
       if (int'(out_level[offset]) != case_expect[index][position] ||
-          int'(out_q1[offset]) != case_q1[index][position]) begin
+          int'(out_state[offset]) != case_state[index][position]) begin
         if (errors < 20) begin
-          $display("ERROR case %0d size %0d luma %0d qp %0d depth %0d position %0d: level %0d q1 %0d, model %0d q1 %0d",
+          $display("ERROR case %0d size %0d luma %0d qp %0d depth %0d position %0d: level %0d state %0d, model %0d state %0d",
                    index, case_size[index], case_luma[index], group_qp, group_depth, position,
-                   out_level[offset], out_q1[offset], case_expect[index][position],
-                   case_q1[index][position]);
+                   out_level[offset], out_state[offset], case_expect[index][position],
+                   case_state[index][position]);
         end
         errors++;
       end
