@@ -149,33 +149,146 @@ when it is issued, more than the lane's pipeline depth.
 Decide schedule
 ^^^^^^^^^^^^^^^
 
-Decide has a predictor at 16 samples per cycle, the forward and inverse transforms at 16 samples
-per cycle and eight trellis engines. The 16x16 candidates go first because they have the longest
-trellis runs. The table is the worst case, with MIP, MTS and dependent quantization enabled.
+The worst case of decide is a 4:2:0 CTU with MIP, MTS and dependent quantization enabled and full
+candidate lists: three luma candidates for each of the 21 blocks and three chroma candidates. Every
+count below is fixed, because the trellis visits every position of a TU and no step depends on a
+sample value or on QP. A CTU of 12-bit white noise at 1 bpp therefore runs exactly the same counts
+as a flat CTU at 3 bpp, and the table holds for both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - work
+     - TUs
+     - trellis pairs per TU
+     - engine slot cycles per TU
+   * - 16x16 luma candidates
+     - 3
+     - 128
+     - 256
+   * - 8x8 luma candidates
+     - 12
+     - 32
+     - 64
+   * - 4x4 luma candidates
+     - 48
+     - 8
+     - 16
+   * - chroma candidates, Cb and Cr
+     - 6
+     - 32
+     - 64
+
+Every luma candidate is transformed with the five MTS pairs and quantized once, with the pair of
+lowest ``M(p)``. The trellis work is 2,688 slot cycles, against 7,168 in the eight engines (16
+slots) over a slot, so the engines are 37.5% occupied. The count of engines is set by the 16x16
+chain, not by the total.
+
+The 16x16 chain
+"""""""""""""""
+
+A 16x16 candidate holds one engine slot for 256 cycles, because the path-metric loop takes two
+cycles and a slot advances one pair per turn. The levels of a 16x16 TU leave the engine at most 51
+cycles after its last pair. The chain of the third 16x16 candidate is therefore the critical path
+of the stage, and the datapath in front of the trellis and behind it must be short.
+
+With the predictor and transforms at 16 samples per cycle, the third 16x16 candidate reaches the
+trellis near count 118, its levels are out by 425, and the dequantizer and inverse transform take
+49 cycles more, which ends at 474 before the costs are formed. Decide therefore gets a 64-lane
+datapath:
+
+- one predictor at 64 samples per cycle, the build that search uses, with MIP,
+- five forward transforms at 64 lanes, one per MTS pair, fed the same residual beat,
+- one dequantizer and one inverse transform at 64 lanes,
+- eight trellis engines and one rate table builder (``bly_trellis_rates``).
+
+A 16x16 block is then four beats, an 8x8 block one beat and four 4x4 blocks one beat. The
+coefficients of all five pairs of a candidate are kept until ``M(p)`` is known, so the chosen pair
+is never transformed again.
+
+Schedule
+""""""""
+
+The counts are those of the worst case, with every candidate a MIP mode where MIP takes longer.
 
 .. list-table::
    :header-rows: 1
 
    * - counts
      - work
-   * - 0 to 23
-     - snapshot sampled, rate tables ``rho0`` and split and cbf costs computed
-   * - 24 to 71
-     - predictions of the three 16x16 candidates
-   * - 24 to 210
-     - forward transforms of every candidate with every enabled MTS pair, 16x16 first
-   * - 72 to 191
-     - predictions of the 8x8, 4x4 and chroma candidates
-   * - 80 to 340
-     - 16x16 trellis runs, 128 cycles each on engines 0 to 2
-   * - 100 to 330
-     - 8x8, 4x4 and chroma trellis runs on engines 3 to 7
-   * - 360
-     - every candidate cost final
-   * - 380
+   * - 0
+     - snapshot, QP and lambda sampled, rate table builder started, read half of the candidate
+       buffer taken
+   * - 0 to 20
+     - ``rho0``, split, cbf and the trellis rate tables, valid at 20
+   * - 24, 32, 40
+     - prediction requests of the three 16x16 candidates, eight MIP table rows apart
+   * - 40 to 59
+     - 16x16 predictions, four beats each, into the five forward transforms
+   * - 48 to 119
+     - requests of the 12 8x8 candidates (two table rows each) and the 48 4x4 candidates (one row
+       each)
+   * - 120 to 125
+     - requests of the three chroma candidates on Cb and Cr, DCT-II only
+   * - 60, 68, 76
+     - last coefficient beat of each 16x16 candidate
+   * - 64, 72, 80
+     - first trellis pair of each 16x16 candidate, slot 0 of engines 0, 1 and 2
+   * - 76 to 162
+     - the 8x8 candidates, one per slot on the other 13 slots
+   * - 140 to 230
+     - the 4x4 candidates, about four per slot on the 13 slots
+   * - 230 to 300
+     - the chroma TUs on six of the 13 slots
+   * - up to 350
+     - levels of every TU except the 16x16 ones, through the dequantizer and the inverse transform,
+       distortion and rate
+   * - 318, 326, 334
+     - last trellis pair of each 16x16 candidate
+   * - 369, 377, 385
+     - last level group of each 16x16 candidate, at the latest
+   * - 394, 402, 410
+     - each 16x16 candidate dequantized and inverse transformed (4 + 4 + 13 + 4 cycles)
+   * - 413
+     - every candidate cost final, asserted
+   * - 414 to 421
      - partition and chroma choice
+   * - 430
+     - decision record final, asserted
    * - 447
      - decision to the decision buffer
+
+The 8x8, 4x4 and chroma TUs need 1,920 slot cycles on 13 slots, so they are dealt out in work
+order to the slot that frees first. Their counts depend on nothing but the tools, so the
+assignment is a constant table. Their inverse transforms are done by count 350, before the first
+16x16 levels need the inverse transform.
+
+Buffers
+"""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - organization
+     - written
+     - read
+   * - pair coefficients
+     - five pairs of one 16x16 candidate, 1,280 words of 16 bits each, per in-flight 16x16
+       candidate, and a shared set for the smaller TUs
+     - by the forward transforms, one beat of every pair per cycle
+     - two positions of the chosen pair per engine turn, in reverse scan order
+   * - level store
+     - one TU of levels and states by coefficient group
+     - one group per engine output
+     - one 64-lane beat per cycle into the dequantizer
+   * - trellis decisions
+     - in every engine, 64 words of 464 bits
+     - by the step, one word per eight pairs
+     - one group per turn
+
+The rate ``Rr`` of a TU is summed from the level groups as they leave the engine, with the state of
+every position, so it is ready one group after the last one.
 
 The current RTL implements the DC, DCT-II and scalar subset that the Encoder algorithm lists.
 Both stages request the 21 DC predictions from count 24 in the work order 20, 16 to 19, 0 to 15.
