@@ -18,6 +18,8 @@ module bly_trellis_checker
     input logic                                     read_enable,
     input logic [5:0]                               read_address,
     input logic                                     write_enable,
+    input bly_trellis_tu_t                          step_tu,
+    input logic                                     step_valid,
     input logic                                     step_slot,
     input logic                                     write_bank,
     input logic [PAIR_INDEX_W-1:0]                  write_pair,
@@ -35,6 +37,12 @@ module bly_trellis_checker
   first_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_trellis_valid && stage_trellis_first |-> trellis_stage_ready[stage_trellis_slot]);
+
+  // The rate table must be the one of the TU's size and component.
+  table_of_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid |-> (step_tu.table_index == TABLE_CHROMA8 ? step_tu.log2_size_m2 == 2'd1 :
+                      step_tu.log2_size_m2 == 2'(step_tu.table_index)));
 
   // A TU of a single pair would be first and last at once, which no TU size gives.
   no_single_pair :

@@ -287,12 +287,15 @@ module bly_trellis_engine
   bly_trellis_choice_t [GROUP_PAIRS-1:0]                chain_choice;
 
   always_comb begin
+    logic [STATE_W-1:0] state;
     word = group_word_t'(read_data);
-    chain_state[0] = trace_state_q[data_slot_q];
+    state = trace_state_q[data_slot_q];
+    chain_state[0] = state;
     for (int pair = 0; pair < GROUP_PAIRS; pair++) begin
-      chain_choice[pair] = word[pair].choice[chain_state[pair]];
-      chain_middle[pair] = middle_state(chain_choice[pair].from, chain_state[pair]);
-      chain_state[pair+1] = chain_choice[pair].from;
+      chain_choice[pair] = word[pair].choice[state];
+      chain_middle[pair] = middle_state(chain_choice[pair].from, state);
+      state = chain_choice[pair].from;
+      chain_state[pair+1] = state;
     end
   end
 

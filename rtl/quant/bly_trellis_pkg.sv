@@ -121,7 +121,8 @@ package bly_trellis_pkg;
     logic [STATE_W-1:0] odd_state;
     even_state = next_state(from, 1'b0);
     odd_state  = next_state(from, 1'b1);
-    return (to[0] == (even_state >= 2'd2)) ? even_state : odd_state;
+    if (next_state(even_state, 1'b0) == to || next_state(even_state, 1'b1) == to) return even_state;
+    return odd_state;
   endfunction
 
   function automatic logic [1:0] state_group(input logic [STATE_W-1:0] state);
@@ -134,7 +135,7 @@ package bly_trellis_pkg;
                                                              input logic [CHOICE_W-1:0] choice);
     logic [STEPS_W-1:0] base;
     logic [STEPS_W-1:0] level;
-    base  = state[1] ? (steps + STEPS_W'(1)) >> 1 : steps >> 1;
+    base  = state >= 2'd2 ? (steps + STEPS_W'(1)) >> 1 : steps >> 1;
     level = base + STEPS_W'(choice) - STEPS_W'(1);
     if (choice == '0) return '0;
     if (level > STEPS_W'(TRELLIS_LEVEL_MAX)) return TRELLIS_LEVEL_W'(TRELLIS_LEVEL_MAX);

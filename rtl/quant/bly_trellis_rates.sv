@@ -136,10 +136,9 @@ module bly_trellis_rates
     if (load_q) begin
       for (int table_index = 0; table_index < RATE_TABLES; table_index++) begin
         logic [1:0] log2_size_m2;
-        logic [WIDE_W-1:0] unit;
         log2_size_m2 = table_index == int'(TABLE_CHROMA8) ? 2'd1 : 2'(table_index);
-        unit = (WIDE_W'(lambda_q) << rate_shift(depth_q, log2_size_m2)) >> LAMBDA_FRAC_BITS;
-        rates_stage_set[table_index].remainder_unit <= REMAINDER_UNIT_W'(unit);
+        rates_stage_set[table_index].remainder_unit <= REMAINDER_UNIT_W'(
+            (WIDE_W'(lambda_q) << rate_shift(depth_q, log2_size_m2)) >> LAMBDA_FRAC_BITS);
         rates_stage_set[table_index].term <= '0;
       end
     end else if (product_valid_q) begin
@@ -158,9 +157,8 @@ module bly_trellis_rates
                  int'(product_row_q) - 2 * STATE_GROUPS) % STATE_GROUPS;
         if (chroma_table == chroma_row) begin
           for (int kind = 0; kind < LEVEL_KINDS; kind++) begin
-            logic [WIDE_W-1:0] wide;
-            wide = (WIDE_W'(product_q[kind]) << rate_shift(depth_q, log2_size_m2)) >> 12;
-            rates_stage_set[table_index].term[position_class][group][kind] <= RATE_TERM_W'(wide);
+            rates_stage_set[table_index].term[position_class][group][kind] <= RATE_TERM_W'(
+                (WIDE_W'(product_q[kind]) << rate_shift(depth_q, log2_size_m2)) >> 12);
           end
         end
       end
