@@ -120,6 +120,7 @@ module tb_bly_trellis;
   int nonzero_levels = 0;
   int q1_positions = 0;
   int groups_run = 0;
+  int resets_run = 0;
   int gap_percent = 0;
 
   function automatic int log2_of(input int size);
@@ -233,7 +234,8 @@ module tb_bly_trellis;
   int active_case[TRELLIS_SLOTS];
   int active_pair[TRELLIS_SLOTS];
 
-  task automatic run_group();
+  // A reset at cycle reset_cycle of the group drops every case in flight.
+  task automatic run_group(input int reset_cycle = -1);
     int remaining;
     int cycles;
     load_rates();
@@ -246,6 +248,23 @@ module tb_bly_trellis;
       @(negedge clk);
       cycles++;
       cycle++;
+      if (cycles == reset_cycle) begin
+        pair_valid = 1'b0;
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+        for (int slot = 0; slot < TRELLIS_SLOTS; slot++) begin
+          slot_queue[slot].delete();
+          trace_queue[slot].delete();
+          active_case[slot] = -1;
+        end
+        if (ready != '1 || out_valid || rates_valid) begin
+          $display("ERROR engine not idle after a reset in traffic");
+          errors++;
+        end
+        resets_run++;
+        break;
+      end
       if (cycles > 200000) begin
         $display("ERROR group timed out with %0d cases left", remaining);
         errors++;
@@ -418,8 +437,33 @@ module tb_bly_trellis;
     end
     gap_percent = 0;
 
+    // equal bin costs in every context, which makes ties common
+    for (int group = 0; group < 100; group++) begin
+      automatic int bit_depth = 8 + 2 * random_range(0, 2);
+      start_group(random_range(0, qp_max(bit_depth)), bit_depth, 0);
+      for (int count = 0; count < 12; count++) begin
+        automatic int kind = random_range(0, 3);
+        automatic int size = kind == 3 ? 8 : 4 << kind;
+        if (random_range(0, 1) == 0) fill_random(size);
+        else fill_last(size, random_range(0, size * size - 1));
+        add_case(size, kind == 3 ? 0 : 1);
+      end
+      run_group();
+    end
+
+    // resets in traffic, each followed by a group that must run clean
+    for (int trial = 0; trial < 6; trial++) begin
+      start_group(30, 10, 1);
+      add_every_table(1);
+      add_every_table(1);
+      run_group(random_range(5, 300));
+      start_group(30, 10, 1);
+      add_every_table(1);
+      run_group();
+    end
+
     // random groups
-    for (int group = 0; group < 60; group++) begin
+    for (int group = 0; group < 700; group++) begin
       automatic int bit_depth = 8 + 2 * random_range(0, 2);
       start_group(random_range(0, qp_max(bit_depth)), bit_depth, 1);
       gap_percent = random_range(0, 1) * 30;
@@ -437,8 +481,8 @@ module tb_bly_trellis;
       $display("FAIL seed %0d: %0d errors over %0d TUs in %0d groups", seed, errors, tus_checked,
                groups_run);
     end else begin
-      $display("PASS seed %0d: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1",
-               seed, tus_checked, groups_run, nonzero_levels, q1_positions);
+      $display("PASS seed %0d: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1, %0d resets in traffic",
+               seed, tus_checked, groups_run, nonzero_levels, q1_positions, resets_run);
     end
     $display("cycles from the last pair to the last group, at most: 4x4 %0d, 8x8 %0d, 16x16 %0d",
              drain_max[0], drain_max[1], drain_max[2]);
