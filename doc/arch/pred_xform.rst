@@ -618,8 +618,10 @@ substitutes sample by sample, not run by run.
        (``bly_model_trellis``) with a random snapshot per group: all-zero TUs at every bit depth,
        one full-scale coefficient at the lowest and highest QP, the last position at every scan
        position of luma 4x4, 8x8 and 16x16 and chroma 8x8, 12-bit full-scale coefficients, every
-       QP of every bit depth with 20% pair gaps, and 60 random groups. Three seeds of 2,052 TUs,
-       levels and states checked at every position.
+       QP of every bit depth with 20% pair gaps, 100 groups whose contexts all cost the same (so
+       ties are common), six resets in traffic each followed by a clean group, and 700 random
+       groups. Three seeds of about 10,960 TUs, levels and states checked at every position, with
+       the checkers of the engine and the step bound.
      - pass
    * - ``unit-pred``
      - 1,500 blocks of every mode, MIP included, every size and bit depth, with random, edge and

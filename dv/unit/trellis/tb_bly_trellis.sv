@@ -101,6 +101,7 @@ module tb_bly_trellis;
   );
 
   bind bly_trellis_engine bly_trellis_checker u_checker (.*);
+  bind bly_trellis_step bly_trellis_step_checker u_step_checker (.*);
 
   // CASES
   // A group shares one snapshot, QP and bit depth. Expected levels are magnitudes in scan order.
