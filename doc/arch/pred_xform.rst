@@ -373,9 +373,9 @@ slot, never one.
    * - 7
      - shift and clip to the dequantized magnitude ``t``
    * - 8
-     - errors ``a - t`` and the rate sums from the table
+     - errors ``a - t``, the table terms of every candidate
    * - 9
-     - squares
+     - squares, table terms plus remainder terms
    * - 10
      - branch costs for the three state groups and three candidates
    * - 11

@@ -159,14 +159,27 @@ module bly_trellis_engine
     end
   end
 
+  // The six comparisons run side by side, so the selection is one compare deep.
+  logic [STATE_W-1:0] best_state;
+
+  always_comb begin
+    logic [TRELLIS_STATES-1:0] wins;
+    for (int state = 0; state < TRELLIS_STATES; state++) begin
+      wins[state] = 1'b1;
+      for (int other = 0; other < TRELLIS_STATES; other++) begin
+        if (other < state && step_metric[state] >= step_metric[other]) wins[state] = 1'b0;
+        if (other > state && step_metric[state] > step_metric[other]) wins[state] = 1'b0;
+      end
+    end
+    best_state = '0;
+    for (int state = 0; state < TRELLIS_STATES; state++) begin
+      best_state = best_state | (wins[state] ? STATE_W'(state) : '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_valid && step_last) begin
-      logic [STATE_W-1:0] best;
-      best = '0;
-      for (int state = 1; state < TRELLIS_STATES; state++) begin
-        if (step_metric[state] < step_metric[best]) best = STATE_W'(state);
-      end
-      final_state_q  <= best;
+      final_state_q  <= best_state;
       final_slot_q   <= step_slot;
       final_bank_q   <= write_bank;
       final_groups_q <= last_group(step_tu.log2_size_m2);

@@ -278,10 +278,12 @@ module bly_trellis_step
   end
 
   // ERRORS AND RATES
-  // Rate sums are indexed by state group and by candidate, where candidate 0 is level 0 and
-  // candidates 1 and 2 are base and base + 1 of the group's quantizer.
+  // Rate terms are indexed by state group and by candidate, where candidate 0 is level 0 and
+  // candidates 1 and 2 are base and base + 1 of the group's quantizer. The table read and the
+  // remainder add take a stage each.
   logic signed [ERROR_W-1:0] error_s8[2][CANDIDATES];
-  logic [1:0][STATE_GROUPS-1:0][2:0][RATE_SUM_W-1:0] rate_s8;
+  logic [1:0][STATE_GROUPS-1:0][2:0][RATE_TERM_W-1:0] term_s8;
+  logic [1:0][STATE_GROUPS-1:0][2:0][REMAINDER_W-1:0] remainder_s8;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[6]) begin
@@ -293,13 +295,12 @@ module bly_trellis_step
         for (int group = 0; group < STATE_GROUPS; group++) begin
           for (int choice = 0; choice < 3; choice++) begin
             logic [TRELLIS_LEVEL_W-1:0] level;
-            logic [RATE_TERM_W-1:0] term;
-            logic [REMAINDER_W-1:0] remainder;
             level = choice == 0 ? '0 : level_pipe[7][position][(group == 0 ? 0 : 2) + choice - 1];
-            remainder = choice == 0 ? '0 : remainder_s7[position][(group == 0 ? 0 : 2) + choice - 1];
-            term = stage_step_rates[sideband_pipe[6].tu.table_index].term[class_pipe[7][position]][
+            remainder_s8[position][group][choice] <=
+                choice == 0 ? '0 : remainder_s7[position][(group == 0 ? 0 : 2) + choice - 1];
+            term_s8[position][group][choice] <=
+                stage_step_rates[sideband_pipe[6].tu.table_index].term[class_pipe[7][position]][
                 group][level_kind(level)];
-            rate_s8[position][group][choice] <= RATE_SUM_W'(term) + RATE_SUM_W'(remainder);
           end
         end
       end
@@ -311,7 +312,14 @@ module bly_trellis_step
 
   always_ff @(posedge clk) begin
     if (valid_pipe[7]) begin
-      rate_s9 <= rate_s8;
+      for (int position = 0; position < 2; position++) begin
+        for (int group = 0; group < STATE_GROUPS; group++) begin
+          for (int choice = 0; choice < 3; choice++) begin
+            rate_s9[position][group][choice] <= RATE_SUM_W'(term_s8[position][group][choice]) +
+                RATE_SUM_W'(remainder_s8[position][group][choice]);
+          end
+        end
+      end
       for (int position = 0; position < 2; position++) begin
         square_s9[position][CANDIDATES] <= SQUARE_W'(magnitude_pipe[8][position]) *
             SQUARE_W'(magnitude_pipe[8][position]);
