@@ -6,6 +6,7 @@ module bly_trellis_checker
     input logic rst_n,
 
     input logic                                     turn_q,
+    input logic                                     stage_trellis_align,
     input logic [TRELLIS_SLOTS-1:0]                 trellis_stage_ready,
     input logic                                     stage_trellis_valid,
     input logic                                     stage_trellis_slot,
@@ -13,15 +14,15 @@ module bly_trellis_checker
     input logic                                     stage_trellis_last,
     input logic                                     final_valid_q,
     input logic                                     final_slot_q,
-    input logic                                     final_bank_q,
-    input logic [TRELLIS_SLOTS-1:0][1:0]            pending_q,
+    input logic [1:0]                               final_bank_q,
+    input logic [TRELLIS_SLOTS-1:0][2:0]            pending_q,
     input logic                                     read_enable,
-    input logic [5:0]                               read_address,
+    input logic [6:0]                               read_address,
     input logic                                     write_enable,
     input bly_trellis_tu_t                          step_tu,
     input logic                                     step_valid,
     input logic                                     step_slot,
-    input logic                                     write_bank,
+    input logic [1:0]                               write_bank,
     input logic [PAIR_INDEX_W-1:0]                  write_pair,
     input logic                                     trellis_stage_valid,
     input logic                                     trellis_stage_slot,
@@ -38,6 +39,10 @@ module bly_trellis_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_trellis_valid && stage_trellis_first |-> trellis_stage_ready[stage_trellis_slot]);
 
+  // A pair in the cycle of an alignment could meet its slot's next pair one cycle later.
+  align_between_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_trellis_align |-> !stage_trellis_valid);
+
   // The rate table must be the one of the TU's size and component.
   table_of_size :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,7 +58,7 @@ module bly_trellis_checker
   read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_enable && write_enable |->
-      read_address != {step_slot, write_bank, write_pair[PAIR_INDEX_W-1:3]});
+      read_address != {3'(write_bank) + (step_slot ? 3'd3 : 3'd0), write_pair[PAIR_INDEX_W-1:3]});
 
   pending_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,7 @@ module bly_trellis_engine
 
     input bly_trellis_rate_set_t stage_trellis_rates,  // stable while any TU is in the engine
 
+    input  logic                     stage_trellis_align,  // turn 0 in the next cycle
     output logic                     trellis_stage_turn,  // slot that may present a pair now
     output logic [TRELLIS_SLOTS-1:0] trellis_stage_ready,  // slot may present a first pair
 
@@ -30,10 +31,23 @@ module bly_trellis_engine
     output logic [GROUP_POSITIONS-1:0][        STATE_W-1:0]     trellis_stage_state
 );
 
-  localparam int BANKS = 2;
+  localparam int BANKS = 3;
+  localparam int BANK_W = 2;
+  localparam int BLOCK_W = 3;  // slot and bank together, 0 to 5
   localparam int GROUPS = 1 << GROUP_INDEX_W;
   localparam int DEPTH = TRELLIS_SLOTS * BANKS * GROUPS;
-  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int ADDR_W = BLOCK_W + GROUP_INDEX_W;
+
+  typedef logic [BANK_W-1:0] bank_t;
+
+  function automatic bank_t next_bank(input bank_t bank);
+    return bank == BANK_W'(BANKS - 1) ? '0 : bank + BANK_W'(1);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] word_address(input logic slot, input bank_t bank,
+                                                     input logic [GROUP_INDEX_W-1:0] group);
+    return {BLOCK_W'(bank) + (slot ? BLOCK_W'(BANKS) : '0), group};
+  endfunction
   localparam int WORD_W = GROUP_PAIRS * DECISION_W;
 
   typedef bly_trellis_decision_t [GROUP_PAIRS-1:0] group_word_t;
@@ -47,28 +61,32 @@ module bly_trellis_engine
   endfunction
 
   // TURN AND BANKS
+  // Three banks per slot let a slot start a 4x4 TU every 16 cycles, because a bank stays busy
+  // through the step latency and the traceback, about 36 cycles for a 4x4 TU.
+  // The caller aligns the turn once per slot, so its constant schedule finds the same turn at
+  // every count whatever the parity of the slot start.
   // A slot writes one bank while the other is traced back. A bank is busy from the first pair of
   // its TU to the end of its traceback, and a slot is ready when the bank it writes next is free.
   logic                                turn_q;
-  logic [TRELLIS_SLOTS-1:0]            write_bank_q;
+  bank_t [TRELLIS_SLOTS-1:0]           write_bank_q;
   logic [TRELLIS_SLOTS-1:0][BANKS-1:0] busy_q;
   logic [TRELLIS_SLOTS-1:0]            trace_done;
-  logic [TRELLIS_SLOTS-1:0]            trace_bank_q;
+  bank_t [TRELLIS_SLOTS-1:0]           trace_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_q <= 1'b0;
-      write_bank_q <= '0;
+      write_bank_q <= {TRELLIS_SLOTS{BANK_W'(BANKS - 1)}};
       busy_q <= '0;
     end else begin
-      turn_q <= !turn_q;
+      turn_q <= !stage_trellis_align && !turn_q;
       for (int slot = 0; slot < TRELLIS_SLOTS; slot++) begin
         logic starts;
         starts = stage_trellis_valid && stage_trellis_first && stage_trellis_slot == 1'(slot);
         if (trace_done[slot]) busy_q[slot][trace_bank_q[slot]] <= 1'b0;
         if (starts) begin
-          busy_q[slot][!write_bank_q[slot]] <= 1'b1;
-          write_bank_q[slot] <= !write_bank_q[slot];
+          busy_q[slot][next_bank(write_bank_q[slot])] <= 1'b1;
+          write_bank_q[slot] <= next_bank(write_bank_q[slot]);
         end
       end
     end
@@ -78,7 +96,7 @@ module bly_trellis_engine
 
   always_comb begin
     for (int slot = 0; slot < TRELLIS_SLOTS; slot++) begin
-      trellis_stage_ready[slot] = !busy_q[slot][!write_bank_q[slot]];
+      trellis_stage_ready[slot] = !busy_q[slot][next_bank(write_bank_q[slot])];
     end
   end
 
@@ -115,16 +133,16 @@ module bly_trellis_engine
   // Pairs arrive from the last one down to pair 0. The seven upper pairs of a group wait in a
   // staging register of their slot, and pair 8g completes the word of group g.
   logic [TRELLIS_SLOTS-1:0][PAIR_INDEX_W-1:0] write_pair_q;
-  logic [TRELLIS_SLOTS-1:0]                   fill_bank_q;
+  bank_t [TRELLIS_SLOTS-1:0]                  fill_bank_q;
   group_word_t                                staging_q     [TRELLIS_SLOTS];
   logic [PAIR_INDEX_W-1:0]                    write_pair;
-  logic                                       write_bank;
+  bank_t                                      write_bank;
   logic                                       write_enable;
   group_word_t                                write_word;
 
   always_comb begin
     write_pair = step_first ? {last_group(step_tu.log2_size_m2), 3'b111} : write_pair_q[step_slot];
-    write_bank = step_first ? !fill_bank_q[step_slot] : fill_bank_q[step_slot];
+    write_bank = step_first ? next_bank(fill_bank_q[step_slot]) : fill_bank_q[step_slot];
     write_enable = step_valid && write_pair[2:0] == 3'd0;
     write_word = staging_q[step_slot];
     write_word[0] = step_decision;
@@ -133,7 +151,7 @@ module bly_trellis_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pair_q <= '0;
-      fill_bank_q  <= '0;
+      fill_bank_q  <= {TRELLIS_SLOTS{BANK_W'(BANKS - 1)}};
     end else if (step_valid) begin
       write_pair_q[step_slot] <= write_pair - PAIR_INDEX_W'(1);
       fill_bank_q[step_slot]  <= write_bank;
@@ -147,7 +165,7 @@ module bly_trellis_engine
   // FINAL STATE
   logic                     final_valid_q;
   logic                     final_slot_q;
-  logic                     final_bank_q;
+  bank_t                    final_bank_q;
   logic [      STATE_W-1:0] final_state_q;
   logic [GROUP_INDEX_W-1:0] final_groups_q;
 
@@ -187,13 +205,14 @@ module bly_trellis_engine
   end
 
   // PENDING TRACEBACKS
-  // A short TU can finish while the previous TU of its slot is still traced back, so each bank
-  // keeps its end state until the slot's tracer is free.
+  // A short TU can finish while an earlier TU of its slot is still traced back, so each bank
+  // keeps its end state until the slot's tracer is free. Banks are filled in turn, so the oldest
+  // pending bank is the first one after the bank traced last.
   logic [TRELLIS_SLOTS-1:0][BANKS-1:0]                    pending_q;
   logic [TRELLIS_SLOTS-1:0][BANKS-1:0][      STATE_W-1:0] pending_state_q;
   logic [TRELLIS_SLOTS-1:0][BANKS-1:0][GROUP_INDEX_W-1:0] pending_last_q;
   logic [TRELLIS_SLOTS-1:0]                               trace_start;
-  logic [TRELLIS_SLOTS-1:0]                               start_bank;
+  bank_t [TRELLIS_SLOTS-1:0]                              start_bank;
 
   // TRACEBACK READS
   // Each slot reads one group in the cycles of its own turn, from group 0 up, so the two
@@ -210,16 +229,19 @@ module bly_trellis_engine
   always_comb begin
     for (int slot = 0; slot < TRELLIS_SLOTS; slot++) begin
       trace_start[slot] = !trace_active_q[slot] && pending_q[slot] != '0;
-      start_bank[slot]  = !pending_q[slot][0];
+      start_bank[slot]  = next_bank(trace_bank_q[slot]);
+      if (!pending_q[slot][start_bank[slot]]) start_bank[slot] = next_bank(start_bank[slot]);
+      if (!pending_q[slot][start_bank[slot]]) start_bank[slot] = next_bank(start_bank[slot]);
     end
     read_slot = turn_q;
     read_enable = trace_active_q[read_slot];
-    read_address = {read_slot, trace_bank_q[read_slot], trace_group_q[read_slot]};
+    read_address = word_address(read_slot, trace_bank_q[read_slot], trace_group_q[read_slot]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q      <= '0;
+      trace_bank_q   <= {TRELLIS_SLOTS{BANK_W'(BANKS - 1)}};
       trace_active_q <= '0;
       trace_group_q  <= '0;
     end else begin
@@ -233,6 +255,7 @@ module bly_trellis_engine
         if (trace_start[slot]) begin
           trace_active_q[slot] <= 1'b1;
           trace_group_q[slot]  <= '0;
+          trace_bank_q[slot]   <= start_bank[slot];
         end
       end
     end
@@ -245,7 +268,6 @@ module bly_trellis_engine
     end
     for (int slot = 0; slot < TRELLIS_SLOTS; slot++) begin
       if (trace_start[slot]) begin
-        trace_bank_q[slot] <= start_bank[slot];
         trace_last_q[slot] <= pending_last_q[slot][start_bank[slot]];
       end
     end
@@ -261,7 +283,7 @@ module bly_trellis_engine
       .read_address (read_address),
       .read_data    (read_data),
       .write_enable (write_enable),
-      .write_address({step_slot, write_bank, write_pair[PAIR_INDEX_W-1:3]}),
+      .write_address(word_address(step_slot, write_bank, write_pair[PAIR_INDEX_W-1:3])),
       .write_data   (write_word)
   );
 

@@ -49,6 +49,7 @@ module tb_bly_trellis;
   bly_depth_e                                        rates_depth;
   logic                                              rates_valid;
   bly_trellis_rate_set_t                             rates_set;
+  logic                                              align;
   logic                                              turn;
   logic                  [   TRELLIS_SLOTS-1:0]      ready;
   logic                                              pair_valid;
@@ -82,6 +83,7 @@ module tb_bly_trellis;
       .rst_n                  (rst_n),
       .rst_warn               (1'b0),
       .stage_trellis_rates    (rates_set),
+      .stage_trellis_align    (align),
       .trellis_stage_turn     (turn),
       .trellis_stage_ready    (ready),
       .stage_trellis_valid    (pair_valid),
@@ -114,6 +116,9 @@ module tb_bly_trellis;
   longint case_end[MAX_CASES];
   longint cycle = 0;
   int drain_max[3] = '{0, 0, 0};
+  longint last_start[TRELLIS_SLOTS] = '{-1, -1};
+  int last_size[TRELLIS_SLOTS] = '{0, 0};
+  int period_max[3] = '{0, 0, 0};
   int group_qp;
   int group_depth;
   int errors = 0;
@@ -122,6 +127,7 @@ module tb_bly_trellis;
   int q1_positions = 0;
   int groups_run = 0;
   int resets_run = 0;
+  int measure_period = 0;
   int gap_percent = 0;
 
   function automatic int log2_of(input int size);
@@ -240,7 +246,16 @@ module tb_bly_trellis;
     int remaining;
     int cycles;
     load_rates();
+    if (random_range(0, 1) == 1) @(negedge clk);
+    align = 1'b1;
+    @(negedge clk);
+    align = 1'b0;
+    if (turn != 1'b0) begin
+      $display("ERROR turn is not 0 after an alignment");
+      errors++;
+    end
     for (int index = 0; index < case_count; index++) slot_queue[index%2].push_back(index);
+    last_start = '{-1, -1};
     for (int slot = 0; slot < TRELLIS_SLOTS; slot++) active_case[slot] = -1;
     remaining = case_count;
     cycles = 0;
@@ -278,6 +293,15 @@ module tb_bly_trellis;
       if (active_case[slot] < 0 && slot_queue[slot].size() > 0 && ready[slot] &&
           random_range(0, 99) >= gap_percent) begin
         active_case[slot] = slot_queue[slot].pop_front();
+        if (measure_period != 0 && last_start[slot] >= 0 &&
+            last_size[slot] == case_size[active_case[slot]]) begin
+          int size_index = log2_of(case_size[active_case[slot]]) - 2;
+          if (int'(cycle - last_start[slot]) > period_max[size_index]) begin
+            period_max[size_index] = int'(cycle - last_start[slot]);
+          end
+        end
+        last_start[slot] = cycle;
+        last_size[slot] = case_size[active_case[slot]];
         active_pair[slot] = case_size[active_case[slot]] * case_size[active_case[slot]] / 2 - 1;
         trace_queue[slot].push_back(active_case[slot]);
         pair_first = 1'b1;
@@ -372,6 +396,7 @@ module tb_bly_trellis;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    align = 1'b0;
     rates_start = 1'b0;
     rates_states = '0;
     rates_lambda = '0;
@@ -452,6 +477,18 @@ module tb_bly_trellis;
       run_group();
     end
 
+    // runs of one size back to back on both slots, to measure the period of a slot
+    for (int kind = 0; kind < 3; kind++) begin
+      measure_period = 1;
+      start_group(20, 8, 1);
+      for (int count = 0; count < 24; count++) begin
+        fill_random(4 << kind);
+        add_case(4 << kind, 1);
+      end
+      run_group();
+      measure_period = 0;
+    end
+
     // resets in traffic, each followed by a group that must run clean
     for (int trial = 0; trial < 6; trial++) begin
       start_group(30, 10, 1);
@@ -487,6 +524,8 @@ module tb_bly_trellis;
     end
     $display("cycles from the last pair to the last group, at most: 4x4 %0d, 8x8 %0d, 16x16 %0d",
              drain_max[0], drain_max[1], drain_max[2]);
+    $display("cycles between TU starts of a slot in runs of one size, at most: 4x4 %0d, 8x8 %0d, 16x16 %0d",
+             period_max[0], period_max[1], period_max[2]);
     $finish;
   end
 
