@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 requirements and the plan. They worked concrete cases through it and reported faults they could
 show. A second reading of the plan against the requirements added cases D1 to D5. The move of
 the CTU-sized arrays into RAM was read the same way, against the requirements and the
-microarchitecture only, before its RTL was written, and gave cases S1 to S14. Each finding
-below was fixed in the plan or the specification. The last column names the test or run that
+microarchitecture only, before its RTL was written, and gave cases S1 to S14. The trellis engine
+and the worst-case decide schedule were read the same way and gave cases T1 to T16. Each finding
+below was fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
 .. list-table::
@@ -24,7 +25,7 @@ covers it, or says that it does not exist yet.
      - high
      - Every trellis engine steps two coefficients per cycle, 16x16 candidates are transformed
        first, and each stage's schedule is written before its RTL and asserted.
-     - not yet: the trellis is not built
+     - unit-trellis for the engine. The worst-case decide schedule is open, see T4
    * - A2
      - At 3840 wide with an input line time of 6,730 cycles, rows are ready every P + 160 cycles, so
        search of row n+1 and reconstruct of row n meet on the single-port line store at drifting
@@ -251,3 +252,97 @@ covers it, or says that it does not exist yet.
      - Stated in the microarchitecture. The read multiplexers are one bank deep instead of a whole CTU
        wide.
      - not measured on the whole design, because make synth has not completed
+   * - T1
+     - With a two-cycle metric loop one TU advances one position per cycle, so reconstruct, with one
+       TU per lane, needs 64 cycles for an 8x8 TU and 256 for a 16x16 TU, against 32 and 128 in its
+       plan. The 16x16 levels would be out near count 389, past the lane's 344.
+     - high
+     - Open. A step that advances one TU by four positions per two-cycle loop is the proposed fix,
+       with the tie order derived again for the middle state. Reconstruct's windows are planned
+       from that step's latency.
+     - not yet
+   * - T2
+     - A 4x4 TU through this step takes about 47 cycles, against the 20 cycles per block of the
+       4x4 loop.
+     - high
+     - Open. How the 20-cycle loop and exact dependent quantization in reconstruct are reconciled
+       is settled at architecture level, with the customer if needed.
+     - not yet
+   * - T3
+     - The request counts of the worst-case decide schedule put 16x16 MIP requests 8 cycles apart,
+       while the predictor waits one cycle per table row, which makes them 12.
+     - high
+     - The schedule is recounted with the predictor's rule.
+     - not yet, the schedule is open
+   * - T4
+     - The 16x16 chain does not demonstrably end by count 447. The MTS choice and the distortion
+       and cost trees take more stages than the schedule gave them.
+     - high
+     - Open. Recounted with every unit's stated latency, the chain ends at 447 with no margin, so
+       the schedule is not taken into the RTL and decide keeps the scalar quantizer.
+     - not yet
+   * - T5
+     - The engine's turn alternated from reset, so a constant schedule met the other slot's turn in
+       half of the rows.
+     - high
+     - ``stage_trellis_align`` sets the turn of the next cycle to slot 0, and the caller aligns it
+       once per slot.
+     - unit-trellis, which aligns on both cycle parities and checks the turn after every alignment
+   * - T6
+     - With two banks a slot could not start 4x4 TUs back to back every 16 cycles.
+     - medium
+     - Three banks per slot, 96 words.
+     - unit-trellis, which measures 16 cycles between 4x4 TU starts in runs without gaps
+   * - T7
+     - The pair coefficient buffer of the schedule had no wrapper shape for its writes of five pairs
+       per beat and eight independent reads.
+     - medium
+     - Five pairs stay in flops until the choice, and the chosen pair goes to a RAM in front of its
+       engine.
+     - not yet, the schedule is open
+   * - T8
+     - One TU-wide level store had up to eight writers per cycle.
+     - medium
+     - A level queue per engine, drained in the order of the constant table.
+     - not yet, the schedule is open
+   * - T9
+     - The 64-lane datapath was named but not specified.
+     - medium
+     - Listed as a need of the worst case, not yet specified.
+     - not yet
+   * - T10
+     - Reconstruct cannot reuse decide's rate set, which is rebuilt for the next CTU.
+     - medium
+     - The snapshot travels with the decision and reconstruct has its own rate builder.
+     - not yet
+   * - T11
+     - The select stage of the metric loop fits only as six parallel comparisons.
+     - medium
+     - The step and the end-state pick are built that way.
+     - synthesis of ``bly_trellis_engine`` alone
+   * - T12
+     - The last position, all-zero TUs and the invalid start states were not defined for the step.
+     - low
+     - Pairs start at scan index ``N x N - 1``, the first pair uses state 0 alone, and the cbf,
+       last-position and group costs stay outside the trellis.
+     - unit-trellis, all-zero TUs and the only nonzero run ending at every scan position
+   * - T13
+     - Random data rarely ties, and back-to-back slots were not named.
+     - low
+     - Snapshots with every context at equal cost, and directed groups without gaps on both slots.
+     - unit-trellis
+   * - T14
+     - The rate builder's widths, row map and read structure were not given.
+     - low
+     - Stated with the rate tables.
+     - unit-trellis, every QP of every bit depth with random snapshots
+   * - T15
+     - Modes other than the worst case had no schedule.
+     - low
+     - Every mode runs the worst-case counts.
+     - not yet, the schedule is open
+   * - T16
+     - The engine's rate departs from the requirement's one coefficient per cycle per engine.
+     - note
+     - Recorded with its reason, a 16x16 TU at that rate needs 512 cycles.
+     - none beyond T4

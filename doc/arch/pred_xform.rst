@@ -341,17 +341,26 @@ to the lower ``s``. This returns the path of the one-position search with its ti
   is chosen before the metrics, ties to the lower level. Level 0 is always an even candidate.
 - The one-position search breaks a tie at ``s''`` by the middle state and then by ``s``. The lower
   middle state always has the lower start states, so that order is the order of ``s``.
-- Only state 0 is valid at the start of a TU, and every state is valid after the first pair.
+- Only state 0 is valid at the start of a TU, and every state is valid after the first pair. The
+  first pair therefore takes the sums from state 0 alone, and no metric stands for an invalid
+  state.
 
-Pairs run from (last, last - 1) down to (1, 0). The position coded first is called high (scan
-index ``2j + 1``) and the other low (``2j``).
+The trellis visits every position of the TU, so its pairs run from scan indices ``N x N - 1`` and
+``N x N - 2`` down to 1 and 0, whatever the last nonzero level turns out to be. The position coded
+first is called high (scan index ``2j + 1``) and the other low (``2j``). As the Encoder algorithm
+defines, the trellis adds nothing for the cbf, the last position or the group flags. The caller
+prices those from the levels, as it does for the scalar quantizer, and an all-zero result is an
+ordinary path through state 0.
 
 Step pipeline
 """""""""""""
 
 The metric loop has an add stage and a select stage, so the step keeps the metrics of two slots
 and interleaves two TUs. A pair of a slot may enter two cycles after the previous pair of the same
-slot, never one.
+slot, never one. The select stage compares the four sums of every end state in six parallel
+comparisons and takes the start state that is below every lower state and not above any higher
+one, then selects its sum with an AND-OR mux. The engine picks the end state of a TU the same way.
+A two-level tournament would not fit the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -429,34 +438,63 @@ The record ``bly_trellis_rates_t`` holds, for one component at one TU size, the 
 ``((lambda x rho0) << K-) >> 12`` for every position class, state group and level kind (0, 1, 2, 3,
 and 4 or more by parity), and the remainder unit ``(lambda << K-) >> 8``. A set of four records
 (``bly_trellis_rate_set_t``) covers luma 4x4, 8x8 and 16x16 and chroma 8x8, and the TU record
-names its table. The builder registers the snapshot, lambda and bit depth at its start pulse,
-forms ``rho0`` for the 15 rows of component, class and state group, and multiplies one row of six
-entries per cycle. The set is valid 20 cycles after the start pulse and stays valid until the next
-one. The caller must not present pairs before that.
+names its table. The builder registers the snapshot, lambda and bit depth at its start pulse and
+forms ``rho0`` (10 bits, at most 568 sixteenths) for 15 rows: rows 0 to 5 are chroma and rows 6 to
+14 luma, each row one position class and state group in the order class then group. One row of
+six entries is multiplied per cycle by the 29-bit lambda, in a stage of its own, and the product
+is shifted into the luma 4x4, 8x8 and 16x16 records or the chroma record. The set is valid 20
+cycles after the start pulse and stays valid until the next one. The caller must not present
+pairs before that.
+
+The set is a register file of 6,264 bits that the step reads by table, class, state group and
+level kind, 18 times per cycle. It changes only at the start pulse, so every read is a mux tree on
+stable flops, and the read has a stage of its own (stage 8).
 
 Engine
 """"""
 
-The engine keeps the decisions in one ``bly_sram_1r1w`` of 64 words of 464 bits (a macro). A word
+The engine keeps the decisions in one ``bly_sram_1r1w`` of 96 words of 464 bits (a macro). A word
 holds the eight pairs of one coefficient group of 16 positions, and every pair holds the whole
 steps of both positions and, for every end state, the start state and the two candidate indices.
 The seven upper pairs of a group wait in a staging register of their slot until pair ``8g``
-completes the word. The address is the slot, a bank and the group, so a slot writes one bank while
-the other is traced back. A bank is busy from the first pair of its TU until its traceback ends,
-and ``trellis_stage_ready`` of a slot is low while the bank it would write next is busy.
+completes the word. Every slot has three banks of 16 words, used in turn, so a slot writes one bank
+while the others are traced back. A bank is busy from the first pair of its TU until its traceback
+ends, about 36 cycles for a 4x4 TU, and ``trellis_stage_ready`` of a slot is low while the bank it
+would write next is busy. With two banks a slot could start a 4x4 TU only every 32 cycles or so,
+and with three it starts one every 16.
 
 After the last pair the engine picks the end state of lowest metric, ties to the lower state. The
 traceback of a slot reads one group in the cycles of that slot's turn, from group 0 up, so the
 tracebacks of both slots share the read port. The eight links of a group are walked in one cycle,
 because each link is a four-way select of a 2-bit state. A TU that finishes while the previous TU
-of its slot is still traced back waits in its bank. A group leaves with the level magnitudes of its
+of its slot is still traced back waits in its bank, and the banks are traced in the order they
+were filled. A group leaves with the level magnitudes of its
 16 positions and the state of each, whose bit 1 is the Q1 flag that ``bly_dequant`` takes and
 which the residual rate needs.
 
 A 16x16 TU spends 256 cycles in the forward pass and 32 in the traceback, which overlaps the next
-TU of its slot. An engine therefore finishes two TUs of ``P`` pairs every ``2P`` cycles. The unit
-test measures at most 51 cycles from the last pair of a 16x16 TU to its last group, 27 for 8x8 and
-37 for a 4x4 TU that waits behind the traceback of its slot's previous TU.
+TU of its slot. The turn alternates every cycle and is set to slot 0 in the cycle after
+``stage_trellis_align``, so a caller with a constant schedule aligns it once per slot, between
+TUs. The unit test measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - cycles between TU starts of a slot, back to back
+     - cycles from the last pair to the last group, at most
+   * - 4x4
+     - 16
+     - 37, when it waits behind the traceback of an earlier TU
+   * - 8x8
+     - 64
+     - 27
+   * - 16x16
+     - 256
+     - 51
+
+A slot that follows a 16x16 TU with three short TUs waits for the 16x16 bank, so the fourth TU
+starts about 50 cycles after the third.
 
 Ports
 """""
@@ -509,7 +547,7 @@ Ports
      - ``bly_trellis_metrics_t``
      - the four path metrics after the pair
 
-``bly_trellis_engine`` adds ``rst_warn`` for its RAM wrapper:
+``bly_trellis_engine`` adds ``rst_warn`` for its RAM wrapper and the turn:
 
 .. list-table::
    :header-rows: 1
@@ -522,10 +560,14 @@ Ports
      - in
      - ``bly_trellis_rate_set_t``
      - rate tables, stable while any TU is in the engine
+   * - ``stage_trellis_align``
+     - in
+     - logic
+     - sets the turn of the next cycle to slot 0, never in a cycle with a pair
    * - ``trellis_stage_turn``
      - out
      - logic
-     - the slot whose pair may be presented in this cycle, alternating from 0 after reset
+     - the slot whose pair may be presented in this cycle, alternating, 0 after reset
    * - ``trellis_stage_ready``
      - out
      - ``logic [1:0]``

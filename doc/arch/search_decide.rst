@@ -182,113 +182,86 @@ as a flat CTU at 3 bpp, and the table holds for both.
 Every luma candidate is transformed with the five MTS pairs and quantized once, with the pair of
 lowest ``M(p)``. The trellis work is 2,688 slot cycles, against 7,168 in the eight engines (16
 slots) over a slot, so the engines are 37.5% occupied. The count of engines is set by the 16x16
-chain, not by the total.
+chain, not by the total. Every tool set and 4:0:0 run the counts of this worst case, so a mode
+with fewer tools leaves engines idle instead of finishing early.
+
+The engine advances two positions per cycle, one pair of each of its two interleaved TUs, so a
+TU advances one position per cycle. The requirements describe the engines as stepping one
+coefficient per cycle across two interleaved TUs, which gives a 16x16 TU 512 cycles and cannot fit
+a slot, so the engine departs from that figure.
 
 The 16x16 chain
 """""""""""""""
 
-A 16x16 candidate holds one engine slot for 256 cycles, because the path-metric loop takes two
-cycles and a slot advances one pair per turn. The levels of a 16x16 TU leave the engine at most 51
+A 16x16 candidate holds one engine slot for 256 cycles, and its levels leave the engine at most 51
 cycles after its last pair. The chain of the third 16x16 candidate is therefore the critical path
-of the stage, and the datapath in front of the trellis and behind it must be short.
-
-With the predictor and transforms at 16 samples per cycle, the third 16x16 candidate reaches the
-trellis near count 118, its levels are out by 425, and the dequantizer and inverse transform take
-49 cycles more, which ends at 474 before the costs are formed. Decide therefore gets a 64-lane
-datapath:
-
-- one predictor at 64 samples per cycle, the build that search uses, with MIP,
-- five forward transforms at 64 lanes, one per MTS pair, fed the same residual beat,
-- one dequantizer and one inverse transform at 64 lanes,
-- eight trellis engines and one rate table builder (``bly_trellis_rates``).
-
-A 16x16 block is then four beats, an 8x8 block one beat and four 4x4 blocks one beat. The
-coefficients of all five pairs of a candidate are kept until ``M(p)`` is known, so the chosen pair
-is never transformed again.
-
-Schedule
-""""""""
-
-The counts are those of the worst case, with every candidate a MIP mode where MIP takes longer.
+of the stage. The table counts it with the latencies stated in Predictor, transforms and quantizer,
+with the predictor at 64 samples per cycle and five forward transforms and one inverse transform
+at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request waits its table rows, so the
+16x16 requests are 12 cycles apart.
 
 .. list-table::
    :header-rows: 1
 
-   * - counts
-     - work
-   * - 0
-     - snapshot, QP and lambda sampled, rate table builder started, read half of the candidate
-       buffer taken
-   * - 0 to 20
-     - ``rho0``, split, cbf and the trellis rate tables, valid at 20
-   * - 24, 32, 40
-     - prediction requests of the three 16x16 candidates, eight MIP table rows apart
-   * - 40 to 59
-     - 16x16 predictions, four beats each, into the five forward transforms
-   * - 48 to 119
-     - requests of the 12 8x8 candidates (two table rows each) and the 48 4x4 candidates (one row
-       each)
-   * - 120 to 125
-     - requests of the three chroma candidates on Cb and Cr, DCT-II only
-   * - 60, 68, 76
-     - last coefficient beat of each 16x16 candidate
-   * - 64, 72, 80
-     - first trellis pair of each 16x16 candidate, slot 0 of engines 0, 1 and 2
-   * - 76 to 162
-     - the 8x8 candidates, one per slot on the other 13 slots
-   * - 140 to 230
-     - the 4x4 candidates, about four per slot on the 13 slots
-   * - 230 to 300
-     - the chroma TUs on six of the 13 slots
-   * - up to 350
-     - levels of every TU except the 16x16 ones, through the dequantizer and the inverse transform,
-       distortion and rate
-   * - 318, 326, 334
-     - last trellis pair of each 16x16 candidate
-   * - 369, 377, 385
-     - last level group of each 16x16 candidate, at the latest
-   * - 394, 402, 410
-     - each 16x16 candidate dequantized and inverse transformed (4 + 4 + 13 + 4 cycles)
-   * - 413
-     - every candidate cost final, asserted
-   * - 414 to 421
-     - partition and chroma choice
-   * - 430
-     - decision record final, asserted
-   * - 447
-     - decision to the decision buffer
+   * - step
+     - cycles
+     - ends at count
+   * - third 16x16 request (24 + 2 x 12)
+     -
+     - 48
+   * - MIP prediction latency and four beats
+     - 16 + 4
+     - 67
+   * - forward transforms, last coefficient beat
+     - 13 + 4
+     - 84
+   * - sum of magnitudes of four beats, five ``M(p)`` compared, first pair read
+     - 8
+     - 92
+   * - 128 pairs on one slot
+     - 254
+     - 346
+   * - step latency, end state and traceback of 16 groups
+     - 51
+     - 397
+   * - dequantizer and inverse transform at 64 lanes
+     - 4 + 4 + 13 + 4
+     - 422
+   * - reconstruction, squared error tree, beat sum, ``D + lambda R``
+     - 10
+     - 432
+   * - block cost, partition and chroma choice, decision record
+     - 15
+     - 447
 
-The 8x8, 4x4 and chroma TUs need 1,920 slot cycles on 13 slots, so they are dealt out in work
-order to the slot that frees first. Their counts depend on nothing but the tools, so the
-assignment is a constant table. Their inverse transforms are done by count 350, before the first
-16x16 levels need the inverse transform.
+The chain ends at the last count of the slot with no margin, on a 64-lane datapath that is not
+yet specified. We therefore leave the worst-case schedule open and take none of it into the RTL.
+The ways to gain margin that we see are:
 
-Buffers
-"""""""
+- a step that advances one TU by four positions per two-cycle loop, with the tie order derived
+  again for the middle state, which halves the 16x16 pass to 128 cycles,
+- a predictor that issues MIP at the table-row rate with a deeper descriptor queue, which brings
+  the third 16x16 request to count 32.
 
-.. list-table::
-   :header-rows: 1
+Either needs its own review. Until then the trellis engines, the step and the rate builder are
+built and tested as units, and decide keeps the scalar quantizer.
 
-   * - array
-     - organization
-     - written
-     - read
-   * - pair coefficients
-     - five pairs of one 16x16 candidate, 1,280 words of 16 bits each, per in-flight 16x16
-       candidate, and a shared set for the smaller TUs
-     - by the forward transforms, one beat of every pair per cycle
-     - two positions of the chosen pair per engine turn, in reverse scan order
-   * - level store
-     - one TU of levels and states by coefficient group
-     - one group per engine output
-     - one 64-lane beat per cycle into the dequantizer
-   * - trellis decisions
-     - in every engine, 64 words of 464 bits
-     - by the step, one word per eight pairs
-     - one group per turn
+What the worst case needs besides the engines
+"""""""""""""""""""""""""""""""""""""""""""""
 
-The rate ``Rr`` of a TU is summed from the level groups as they leave the engine, with the state of
-every position, so it is ready one group after the last one.
+- A 64-lane forward and inverse transform with their ready rules across size changes, and a
+  64-lane dequantizer.
+- A coefficient store per engine. The five pairs of a candidate stay in flops until ``M(p)`` is
+  known, and the chosen pair is copied into a ``bly_sram_1r1w`` of 64-lane words in front of the
+  engine that takes the TU. A 4x4 group never crosses a four-row beat, so one word gives both
+  positions of a pair.
+- A level queue per engine, drained into the dequantizer in the order of the constant table. A
+  64-lane beat of a 16x16 TU is complete only when its last group has left the engine.
+- The constant table of engine slots, built on the measured TU periods (16 cycles for a 4x4 TU
+  back to back, about 50 after a 16x16 TU on the same slot), and the turn aligned at count 0.
+- Rate tables in reconstruct, which runs CTU ``k`` while decide builds the set of ``k + 1``. The
+  snapshot travels with the decision record and reconstruct has a ``bly_trellis_rates`` of its
+  own, valid at count 20.
 
 The current RTL implements the DC, DCT-II and scalar subset that the Encoder algorithm lists.
 Both stages request the 21 DC predictions from count 24 in the work order 20, 16 to 19, 0 to 15.
