@@ -26,6 +26,7 @@ package bly_trellis_pkg;
   localparam int GROUP_PAIRS = 8;  // a coefficient group of 16 positions
   localparam int GROUP_POSITIONS = 2 * GROUP_PAIRS;
   localparam int GROUP_INDEX_W = 4;  // 16 groups in a 16x16 TU
+  localparam int BRANCH_LATENCY = 11;
   localparam int STEP_LATENCY = 14;
   localparam int TRELLIS_LAMBDA_W = 29;
   localparam int LAMBDA_FRAC_BITS = 8;
