@@ -21,9 +21,7 @@ module bly_trellis_checker
     input logic                                     write_enable,
     input bly_trellis_tu_t                          step_tu,
     input logic                                     step_valid,
-    input logic                                     step_slot,
-    input logic [1:0]                               write_bank,
-    input logic [PAIR_INDEX_W-1:0]                  write_pair,
+    input logic [6:0]                               write_address,
     input logic                                     trellis_stage_valid,
     input logic                                     trellis_stage_slot,
     input logic                                     trellis_stage_first,
@@ -57,8 +55,7 @@ module bly_trellis_checker
   // DECISION RAM
   read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_enable && write_enable |->
-      read_address != {3'(write_bank) + (step_slot ? 3'd3 : 3'd0), write_pair[PAIR_INDEX_W-1:3]});
+      read_enable && write_enable |-> read_address != write_address);
 
   pending_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)

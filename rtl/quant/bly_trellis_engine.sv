@@ -3,7 +3,9 @@ module bly_trellis_engine
   import bly_pkg::*;
   import bly_xform_pkg::*;
   import bly_trellis_pkg::*;
-(
+#(
+    parameter int STEP_POSITIONS = 2  // 2 for bly_trellis_step, 4 for bly_trellis_quad_step
+) (
     input logic clk,
     input logic rst_n,
     input logic rst_warn,
@@ -19,8 +21,8 @@ module bly_trellis_engine
     input logic                                        stage_trellis_first,
     input logic                                        stage_trellis_last,
     input bly_trellis_tu_t                             stage_trellis_tu,
-    input logic            [1:0][    MAGNITUDE_W-1:0] stage_trellis_magnitude,
-    input logic            [1:0][                1:0] stage_trellis_class,
+    input logic [STEP_POSITIONS-1:0][MAGNITUDE_W-1:0] stage_trellis_magnitude,
+    input logic [STEP_POSITIONS-1:0][            1:0] stage_trellis_class,
 
     output logic                                                trellis_stage_valid,
     output logic                                                trellis_stage_slot,
@@ -48,9 +50,13 @@ module bly_trellis_engine
                                                      input logic [GROUP_INDEX_W-1:0] group);
     return {BLOCK_W'(bank) + (slot ? BLOCK_W'(BANKS) : '0), group};
   endfunction
-  localparam int WORD_W = GROUP_PAIRS * DECISION_W;
+  localparam int GROUP_STEPS = GROUP_POSITIONS / STEP_POSITIONS;
+  localparam int IN_GROUP_W = $clog2(GROUP_STEPS);
+  localparam int STEP_INDEX_W = GROUP_INDEX_W + IN_GROUP_W;
+  localparam int STEP_DECISION_W = STEP_POSITIONS == 4 ? QUAD_DECISION_W : DECISION_W;
+  localparam int WORD_W = GROUP_STEPS * STEP_DECISION_W;
 
-  typedef bly_trellis_decision_t [GROUP_PAIRS-1:0] group_word_t;
+  typedef logic [GROUP_STEPS-1:0][STEP_DECISION_W-1:0] group_word_t;
 
   function automatic logic [GROUP_INDEX_W-1:0] last_group(input logic [1:0] log2_size_m2);
     case (log2_size_m2)
@@ -101,65 +107,102 @@ module bly_trellis_engine
   end
 
   // STEP
-  logic                  step_valid;
-  logic                  step_slot;
-  logic                  step_first;
-  logic                  step_last;
-  bly_trellis_tu_t       step_tu;
-  bly_trellis_decision_t step_decision;
-  bly_trellis_metrics_t  step_metric;
+  logic                       step_valid;
+  logic                       step_slot;
+  logic                       step_first;
+  logic                       step_last;
+  bly_trellis_tu_t            step_tu;
+  logic [STEP_DECISION_W-1:0] step_decision;
+  bly_trellis_metrics_t       step_metric;
 
-  bly_trellis_step u_step (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .stage_step_rates    (stage_trellis_rates),
-      .stage_step_valid    (stage_trellis_valid),
-      .stage_step_slot     (stage_trellis_slot),
-      .stage_step_first    (stage_trellis_first),
-      .stage_step_last     (stage_trellis_last),
-      .stage_step_tu       (stage_trellis_tu),
-      .stage_step_magnitude(stage_trellis_magnitude),
-      .stage_step_class    (stage_trellis_class),
-      .step_stage_valid    (step_valid),
-      .step_stage_slot     (step_slot),
-      .step_stage_first    (step_first),
-      .step_stage_last     (step_last),
-      .step_stage_tu       (step_tu),
-      .step_stage_decision (step_decision),
-      .step_stage_metric   (step_metric)
-  );
+  if (STEP_POSITIONS == 4) begin : g_quad
+
+    bly_trellis_quad_decision_t decision;
+
+    bly_trellis_quad_step u_step (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .stage_step_rates    (stage_trellis_rates),
+        .stage_step_valid    (stage_trellis_valid),
+        .stage_step_slot     (stage_trellis_slot),
+        .stage_step_first    (stage_trellis_first),
+        .stage_step_last     (stage_trellis_last),
+        .stage_step_tu       (stage_trellis_tu),
+        .stage_step_magnitude(stage_trellis_magnitude),
+        .stage_step_class    (stage_trellis_class),
+        .step_stage_valid    (step_valid),
+        .step_stage_slot     (step_slot),
+        .step_stage_first    (step_first),
+        .step_stage_last     (step_last),
+        .step_stage_tu       (step_tu),
+        .step_stage_decision (decision),
+        .step_stage_metric   (step_metric)
+    );
+
+    assign step_decision = decision;
+
+  end else begin : g_pair
+
+    bly_trellis_decision_t decision;
+
+    bly_trellis_step u_step (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .stage_step_rates    (stage_trellis_rates),
+        .stage_step_valid    (stage_trellis_valid),
+        .stage_step_slot     (stage_trellis_slot),
+        .stage_step_first    (stage_trellis_first),
+        .stage_step_last     (stage_trellis_last),
+        .stage_step_tu       (stage_trellis_tu),
+        .stage_step_magnitude(stage_trellis_magnitude),
+        .stage_step_class    (stage_trellis_class),
+        .step_stage_valid    (step_valid),
+        .step_stage_slot     (step_slot),
+        .step_stage_first    (step_first),
+        .step_stage_last     (step_last),
+        .step_stage_tu       (step_tu),
+        .step_stage_decision (decision),
+        .step_stage_metric   (step_metric)
+    );
+
+    assign step_decision = decision;
+
+  end
 
   // DECISION WRITES
-  // Pairs arrive from the last one down to pair 0. The seven upper pairs of a group wait in a
-  // staging register of their slot, and pair 8g completes the word of group g.
-  logic [TRELLIS_SLOTS-1:0][PAIR_INDEX_W-1:0] write_pair_q;
+  // Steps arrive from the last one down to step 0. The upper steps of a group wait in a staging
+  // register of their slot, and the lowest step of the group completes its word.
+  logic [TRELLIS_SLOTS-1:0][STEP_INDEX_W-1:0] write_step_q;
   bank_t [TRELLIS_SLOTS-1:0]                  fill_bank_q;
   group_word_t                                staging_q     [TRELLIS_SLOTS];
-  logic [PAIR_INDEX_W-1:0]                    write_pair;
+  logic [STEP_INDEX_W-1:0]                    write_step;
   bank_t                                      write_bank;
   logic                                       write_enable;
+  logic [ADDR_W-1:0]                          write_address;
   group_word_t                                write_word;
 
   always_comb begin
-    write_pair = step_first ? {last_group(step_tu.log2_size_m2), 3'b111} : write_pair_q[step_slot];
+    write_step = step_first ? {last_group(step_tu.log2_size_m2), {IN_GROUP_W{1'b1}}} :
+        write_step_q[step_slot];
     write_bank = step_first ? next_bank(fill_bank_q[step_slot]) : fill_bank_q[step_slot];
-    write_enable = step_valid && write_pair[2:0] == 3'd0;
+    write_enable = step_valid && write_step[IN_GROUP_W-1:0] == '0;
+    write_address = word_address(step_slot, write_bank, write_step[STEP_INDEX_W-1:IN_GROUP_W]);
     write_word = staging_q[step_slot];
     write_word[0] = step_decision;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_pair_q <= '0;
+      write_step_q <= '0;
       fill_bank_q  <= {TRELLIS_SLOTS{BANK_W'(BANKS - 1)}};
     end else if (step_valid) begin
-      write_pair_q[step_slot] <= write_pair - PAIR_INDEX_W'(1);
+      write_step_q[step_slot] <= write_step - STEP_INDEX_W'(1);
       fill_bank_q[step_slot]  <= write_bank;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (step_valid) staging_q[step_slot][write_pair[2:0]] <= step_decision;
+    if (step_valid) staging_q[step_slot][write_step[IN_GROUP_W-1:0]] <= step_decision;
   end
 
   // FINAL STATE
@@ -283,13 +326,14 @@ module bly_trellis_engine
       .read_address (read_address),
       .read_data    (read_data),
       .write_enable (write_enable),
-      .write_address(word_address(step_slot, write_bank, write_pair[PAIR_INDEX_W-1:3])),
+      .write_address(write_address),
       .write_data   (write_word)
   );
 
   // STATE CHAIN
-  // The eight pairs of a group are walked from pair 0 up in one cycle. Each link is a four-way
-  // select of two bits, so the chain is short, and the slot's next word arrives two cycles later.
+  // The steps of a group are walked from the lowest up in one cycle. Each link is a four-way
+  // select of a 2-bit state, so the chain is short, and the slot's next word arrives two cycles
+  // later.
   logic                     data_valid_q;
   logic                     data_slot_q;
   logic                     data_first_q;
@@ -316,22 +360,60 @@ module bly_trellis_engine
   assign trace_done = {TRELLIS_SLOTS{data_valid_q && data_last_q}} &
       (TRELLIS_SLOTS'(1) << data_slot_q);
 
-  group_word_t                                          word;
-  logic [GROUP_PAIRS:0][STATE_W-1:0]                    chain_state;
-  logic [GROUP_PAIRS-1:0][STATE_W-1:0]                  chain_middle;
-  bly_trellis_choice_t [GROUP_PAIRS-1:0]                chain_choice;
+  // Every position of the group gets its state, whole steps and candidate index here, and its
+  // level in the next stage.
+  group_word_t                                       word;
+  logic [STATE_W-1:0]                                chain_end;
+  logic [GROUP_POSITIONS-1:0][STATE_W-1:0]           chain_state;
+  logic [GROUP_POSITIONS-1:0][STEPS_W-1:0]           chain_steps;
+  logic [GROUP_POSITIONS-1:0][CHOICE_W-1:0]          chain_choice;
 
-  always_comb begin
-    logic [STATE_W-1:0] state;
-    word = group_word_t'(read_data);
-    state = trace_state_q[data_slot_q];
-    chain_state[0] = state;
-    for (int pair = 0; pair < GROUP_PAIRS; pair++) begin
-      chain_choice[pair] = word[pair].choice[state];
-      chain_middle[pair] = middle_state(chain_choice[pair].from, state);
-      state = chain_choice[pair].from;
-      chain_state[pair+1] = state;
+  if (STEP_POSITIONS == 4) begin : g_quad_chain
+
+    always_comb begin
+      logic [STATE_W-1:0] state;
+      word  = group_word_t'(read_data);
+      state = trace_state_q[data_slot_q];
+      for (int quad = 0; quad < GROUP_STEPS; quad++) begin
+        bly_trellis_quad_decision_t decision;
+        bly_trellis_quad_choice_t choice;
+        decision = bly_trellis_quad_decision_t'(word[quad]);
+        choice = decision.choice[state];
+        chain_state[4*quad] = middle_state(choice.middle, state);
+        chain_state[4*quad+1] = choice.middle;
+        chain_state[4*quad+2] = middle_state(choice.from, choice.middle);
+        chain_state[4*quad+3] = choice.from;
+        for (int position = 0; position < 4; position++) begin
+          chain_steps[4*quad+position]  = decision.steps[position];
+          chain_choice[4*quad+position] = choice.choice[position];
+        end
+        state = choice.from;
+      end
+      chain_end = state;
     end
+
+  end else begin : g_pair_chain
+
+    always_comb begin
+      logic [STATE_W-1:0] state;
+      word  = group_word_t'(read_data);
+      state = trace_state_q[data_slot_q];
+      for (int pair = 0; pair < GROUP_STEPS; pair++) begin
+        bly_trellis_decision_t decision;
+        bly_trellis_choice_t choice;
+        decision = bly_trellis_decision_t'(word[pair]);
+        choice = decision.choice[state];
+        chain_state[2*pair] = middle_state(choice.from, state);
+        chain_state[2*pair+1] = choice.from;
+        chain_steps[2*pair] = decision.low_steps;
+        chain_steps[2*pair+1] = decision.high_steps;
+        chain_choice[2*pair] = choice.low_choice;
+        chain_choice[2*pair+1] = choice.high_choice;
+        state = choice.from;
+      end
+      chain_end = state;
+    end
+
   end
 
   always_ff @(posedge clk) begin
@@ -339,21 +421,20 @@ module bly_trellis_engine
       if (trace_start[slot]) begin
         trace_state_q[slot] <= pending_state_q[slot][start_bank[slot]];
       end else if (data_valid_q && data_slot_q == 1'(slot)) begin
-        trace_state_q[slot] <= chain_state[GROUP_PAIRS];
+        trace_state_q[slot] <= chain_end;
       end
     end
   end
 
   // LEVELS
-  logic                                        level_valid_q;
-  logic                                        level_slot_q;
-  logic                                        level_first_q;
-  logic                                        level_last_q;
-  logic [GROUP_INDEX_W-1:0]                    level_group_q;
-  bly_trellis_choice_t [GROUP_PAIRS-1:0]       level_choice_q;
-  logic [GROUP_PAIRS-1:0][STATE_W-1:0]         level_middle_q;
-  logic [GROUP_PAIRS-1:0][STEPS_W-1:0]         level_high_steps_q;
-  logic [GROUP_PAIRS-1:0][STEPS_W-1:0]         level_low_steps_q;
+  logic                                     level_valid_q;
+  logic                                     level_slot_q;
+  logic                                     level_first_q;
+  logic                                     level_last_q;
+  logic [GROUP_INDEX_W-1:0]                 level_group_q;
+  logic [GROUP_POSITIONS-1:0][STATE_W-1:0]  level_state_q;
+  logic [GROUP_POSITIONS-1:0][STEPS_W-1:0]  level_steps_q;
+  logic [GROUP_POSITIONS-1:0][CHOICE_W-1:0] level_choice_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,12 +450,9 @@ module bly_trellis_engine
       level_first_q  <= data_first_q;
       level_last_q   <= data_last_q;
       level_group_q  <= data_group_q;
+      level_state_q  <= chain_state;
+      level_steps_q  <= chain_steps;
       level_choice_q <= chain_choice;
-      level_middle_q <= chain_middle;
-      for (int pair = 0; pair < GROUP_PAIRS; pair++) begin
-        level_high_steps_q[pair] <= word[pair].high_steps;
-        level_low_steps_q[pair]  <= word[pair].low_steps;
-      end
     end
   end
 
@@ -392,14 +470,11 @@ module bly_trellis_engine
       trellis_stage_first <= level_first_q;
       trellis_stage_last  <= level_last_q;
       trellis_stage_group <= level_group_q;
-      for (int pair = 0; pair < GROUP_PAIRS; pair++) begin
-        trellis_stage_level[2*pair] <= choice_level(level_low_steps_q[pair], level_middle_q[pair],
-                                                    level_choice_q[pair].low_choice);
-        trellis_stage_level[2*pair+1] <= choice_level(
-            level_high_steps_q[pair], level_choice_q[pair].from, level_choice_q[pair].high_choice);
-        trellis_stage_state[2*pair] <= level_middle_q[pair];
-        trellis_stage_state[2*pair+1] <= level_choice_q[pair].from;
+      for (int position = 0; position < GROUP_POSITIONS; position++) begin
+        trellis_stage_level[position] <= choice_level(
+            level_steps_q[position], level_state_q[position], level_choice_q[position]);
       end
+      trellis_stage_state <= level_state_q;
     end
   end
 

@@ -20,6 +20,7 @@ package bly_trellis_pkg;
   localparam int DISTORTION_W = 33;  // (a - t)^2 << K+ below 2^32
   localparam int BRANCH_W = 34;  // one position, below 2^32.2
   localparam int PAIR_BRANCH_W = 35;  // two positions
+  localparam int QUAD_BRANCH_W = 36;  // four positions
   localparam int METRIC_W = 42;  // 256 positions, below 2^40.2
   localparam int CHOICE_W = 2;
   localparam int PAIR_INDEX_W = 7;  // 128 pairs in a 16x16 TU
@@ -28,6 +29,7 @@ package bly_trellis_pkg;
   localparam int GROUP_INDEX_W = 4;  // 16 groups in a 16x16 TU
   localparam int BRANCH_LATENCY = 11;
   localparam int STEP_LATENCY = 14;
+  localparam int QUAD_STEP_LATENCY = 16;
   localparam int TRELLIS_LAMBDA_W = 29;
   localparam int LAMBDA_FRAC_BITS = 8;
 
@@ -80,6 +82,21 @@ package bly_trellis_pkg;
   } bly_trellis_decision_t;
 
   localparam int DECISION_W = $bits(bly_trellis_decision_t);
+
+  // Best path into one end state of a quad, positions 4q + 3 down to 4q. The middle state is the
+  // state after the first two positions.
+  typedef struct packed {
+    logic [STATE_W-1:0]             from;
+    logic [STATE_W-1:0]             middle;
+    logic [3:0][CHOICE_W-1:0]       choice;  // by position, [3] is 4q + 3
+  } bly_trellis_quad_choice_t;
+
+  typedef struct packed {
+    logic [3:0][STEPS_W-1:0]                       steps;
+    bly_trellis_quad_choice_t [TRELLIS_STATES-1:0] choice;
+  } bly_trellis_quad_decision_t;
+
+  localparam int QUAD_DECISION_W = $bits(bly_trellis_quad_decision_t);
 
   typedef logic [TRELLIS_STATES-1:0][METRIC_W-1:0] bly_trellis_metrics_t;
 

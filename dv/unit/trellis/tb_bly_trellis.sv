@@ -1,5 +1,7 @@
 // Trellis engine and rate tables against the C model's trellis.
-module tb_bly_trellis;
+module tb_bly_trellis #(
+    parameter int STEP_POSITIONS = 2
+);
 
   import bly_pkg::*;
   import bly_xform_pkg::*;
@@ -57,8 +59,8 @@ module tb_bly_trellis;
   logic                                              pair_first;
   logic                                              pair_last;
   bly_trellis_tu_t                                   pair_tu;
-  logic                  [                 1:0][MAGNITUDE_W-1:0] pair_magnitude;
-  logic                  [                 1:0][            1:0] pair_class;
+  logic                  [STEP_POSITIONS-1:0][MAGNITUDE_W-1:0] pair_magnitude;
+  logic                  [STEP_POSITIONS-1:0][            1:0] pair_class;
   logic                                              out_valid;
   logic                                              out_slot;
   logic                                              out_first;
@@ -78,7 +80,9 @@ module tb_bly_trellis;
       .rates_stage_set   (rates_set)
   );
 
-  bly_trellis_engine u_engine (
+  bly_trellis_engine #(
+      .STEP_POSITIONS(STEP_POSITIONS)
+  ) u_engine (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .rst_warn               (1'b0),
@@ -104,6 +108,7 @@ module tb_bly_trellis;
 
   bind bly_trellis_engine bly_trellis_checker u_checker (.*);
   bind bly_trellis_step bly_trellis_step_checker u_step_checker (.*);
+  bind bly_trellis_quad_step bly_trellis_step_checker u_quad_checker (.*);
 
   // CASES
   // A group shares one snapshot, QP and bit depth. Expected levels are magnitudes in scan order.
@@ -302,7 +307,7 @@ module tb_bly_trellis;
         end
         last_start[slot] = cycle;
         last_size[slot] = case_size[active_case[slot]];
-        active_pair[slot] = case_size[active_case[slot]] * case_size[active_case[slot]] / 2 - 1;
+        active_pair[slot] = case_size[active_case[slot]] * case_size[active_case[slot]] / STEP_POSITIONS - 1;
         trace_queue[slot].push_back(active_case[slot]);
         pair_first = 1'b1;
       end else begin
@@ -319,8 +324,8 @@ module tb_bly_trellis;
         pair_tu.depth = depth_code(group_depth);
         pair_tu.table_index = case_luma[index] == 0 ? TABLE_CHROMA8 :
             bly_trellis_table_e'(log2_of(size) - 2);
-        for (int half = 0; half < 2; half++) begin
-          int raster = trellis_ref_scan(size, 2 * active_pair[slot] + half);
+        for (int half = 0; half < STEP_POSITIONS; half++) begin
+          int raster = trellis_ref_scan(size, STEP_POSITIONS * active_pair[slot] + half);
           int value = case_coef[index][raster];
           pair_magnitude[half] = MAGNITUDE_W'(value < 0 ? -value : value);
           pair_class[half] = 2'(trellis_ref_class(case_luma[index], size, raster));
@@ -519,8 +524,8 @@ module tb_bly_trellis;
       $display("FAIL seed %0d: %0d errors over %0d TUs in %0d groups", seed, errors, tus_checked,
                groups_run);
     end else begin
-      $display("PASS seed %0d: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1, %0d resets in traffic",
-               seed, tus_checked, groups_run, nonzero_levels, q1_positions, resets_run);
+      $display("PASS seed %0d, %0d positions per step: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1, %0d resets in traffic",
+               seed, STEP_POSITIONS, tus_checked, groups_run, nonzero_levels, q1_positions, resets_run);
     end
     $display("cycles from the last pair to the last group, at most: 4x4 %0d, 8x8 %0d, 16x16 %0d",
              drain_max[0], drain_max[1], drain_max[2]);
