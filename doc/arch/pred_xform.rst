@@ -42,10 +42,18 @@ beats of two rows and a 16x16 block sixteen beats of one row.
      - scalar and dependent dequantization
      - one beat per cycle
      - 4 cycles
+   * - ``bly_trellis_branch``
+     - trellis branch costs of two or four positions, by state group and parity
+     - one set of positions per cycle
+     - 11 cycles
    * - ``bly_trellis_step``
      - two trellis positions of one of two interleaved TUs
      - one pair per cycle, a slot's pairs two cycles apart
      - 14 cycles
+   * - ``bly_trellis_quad_step``
+     - four trellis positions of one of two interleaved TUs
+     - one quad per cycle, a slot's quads two cycles apart
+     - 16 cycles
    * - ``bly_trellis_engine``
      - step, decision RAM and traceback
      - one pair per cycle on the slot of ``trellis_stage_turn``
@@ -325,11 +333,17 @@ the result is exact.
 Trellis
 ^^^^^^^
 
-The dependent quantizer's trellis of the Encoder algorithm is built from three modules and the
-package ``bly_trellis_pkg``. ``bly_trellis_rates`` turns the context snapshot into rate tables at
-the start of a slot. ``bly_trellis_step`` advances the four path metrics by two positions per cycle
-and reports the best branch into every state. ``bly_trellis_engine`` wraps the step with a decision
-RAM and the traceback, and returns the levels in scan order. Reconstruct can use the step on its own.
+The dependent quantizer's trellis of the Encoder algorithm is built from the package
+``bly_trellis_pkg`` and these modules:
+
+- ``bly_trellis_rates`` turns the context snapshot into rate tables at the start of a slot.
+- ``bly_trellis_branch`` computes the branch costs of two or four positions.
+- ``bly_trellis_step`` advances the four path metrics of a TU by two positions and reports the
+  best branch into every state. ``bly_trellis_quad_step`` does the same for four positions.
+- ``bly_trellis_engine`` wraps either step with a decision RAM and the traceback, and returns the
+  levels in scan order. Its parameter ``STEP_POSITIONS`` is 2 by default and 4 for the quad step.
+
+Reconstruct can use either step on its own.
 
 We step two positions at once because every end state of a pair is reached from every start state
 through exactly one middle state: states 0 and 1 lead to states 0 and 2, and states 2 and 3 lead
@@ -431,6 +445,40 @@ stage of its own, except that the 42-bit metric add of stage 13 is the only logi
 The bounds hold for the QP range of the Decoding process at each bit depth, because ``lambda <<
 K-`` stays below 2^31 there.
 
+Four-position step
+""""""""""""""""""
+
+``bly_trellis_quad_step`` advances a TU by four positions per turn, so a slot covers a 16x16 TU in
+128 cycles. The branch costs of the four positions come from ``bly_trellis_branch`` as in the
+two-position step, and the two pairs of a quad (positions ``4q + 3`` and ``4q + 2``, then ``4q +
+1`` and ``4q``) are combined into pair costs. Unlike a pair, a quad reaches every end state ``e``
+from every start state ``s`` through each of the four middle states ``m`` after its first pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 12
+     - the 16 pair costs of each of the two pairs
+   * - 13
+     - the 64 sums of a first-pair cost and a second-pair cost
+   * - 14
+     - for every ``s`` and ``e`` the cheapest ``m``, ties to the lower ``m``
+   * - 15
+     - metric plus four-position cost
+   * - 16
+     - selection, metrics written back, decision out
+
+The choice of ``m`` for a given ``s`` and ``e`` does not depend on the metrics, so it is made ahead
+of the loop. The one-position search breaks a tie at ``e`` by the middle state first and then by
+the start state, because the tie at ``e`` is settled by the second pair and the tie at ``m`` by
+the first. The select stage therefore orders tied sums by the precomputed ``m`` of each ``s`` and
+then by ``s``. Ordering by ``s`` alone gives a different path, which the unit test shows on
+snapshots where every context costs the same. A quad decision holds the whole steps of its four
+positions and, for every end state, ``s``, ``m`` and four candidate indices (116 bits), so four
+quads fill the same 464-bit group word as eight pairs.
+
 Rate tables
 """""""""""
 
@@ -472,8 +520,8 @@ were filled. A group leaves with the level magnitudes of its
 16 positions and the state of each, whose bit 1 is the Q1 flag that ``bly_dequant`` takes and
 which the residual rate needs.
 
-A 16x16 TU spends 256 cycles in the forward pass and 32 in the traceback, which overlaps the next
-TU of its slot. The turn alternates every cycle and is set to slot 0 in the cycle after
+With two positions per step a 16x16 TU spends 256 cycles in the forward pass and 32 in the
+traceback, which overlaps the next TU of its slot. The turn alternates every cycle and is set to slot 0 in the cycle after
 ``stage_trellis_align``, so a caller with a constant schedule aligns it once per slot, between
 TUs. The unit test measures:
 
@@ -481,17 +529,29 @@ TUs. The unit test measures:
    :header-rows: 1
 
    * - TU
-     - cycles between TU starts of a slot, back to back
-     - cycles from the last pair to the last group, at most
+     - two positions per step, cycles between TU starts of a slot back to back
+     - cycles from the last step to the last group, at most
+     - four positions per step, cycles between TU starts
+     - cycles from the last step to the last group, at most
    * - 4x4
      - 16
-     - 37, when it waits behind the traceback of an earlier TU
+     - 37
+     - 12
+     - 47
    * - 8x8
      - 64
      - 27
+     - 32
+     - 29
    * - 16x16
      - 256
      - 51
+     - 128
+     - 53
+
+The largest drain of a 4x4 TU comes from waiting behind the traceback of an earlier TU of its
+slot. With four positions per step a 4x4 TU takes 8 cycles, and the three banks limit a slot to a
+4x4 TU every 12 cycles.
 
 A slot that follows a 16x16 TU with three short TUs waits for the 16x16 bank, so the fourth TU
 starts about 50 cycles after the third.
@@ -547,7 +607,11 @@ Ports
      - ``bly_trellis_metrics_t``
      - the four path metrics after the pair
 
-``bly_trellis_engine`` adds ``rst_warn`` for its RAM wrapper and the turn:
+``bly_trellis_quad_step`` has the same ports with four positions in ``stage_step_magnitude`` and
+``stage_step_class`` (index 3 is ``4q + 3``) and a ``bly_trellis_quad_decision_t`` decision.
+
+``bly_trellis_engine`` adds ``rst_warn`` for its RAM wrapper and the turn. Its magnitude and class
+inputs carry ``STEP_POSITIONS`` positions:
 
 .. list-table::
    :header-rows: 1
@@ -662,8 +726,9 @@ substitutes sample by sample, not run by run.
        position of luma 4x4, 8x8 and 16x16 and chroma 8x8, 12-bit full-scale coefficients, every
        QP of every bit depth with 20% pair gaps, 100 groups whose contexts all cost the same (so
        ties are common), six resets in traffic each followed by a clean group, and 700 random
-       groups. Three seeds of about 10,960 TUs, levels and states checked at every position, with
-       the checkers of the engine and the step bound.
+       groups. The engine is built with each step, and each build runs three seeds of about 11,050
+       TUs, with levels and states checked at every position and the checkers of the engine and the
+       step bound.
      - pass
    * - ``unit-pred``
      - 1,500 blocks of every mode, MIP included, every size and bit depth, with random, edge and
