@@ -193,58 +193,75 @@ a slot, so the engine departs from that figure.
 The 16x16 chain
 """""""""""""""
 
-A 16x16 candidate holds one engine slot for 256 cycles, and its levels leave the engine at most 51
-cycles after its last pair. The chain of the third 16x16 candidate is therefore the critical path
-of the stage. The table counts it with the latencies stated in Predictor, transforms and quantizer,
-with the predictor at 64 samples per cycle and five forward transforms and one inverse transform
-at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request waits its table rows, so the
-16x16 requests are 12 cycles apart.
+A 16x16 candidate holds one engine slot for its whole forward pass, and its levels leave the
+engine about 50 cycles after its last step. The chain of the third 16x16 candidate is therefore the
+critical path of the stage. The table counts it with the latencies stated in Predictor,
+transforms and quantizer, with the predictor at 64 samples per cycle and five forward transforms
+and one inverse transform at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request
+waits its table rows, so the 16x16 requests are 12 cycles apart. The last two columns are the
+engine with the two-position step and with the four-position step.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - cycles
+     - cycles, two positions per step
+     - ends at count
+     - cycles, four positions per step
      - ends at count
    * - third 16x16 request (24 + 2 x 12)
+     -
+     - 48
      -
      - 48
    * - MIP prediction latency and four beats
      - 16 + 4
      - 67
+     - 16 + 4
+     - 67
    * - forward transforms, last coefficient beat
      - 13 + 4
      - 84
-   * - sum of magnitudes of four beats, five ``M(p)`` compared, first pair read
+     - 13 + 4
+     - 84
+   * - sum of magnitudes of four beats, five ``M(p)`` compared, first step read
      - 8
      - 92
-   * - 128 pairs on one slot
+     - 8
+     - 92
+   * - 128 pairs or 64 quads on one slot
      - 254
      - 346
+     - 126
+     - 218
    * - step latency, end state and traceback of 16 groups
      - 51
      - 397
+     - 53
+     - 271
    * - dequantizer and inverse transform at 64 lanes
-     - 4 + 4 + 13 + 4
+     - 25
      - 422
+     - 25
+     - 296
    * - reconstruction, squared error tree, beat sum, ``D + lambda R``
      - 10
      - 432
+     - 10
+     - 306
    * - block cost, partition and chroma choice, decision record
      - 15
      - 447
+     - 15
+     - 321
 
-The chain ends at the last count of the slot with no margin, on a 64-lane datapath that is not
-yet specified. We therefore leave the worst-case schedule open and take none of it into the RTL.
-The ways to gain margin that we see are:
+With the two-position step the chain ends at the last count of the slot with no margin. With the
+four-position step (``STEP_POSITIONS`` 4) it ends at 321, so we propose that step for decide. It
+halves the trellis work to 1,344 slot cycles, and the engines are about 19% occupied. A faster MIP
+issue in the predictor would move the whole chain earlier but is not needed.
 
-- a step that advances one TU by four positions per two-cycle loop, with the tie order derived
-  again for the middle state, which halves the 16x16 pass to 128 cycles,
-- a predictor that issues MIP at the table-row rate with a deeper descriptor queue, which brings
-  the third 16x16 request to count 32.
-
-Either needs its own review. Until then the trellis engines, the step and the rate builder are
-built and tested as units, and decide keeps the scalar quantizer.
+The worst-case schedule still rests on a 64-lane datapath that is not yet specified, so we take
+none of it into the RTL, and decide keeps the scalar quantizer until the items below exist.
 
 What the worst case needs besides the engines
 """""""""""""""""""""""""""""""""""""""""""""
@@ -257,8 +274,9 @@ What the worst case needs besides the engines
   positions of a pair.
 - A level queue per engine, drained into the dequantizer in the order of the constant table. A
   64-lane beat of a 16x16 TU is complete only when its last group has left the engine.
-- The constant table of engine slots, built on the measured TU periods (16 cycles for a 4x4 TU
-  back to back, about 50 after a 16x16 TU on the same slot), and the turn aligned at count 0.
+- The constant table of engine slots, built on the measured TU periods (12 cycles for a 4x4 TU
+  back to back with four positions per step, and a wait for the bank after a 16x16 TU on the same
+  slot), and the turn aligned at count 0.
 - Rate tables in reconstruct, which runs CTU ``k`` while decide builds the set of ``k + 1``. The
   snapshot travels with the decision record and reconstruct has a ``bly_trellis_rates`` of its
   own, valid at count 20.
