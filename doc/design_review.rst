@@ -257,10 +257,11 @@ covers it, or says that it does not exist yet.
        TU per lane, needs 64 cycles for an 8x8 TU and 256 for a 16x16 TU, against 32 and 128 in its
        plan. The 16x16 levels would be out near count 389, past the lane's 344.
      - high
-     - Open. A step that advances one TU by four positions per two-cycle loop is the proposed fix,
-       with the tie order derived again for the middle state. Reconstruct's windows are planned
-       from that step's latency.
-     - not yet
+     - ``bly_trellis_quad_step`` advances one TU by four positions per two-cycle loop, with ties
+       ordered by the middle state and then the start state, so a slot covers an 8x8 TU in 32
+       cycles and a 16x16 TU in 128. Reconstruct's windows are still to be planned from it.
+     - unit-trellis with four positions per step, and a planted start-state-only tie order that
+       it fails
    * - T2
      - A 4x4 TU through this step takes about 47 cycles, against the 20 cycles per block of the
        4x4 loop.
@@ -278,8 +279,9 @@ covers it, or says that it does not exist yet.
      - The 16x16 chain does not demonstrably end by count 447. The MTS choice and the distortion
        and cost trees take more stages than the schedule gave them.
      - high
-     - Open. Recounted with every unit's stated latency, the chain ends at 447 with no margin, so
-       the schedule is not taken into the RTL and decide keeps the scalar quantizer.
+     - Recounted with every unit's stated latency, the chain ends at 447 with no margin with the
+       two-position step and at 321 with the four-position step, which is proposed for decide. The
+       64-lane datapath it needs is open, so decide keeps the scalar quantizer.
      - not yet
    * - T5
      - The engine's turn alternated from reset, so a constant schedule met the other slot's turn in
