@@ -17,15 +17,12 @@ package bly_trellis_pkg;
   localparam int RATE_TERM_W = 29;  // (lambda x rho0) << K- >> 12 stays below 2^28.2
   localparam int REMAINDER_UNIT_W = 23;  // (lambda << K-) >> 8
   localparam int REMAINDER_BINS_W = 6;
-  localparam int DISTORTION_W = 33;  // (a - t)^2 << K+ below 2^32
   localparam int BRANCH_W = 34;  // one position, below 2^32.2
   localparam int PAIR_BRANCH_W = 35;  // two positions
   localparam int QUAD_BRANCH_W = 36;  // four positions
   localparam int METRIC_W = 42;  // 256 positions, below 2^40.2
   localparam int CHOICE_W = 2;
-  localparam int PAIR_INDEX_W = 7;  // 128 pairs in a 16x16 TU
-  localparam int GROUP_PAIRS = 8;  // a coefficient group of 16 positions
-  localparam int GROUP_POSITIONS = 2 * GROUP_PAIRS;
+  localparam int GROUP_POSITIONS = 16;  // a coefficient group
   localparam int GROUP_INDEX_W = 4;  // 16 groups in a 16x16 TU
   localparam int BRANCH_LATENCY = 11;
   localparam int STEP_LATENCY = 14;

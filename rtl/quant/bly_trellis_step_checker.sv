@@ -1,11 +1,14 @@
 // Assertions of the trellis step, bound into every instance.
-module bly_trellis_step_checker (
+module bly_trellis_step_checker #(
+    parameter int LATENCY = 14
+) (
     input logic clk,
     input logic rst_n,
 
     input logic stage_step_valid,
     input logic stage_step_slot,
-    input logic stage_step_first
+    input logic stage_step_first,
+    input logic step_stage_valid
 );
 
   // PAIR SPACING
@@ -36,5 +39,10 @@ module bly_trellis_step_checker (
   first_pair_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_step_valid && !started_q[stage_step_slot] |-> stage_step_first);
+
+  // LATENCY
+  step_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_step_valid |-> ##LATENCY step_stage_valid);
 
 endmodule

@@ -107,8 +107,8 @@ module tb_bly_trellis #(
   );
 
   bind bly_trellis_engine bly_trellis_checker u_checker (.*);
-  bind bly_trellis_step bly_trellis_step_checker u_step_checker (.*);
-  bind bly_trellis_quad_step bly_trellis_step_checker u_quad_checker (.*);
+  bind bly_trellis_step bly_trellis_step_checker #(.LATENCY(STEP_LATENCY)) u_step_checker (.*);
+  bind bly_trellis_quad_step bly_trellis_step_checker #(.LATENCY(QUAD_STEP_LATENCY)) u_quad_checker (.*);
 
   // CASES
   // A group shares one snapshot, QP and bit depth. Expected levels are magnitudes in scan order.
