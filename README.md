@@ -50,8 +50,8 @@ The RTL runs end to end with the first-release tool set:
 
 The transforms multiply only by kernel constants at the operands' own widths, with DCT-II in
 even-odd form and one product set for DST-VII and DCT-VIII. The predictor (planar, 33 angles, MIP),
-the DST-VII and DCT-VIII kernels and the dependent dequantizer are built and unit-tested, but the
-stages do not use them yet. The C encoder model and the C decoder cover the whole format, every
+the DST-VII and DCT-VIII kernels, the dependent dequantizer and the trellis engines are built and
+unit-tested, but the stages do not use them yet. The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
@@ -128,8 +128,10 @@ failing CI while they are still counted as failed.
   stages. The predictor, MIP engine, every transform kernel and the dependent dequantizer are built
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
   model (`make run-top-tools` fails).
-- The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
-  its 20-cycle window.
+- The trellis engines are built and match the C model's trellis (`make unit-trellis`), but no
+  stage uses them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
+  trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
+  cases T2 and T4).
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units meet it
   before placement. The input unit, the entropy front end, the three stages and the transforms
