@@ -218,11 +218,15 @@ module bly_trellis_branch
   end
 
   // DEQUANTIZED MAGNITUDES
+  // The remainder unit is selected a stage ahead of its multiply, so that the product starts from
+  // flops and not from the rate set's input.
   logic [POSITIONS-1:0][CANDIDATES-1:0][DEQUANT_PRODUCT_W-1:0] dequant_product_s5;
   logic [POSITIONS-1:0][CANDIDATES-1:0][ REMAINDER_BINS_W-1:0] remainder_bins_s5;
+  logic [REMAINDER_UNIT_W-1:0]                                 remainder_unit_s5;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
+      remainder_unit_s5 <= stage_branch_rates[sideband_pipe[3].tu.table_index].remainder_unit;
       for (int position = 0; position < POSITIONS; position++) begin
         for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
           dequant_product_s5[position][candidate] <=
@@ -250,7 +254,7 @@ module bly_trellis_branch
                 (WIDE_W'(1) << (dequant_amount_pipe[5] - 4'd1));
           end
           remainder_s6[position][candidate] <= REMAINDER_W'(remainder_bins_s5[position][candidate]) *
-              REMAINDER_W'(stage_branch_rates[sideband_pipe[4].tu.table_index].remainder_unit);
+              REMAINDER_W'(remainder_unit_s5);
         end
       end
     end
