@@ -321,7 +321,7 @@ covers it, or says that it does not exist yet.
      - The select stage of the metric loop fits only as six parallel comparisons.
      - medium
      - The step and the end-state pick are built that way.
-     - synthesis of ``bly_trellis_engine`` alone
+     - synthesis of ``bly_trellis_engine`` alone, +0.349 ns on the metric add at the slow corner
    * - T12
      - The last position, all-zero TUs and the invalid start states were not defined for the step.
      - low

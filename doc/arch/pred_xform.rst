@@ -556,6 +556,30 @@ slot. With four positions per step a 4x4 TU takes 8 cycles, and the three banks 
 A slot that follows a 16x16 TU with three short TUs waits for the 16x16 bank, so the fourth TU
 starts about 50 cycles after the third.
 
+Synthesis
+"""""""""
+
+We synthesized ``bly_trellis_engine`` alone with two positions per step through ``syn/synth.tcl``
+and timed it with ``syn/sta.tcl`` at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - result
+   * - cells
+     - 98,809, of which 8,698 flops and 8 register-file macros of 128 x 64 bits
+   * - area
+     - 14,616 um2
+   * - worst slack, every path
+     - -0.128 ns, from the rate set input through the remainder-unit select into its multiply
+   * - worst slack, register to register
+     - +0.339 ns, the same multiply, then +0.349 ns on the metric add
+
+The failing path started at an input port with the SDC's input delay of 30% of the period. The
+remainder unit is now selected one stage ahead of the multiply, and this change has not been
+synthesized again. The four-position engine has not been synthesized.
+
 Ports
 """""
 
