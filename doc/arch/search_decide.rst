@@ -149,33 +149,137 @@ when it is issued, more than the lane's pipeline depth.
 Decide schedule
 ^^^^^^^^^^^^^^^
 
-Decide has a predictor at 16 samples per cycle, the forward and inverse transforms at 16 samples
-per cycle and eight trellis engines. The 16x16 candidates go first because they have the longest
-trellis runs. The table is the worst case, with MIP, MTS and dependent quantization enabled.
+The worst case of decide is a 4:2:0 CTU with MIP, MTS and dependent quantization enabled and full
+candidate lists: three luma candidates for each of the 21 blocks and three chroma candidates. Every
+count below is fixed, because the trellis visits every position of a TU and no step depends on a
+sample value or on QP. A CTU of 12-bit white noise at 1 bpp therefore runs exactly the same counts
+as a flat CTU at 3 bpp, and the table holds for both.
 
 .. list-table::
    :header-rows: 1
 
-   * - counts
-     - work
-   * - 0 to 23
-     - snapshot sampled, rate tables ``rho0`` and split and cbf costs computed
-   * - 24 to 71
-     - predictions of the three 16x16 candidates
-   * - 24 to 210
-     - forward transforms of every candidate with every enabled MTS pair, 16x16 first
-   * - 72 to 191
-     - predictions of the 8x8, 4x4 and chroma candidates
-   * - 80 to 340
-     - 16x16 trellis runs, 128 cycles each on engines 0 to 2
-   * - 100 to 330
-     - 8x8, 4x4 and chroma trellis runs on engines 3 to 7
-   * - 360
-     - every candidate cost final
-   * - 380
-     - partition and chroma choice
-   * - 447
-     - decision to the decision buffer
+   * - work
+     - TUs
+     - trellis pairs per TU
+     - engine slot cycles per TU
+   * - 16x16 luma candidates
+     - 3
+     - 128
+     - 256
+   * - 8x8 luma candidates
+     - 12
+     - 32
+     - 64
+   * - 4x4 luma candidates
+     - 48
+     - 8
+     - 16
+   * - chroma candidates, Cb and Cr
+     - 6
+     - 32
+     - 64
+
+Every luma candidate is transformed with the five MTS pairs and quantized once, with the pair of
+lowest ``M(p)``. The trellis work is 2,688 slot cycles, against 7,168 in the eight engines (16
+slots) over a slot, so the engines are 37.5% occupied. The count of engines is set by the 16x16
+chain, not by the total. Every tool set and 4:0:0 run the counts of this worst case, so a mode
+with fewer tools leaves engines idle instead of finishing early.
+
+The engine advances two positions per cycle, one pair of each of its two interleaved TUs, so a
+TU advances one position per cycle. The requirements describe the engines as stepping one
+coefficient per cycle across two interleaved TUs, which gives a 16x16 TU 512 cycles and cannot fit
+a slot, so the engine departs from that figure.
+
+The 16x16 chain
+"""""""""""""""
+
+A 16x16 candidate holds one engine slot for its whole forward pass, and its levels leave the
+engine about 50 cycles after its last step. The chain of the third 16x16 candidate is therefore the
+critical path of the stage. The table counts it with the latencies stated in Predictor,
+transforms and quantizer, with the predictor at 64 samples per cycle and five forward transforms
+and one inverse transform at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request
+waits its table rows, so the 16x16 requests are 12 cycles apart. The last two columns are the
+engine with the two-position step and with the four-position step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles, two positions per step
+     - ends at count
+     - cycles, four positions per step
+     - ends at count
+   * - third 16x16 request (24 + 2 x 12)
+     -
+     - 48
+     -
+     - 48
+   * - MIP prediction latency and four beats
+     - 16 + 4
+     - 67
+     - 16 + 4
+     - 67
+   * - forward transforms, last coefficient beat
+     - 13 + 4
+     - 84
+     - 13 + 4
+     - 84
+   * - sum of magnitudes of four beats, five ``M(p)`` compared, first step read
+     - 8
+     - 92
+     - 8
+     - 92
+   * - 128 pairs or 64 quads on one slot
+     - 254
+     - 346
+     - 126
+     - 218
+   * - step latency, end state and traceback of 16 groups
+     - 51
+     - 397
+     - 53
+     - 271
+   * - dequantizer and inverse transform at 64 lanes
+     - 25
+     - 422
+     - 25
+     - 296
+   * - reconstruction, squared error tree, beat sum, ``D + lambda R``
+     - 10
+     - 432
+     - 10
+     - 306
+   * - block cost, partition and chroma choice, decision record
+     - 15
+     - 447
+     - 15
+     - 321
+
+With the two-position step the chain ends at the last count of the slot with no margin. With the
+four-position step (``STEP_POSITIONS`` 4) it ends at 321, so we propose that step for decide. It
+halves the trellis work to 1,344 slot cycles, and the engines are about 19% occupied. A faster MIP
+issue in the predictor would move the whole chain earlier but is not needed.
+
+The worst-case schedule still rests on a 64-lane datapath that is not yet specified, so we take
+none of it into the RTL, and decide keeps the scalar quantizer until the items below exist.
+
+What the worst case needs besides the engines
+"""""""""""""""""""""""""""""""""""""""""""""
+
+- A 64-lane forward and inverse transform with their ready rules across size changes, and a
+  64-lane dequantizer.
+- A coefficient store per engine. The five pairs of a candidate stay in flops until ``M(p)`` is
+  known, and the chosen pair is copied into a ``bly_sram_1r1w`` of 64-lane words in front of the
+  engine that takes the TU. A 4x4 group never crosses a four-row beat, so one word gives both
+  positions of a pair.
+- A level queue per engine, drained into the dequantizer in the order of the constant table. A
+  64-lane beat of a 16x16 TU is complete only when its last group has left the engine.
+- The constant table of engine slots, built on the measured TU periods (12 cycles for a 4x4 TU
+  back to back with four positions per step, and a wait for the bank after a 16x16 TU on the same
+  slot), and the turn aligned at count 0.
+- Rate tables in reconstruct, which runs CTU ``k`` while decide builds the set of ``k + 1``. The
+  snapshot travels with the decision record and reconstruct has a ``bly_trellis_rates`` of its
+  own, valid at count 20.
 
 The current RTL implements the DC, DCT-II and scalar subset that the Encoder algorithm lists.
 Both stages request the 21 DC predictions from count 24 in the work order 20, 16 to 19, 0 to 15.
