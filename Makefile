@@ -16,7 +16,8 @@ KNOWN     := dv/tests/known_issues.txt
 CHECK     := bash dv/tools/bly_check.sh $(RESULTS)
 SUMMARY   := bash dv/tools/bly_summary.sh $(RESULTS) $(KNOWN)
 
-.PHONY: all lint elab test signoff summary synth pnr images clean tb-build test-run run-regs-header
+.PHONY: all lint elab test signoff summary synth pnr images clean tb-build test-run run-regs-header \
+        measure-rd-cost measure-slot-fill
 
 all: lint elab test
 
@@ -118,14 +119,31 @@ run-regs-header:
 	@$(CHECK) regs-header 120 --expect "agree" $(PYTHON) dv/tools/bly_regs_check.py \
 	  --spec doc/interface.rst --header sw/bly_venc_regs.h
 
-TEST_CHECKS := top-build $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) regs-header
+# MEASUREMENTS
+# The C model makes the hardware's decisions with every tool over the synthetic images at 8, 10 and
+# 12 bits. The RD cost is compared with the model's exhaustive search over modes, transforms and
+# partitions, and the slot fill is taken at 2 bits per pixel.
+MEASURE := $(PYTHON) dv/tools/bly_measure.py --model $(MODEL_BUILD)/bly_venc_model \
+           --manifest dv/tests/cases/images.txt --jobs 2
+
+measure-rd-cost: $(MODEL_BUILD)/bly_venc_model
+	@$(CHECK) measure-rd-cost 1800 --expect "target 4%, met" $(MEASURE) rd-cost \
+	  --work $(BUILD)/measure/rd-cost || { grep -h BLY_MEASURE $(RESULTS)/measure-rd-cost.log; false; }
+
+measure-slot-fill: $(MODEL_BUILD)/bly_venc_model
+	@$(CHECK) measure-slot-fill 600 --expect "none over, met" $(MEASURE) slot-fill \
+	  --work $(BUILD)/measure/slot-fill || { grep -h BLY_MEASURE $(RESULTS)/measure-slot-fill.log; false; }
+
+TEST_CHECKS := top-build $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) regs-header \
+               measure-rd-cost measure-slot-fill
 
 test:
 	@rm -f $(RESULTS)/top-* $(RESULTS)/unit-*
 	@$(MAKE) -k --no-print-directory -j $(JOBS) test-run; true
 	@$(SUMMARY) $(TEST_CHECKS)
 
-test-run: $(addprefix run-top-,$(TOP_TESTS)) $(addprefix run-unit-,$(UNITS)) run-regs-header
+test-run: $(addprefix run-top-,$(TOP_TESTS)) $(addprefix run-unit-,$(UNITS)) run-regs-header \
+          measure-rd-cost measure-slot-fill
 
 # SIGN-OFF CHECKS
 # Proofs, coverage and mutants run after the per-landing checks, each as one check with a result.

@@ -250,11 +250,16 @@ int main(int argc, char **argv) {
                ctu->coder_cycles, ctu->bypass_switch, ctu->complexity);
     }
   }
-  long budget_bytes = (long)cfg.bpp16 * columns * 16 / 8 * result;
+  long slice_budget = (long)cfg.bpp16 * columns * 16 / 8;
+  long budget_bytes = slice_budget * result;
+  long largest = 0;
+  for (int row = 0; row < result; row++)
+    if ((long)trace.payload_bytes[row] > largest) largest = trace.payload_bytes[row];
   printf("rows %d slot %ld bytes payload %ld of %ld bytes (%.1f%%) fallbacks %ld\n", result, slot,
          payload, budget_bytes, budget_bytes ? 100.0 * payload / budget_bytes : 0.0, fallbacks);
+  printf("largest slice %ld of %ld bytes\n", largest, slice_budget);
   if (cfg.exhaustive_reference && reference_sum > 0)
-    printf("RD cost of the decisions is %.2f%% above the exhaustive search\n",
-           100.0 * (cost_sum / reference_sum - 1.0));
+    printf("RD cost of the decisions is %.2f%% above the exhaustive search (%.0f against %.0f)\n",
+           100.0 * (cost_sum / reference_sum - 1.0), cost_sum, reference_sum);
   return 0;
 }
