@@ -29,8 +29,8 @@ All checks are run by three make targets, which CI calls in this order:
      - no latch cell, no combinational loop, no undriven or multiply driven net
    * - ``make test``
      - the top-level tests of ``dv/tests/top_tests.txt``, every ``unit-<unit>`` target of
-       ``dv/unit/*/unit.mk`` and the register header check
-     - every test prints its pass line and exits with zero
+       ``dv/unit/*/unit.mk``, the register header check and the two model measurements
+     - every test prints its pass line and exits with zero, and each measurement meets its target
 
 The register header check (``dv/tools/bly_regs_check.py``) reads the register, ``STATUS``, event and
 timing tables of the Interface specification and the definitions of ``sw/bly_venc_regs.h``. It
@@ -145,6 +145,33 @@ Every run prints these lines, marked ``BLY_TB MEASURE``:
    * - slices checked, cut and dropped, late rows, CTUs observed and fallbacks
      - as the test expects
 
+Model measurements
+~~~~~~~~~~~~~~~~~~
+
+Two targets of the requirements are measured on the C model, which makes the same decisions as
+the stages once they run every tool. ``dv/tools/bly_measure.py`` draws every picture of
+``dv/tests/cases/images.txt`` with the image generator at 8, 10 and 12 bits, codes it with every
+tool enabled (``-t 15 -M -T -D -I``), a base QP' of ``32 + 6 x (depth - 8)`` and the seeded MIP
+table of the testbench, and reads the model's own report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it measures
+     - goal
+   * - ``make measure-rd-cost``
+     - the RD cost ``J`` of the decisions against the model's exhaustive search over every mode,
+       MTS pair and partition (``-x``), summed per picture, as the mean of the per-picture ratios
+     - at most 4% above
+   * - ``make measure-slot-fill``
+     - payload over budget of every slot at 32 sixteenths per pixel, averaged over all slots, and
+       the largest slice of each picture against its budget
+     - at least 95%, and no slice over its budget
+
+The per-picture ratio is used because the cost of a 12-bit picture is about 256 times that of the
+same picture at 8 bits, so a pooled mean would only show the 12-bit pictures.
+
 Tests
 -----
 
@@ -170,6 +197,31 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
    * - ``tools``
      - MIP, MTS and dependent quantization on 12-bit texture at 3 bpp and low QP
      - none
+   * - ``dq``, ``dq_tools``
+     - dependent quantization alone, and with MIP and MTS, at 8, 10 and 12 bits in 4:2:0 and
+       4:0:0
+     - none
+   * - ``mip``
+     - MIP at every depth and format with the seeded table loaded before the first frame, then
+       MIP with MTS
+     - none
+   * - ``random_tools-<seed>``
+     - three frames with every tool on: one of width 64 to 3840, one whose width is not a multiple
+       of 16, random height within a budget of about 240 CTU slots per frame, depth, format, rate,
+       QP, offset, line period and prediction from the row above
+     - none
+   * - ``corners_tools``
+     - with every tool on: 12-bit full-scale detail at QP' 75, text at QP' 30 with no row above,
+       12-bit noise at 1 bpp and QP' 65
+     - from the model's decisions, that the first frame has a 16x16 CU with DST-VII in either
+       direction, that a CTU of the left column is split to 4x4 everywhere, and that a slice
+       spends its reserve so that its last CTU falls back while its first does not
+   * - ``chroma_lead``
+     - a chroma line of two beats that ends while its marker waits ``CHROMA_LEAD`` cycles for the
+       luma marker: in a 4:2:0 frame, with no luma marker after a 4:2:0 frame, in a 4:0:0 frame
+       and with no luma marker after a 4:0:0 frame
+     - one short line and no ``NO_SOF_LINE`` for the 4:2:0 frame, four ``NO_SOF_LINE`` for the
+       unpaired chroma after it, none for the 4:0:0 cases, no frame error, both frames coded
    * - ``latency_4k``
      - three 3840-wide rows of 12-bit noise at the 4K30 line time of 6,720 cycles and the smallest
        offset
@@ -291,9 +343,19 @@ The cases of the design review that reach the ports are covered as follows. The 
 Cover points
 ~~~~~~~~~~~~
 
-We count a cover point as hit when the measurement line of some test shows it.
+We count a cover point as hit when the measurement line of some passing test shows it.
 ``dv/coverage/cover_points.txt`` names the evidence for each point, and ``make coverage`` reports
-the points hit and missed.
+the points hit and missed. The testbench records them as follows:
+
+- The stage probes count the slots with a token and the whole slots without one in an idle gap
+  shorter than ``R_MIN`` slots, which is the gap a row narrower than ``R_MIN`` CTUs leaves.
+- The slot placement notes which term of the row start decided each row (the first term that
+  reaches the maximum) and the rows narrower than ``R_MIN``.
+- The scoreboard counts starts of frame refused for their configuration and for want of a
+  context, frames closed in their first row, in a later row and by their last row, and stalls on
+  a last beat that did not cut the slice.
+- The reset tasks count resets placed while a stage holds a token, and ``registers_full`` reports
+  its accesses in the first cycle after each reset once they have passed their checks.
 
 - a slot of every stage with and without a token, and rows whose width is below ``R_MIN``
 - a late row, and a row started by each of the four terms of the row start
@@ -356,8 +418,10 @@ Known limits
   its counter, so an event that meets a W1C or a counter clear in the same cycle is not tested.
 - Counter saturation at 0xFFFF_FFFF is not tested, because no port can preset a counter and that
   many events do not fit in a simulation.
-- The model refuses MIP, MTS and the dependent quantizer in its current-RTL tool set, so
-  ``tools`` fails, and ``reset_mip_table`` passes without any CU using the table.
+- Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
+  dependent quantizer use every tool and fail until the stages run them. The other tests use the
+  tool set of the stages, so ``reset_mip_table`` passes without any CU using the table.
+  ``+model_tools=15`` runs any test against the full decisions.
 - MIP loading uses a seeded table, not fitted weights. Any table codes bit-exactly, which is all
   the comparison needs.
 - The ISP model holds a stalled beat, as AXI4-Stream requires, rather than dropping it.

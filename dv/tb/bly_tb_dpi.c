@@ -34,6 +34,8 @@ typedef struct {
   uint16_t *model_recon[3];
   uint16_t *rtl_recon[3];
   uint16_t *observed[3]; /* reconstruction seen on the observation port */
+  int columns;
+  bly_model_ctu_t *ctus; /* decision record of every CTU */
 } encoding_t;
 
 /* Status of a slice decode when the testbench was built without the C decoder. */
@@ -196,8 +198,53 @@ void bly_tb_image_cut_line(int id, int y, int length) {
   for (int x = length; x < image->width; x++) line[x] = line[length - 1];
 }
 
+/* A short chroma line ends in its last received pair. */
+void bly_tb_image_cut_chroma_line(int id, int y, int length) {
+  if (id < 0 || id >= image_count || length < 1) return;
+  image_t *image = &images[id];
+  int width = image->width / 2;
+  if (y < 0 || y >= image->height / 2 || length >= width) return;
+  for (int component = 1; component < 3; component++) {
+    uint16_t *line = image->plane[component] + (size_t)y * width;
+    for (int x = length; x < width; x++) line[x] = line[length - 1];
+  }
+}
+
+/* Full-scale 12-bit content for the transform corners. Kind 0 is a sawtooth rising from the
+   top-left of every CTU, kind 1 a two-level pattern that follows the sign of the second DST-VII
+   basis in both directions, and kind 2 fine two-level detail at 4x4 scale. */
+int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  int top = (1 << depth) - 1;
+  uint32_t state = 0x85ebca6bu ^ (uint32_t)seed;
+  for (int component = 0; component < 3; component++) {
+    int plane_w = plane_width(&images[id], component);
+    for (int y = 0; y < plane_height(&images[id], component); y++)
+      for (int x = 0; x < plane_w; x++) {
+        int value;
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        if (kind == 0) {
+          value = (((x & 15) + (y & 15)) * top) / 30;
+        } else if (kind == 1) {
+          int row = (x & 15) < 11;
+          int column = (y & 15) < 11;
+          value = row == column ? top : 0;
+        } else {
+          int cell = ((x >> 2) + (y >> 2) * 7 + (int)(state & 3)) & 3;
+          value = cell == 0 ? top : cell == 1 ? 0 : ((x ^ y) & 1) ? top : 0;
+        }
+        images[id].plane[component][(size_t)y * plane_w + x] = (uint16_t)value;
+      }
+  }
+  return id;
+}
+
 /* MODEL AND DECODER */
 static void encoding_free(encoding_t *encoding) {
+  free(encoding->ctus);
   free(encoding->slices);
   free(encoding->slice_bytes);
   for (int i = 0; i < 3; i++) {
@@ -241,7 +288,7 @@ int bly_tb_mip_table_word(int index) {
 
 int bly_tb_model_encode(int image, int width, int height, int depth, int chroma_420, int bpp16,
                         int slot_offset, int mip_en, int mts_en, int dq_en, int inter_row_en,
-                        int base_qp, int frame_number, int64_t capture_ns) {
+                        int base_qp, int frame_number, int64_t capture_ns, int tools) {
   int id = 0;
   while (id < MAX_ENCODINGS && encodings[id].used) id++;
   if (id == MAX_ENCODINGS || image < 0 || image >= image_count) return -1;
@@ -265,6 +312,8 @@ int bly_tb_model_encode(int image, int width, int height, int depth, int chroma_
   cfg.frame_number = (uint32_t)frame_number;
   cfg.capture_time = (uint64_t)capture_ns;
   cfg.mip_table = mip_table;
+  cfg.tools = tools < 0 ? BLY_MODEL_TOOLS_FIRST_RELEASE : (unsigned)tools;
+  cfg.tools_valid = tools >= 0;
 
   int rows = (height + 15) / 16;
   int columns = (width + 15) / 16;
@@ -273,6 +322,8 @@ int bly_tb_model_encode(int image, int width, int height, int depth, int chroma_
   encoding->slices = calloc(encoding->slot_bytes * rows, 1);
   encoding->slice_bytes = calloc(rows, sizeof(size_t));
   encoding->padded_width = columns * 16;
+  encoding->columns = columns;
+  encoding->ctus = calloc((size_t)rows * columns, sizeof(bly_model_ctu_t));
   for (int i = 0; i < 3; i++) {
     size_t samples = (size_t)columns * 16 * rows * 16;
     encoding->model_recon[i] = calloc(samples, sizeof(uint16_t));
@@ -282,6 +333,7 @@ int bly_tb_model_encode(int image, int width, int height, int depth, int chroma_
   bly_model_trace_t trace;
   memset(&trace, 0, sizeof(trace));
   for (int i = 0; i < 3; i++) trace.recon[i] = encoding->model_recon[i];
+  trace.ctus = encoding->ctus;
   int result = bly_model_encode_frame_trace(&cfg, source->plane[0], source->plane[1],
                                             source->plane[2], encoding->slices,
                                             encoding->slice_bytes, rows, &trace);
@@ -319,6 +371,24 @@ int bly_tb_model_slice_byte(int id, int row, int index) {
       (size_t)index >= encoding->slot_bytes)
     return -1;
   return encoding->slices[encoding->slot_bytes * row + index];
+}
+
+/* One fact of the model's decision for a CTU: 0 fallback, 1 split down to 4x4 everywhere,
+   2 a whole 16x16 CU with DST-VII in either direction. */
+int bly_tb_model_ctu(int id, int row, int column, int field) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
+    return -1;
+  const bly_model_ctu_t *ctu = &encoding->ctus[(size_t)row * encoding->columns + column];
+  switch (field) {
+    case 0: return ctu->fallback;
+    case 1:
+      return !ctu->fallback && ctu->split16 && ctu->split8[0] && ctu->split8[1] && ctu->split8[2] &&
+             ctu->split8[3];
+    case 2:
+      return !ctu->fallback && !ctu->split16 && ctu->mts_index[0] >= 1 && ctu->mts_index[0] <= 3;
+    default: return -1;
+  }
 }
 
 static int recon_sample(uint16_t *const recon[3], int width, int component, int x, int y) {

@@ -131,22 +131,22 @@ module bly_tb_isp
     current = frame;
     @(negedge clk);
     while (cycle < frame.sof_at) @(negedge clk);
-    start = cycle;
+    start = cycle + frame.chroma_lead;
     frame.luma_end = new[lines];
     frame.chroma_end = new[(lines + 1) / 2];
     foreach (frame.luma_end[y]) frame.luma_end[y] = 0;
     foreach (frame.chroma_end[y]) frame.chroma_end[y] = 0;
     fork
       begin
-        for (int y = 0; y < lines && !abort; y++) begin
+        for (int y = 0; y < lines && frame.send_luma && !abort; y++) begin
           while (cycle < start + frame.line_start(y)) @(negedge clk);
           luma_line(frame, y);
         end
       end
       begin
-        if (frame.chroma_420) begin
+        if (frame.chroma_420 || frame.send_chroma) begin
           for (int y = 0; y < (lines + 1) / 2 && !abort; y++) begin
-            while (cycle < start + frame.line_start(2 * y) + frame.chroma_delay)
+            while (cycle + frame.chroma_lead < start + frame.line_start(2 * y) + frame.chroma_delay)
             @(negedge clk);
             chroma_line(frame, y);
           end

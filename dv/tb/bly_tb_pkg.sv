@@ -15,6 +15,16 @@ package bly_tb_pkg;
   localparam int COMMIT_SETTLE = 5;
   localparam int RESET_EDGES = 3;  // from a reset input edge to the logic
   localparam int HEADER_SLICE_FLAGS = 23;  // byte with the late flag in bit 0
+  localparam int CHROMA_LEAD = 4;  // chroma marker ahead of the luma marker that it pairs with
+
+  // encoder tool sets of the C model
+  localparam int MODEL_TOOLS_STAGES = -1;  // the decisions of the tools the stages run now
+  localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
+
+  // facts of a CTU decision that the model reports
+  localparam int MODEL_CTU_FALLBACK = 0;
+  localparam int MODEL_CTU_FULL_SPLIT = 1;
+  localparam int MODEL_CTU_DST7_16 = 2;
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;
@@ -107,7 +117,26 @@ package bly_tb_pkg;
     input int inter_row_en,
     input int base_qp,
     input int frame_number,
-    input longint capture_ns
+    input longint capture_ns,
+    input int tools
+  );
+  import "DPI-C" function int bly_tb_model_ctu(
+    input int encoding,
+    input int row,
+    input int column,
+    input int field
+  );
+  import "DPI-C" function int bly_tb_image_pattern(
+    input int width,
+    input int height,
+    input int depth,
+    input int kind,
+    input int seed
+  );
+  import "DPI-C" function void bly_tb_image_cut_chroma_line(
+    input int image,
+    input int y,
+    input int length
   );
   import "DPI-C" function int bly_tb_model_slice_bytes(
     input int encoding,
@@ -217,6 +246,7 @@ package bly_tb_pkg;
     bit dq_en;
     bit inter_row_en = 1;
     int base_qp = 32;
+    int tools = MODEL_TOOLS_STAGES;  // tool set of the model's decisions
 
     // stimulus
     bit send_sof = 1;
@@ -231,6 +261,11 @@ package bly_tb_pkg;
     int gap_percent;
     int broken_line = -1;
     int broken_beats;  // beats added to the broken line, negative for a short line
+    bit send_luma = 1;
+    bit send_chroma;  // chroma lines of a 4:0:0 frame
+    int chroma_lead;  // cycles from the chroma marker to the luma marker
+    int chroma_short_line = -1;  // chroma line that ends early with tlast
+    int chroma_short_beats;
 
     // seen on the ports
     longint unsigned sof_cycle;
@@ -278,6 +313,7 @@ package bly_tb_pkg;
     function int line_beats(int y, bit chroma);
       int beats = width / 2;
       if (!chroma && y == broken_line) beats += broken_beats;
+      if (chroma && y / 2 == chroma_short_line) beats = chroma_short_beats;
       return beats < 1 ? 1 : beats;
     endfunction
 
@@ -322,7 +358,7 @@ package bly_tb_pkg;
 
     function string describe();
       return $sformatf(
-          "%s %0dx%0d depth %0d %s bpp16 %0d offset %0d mip %0b mts %0b dq %0b row-above %0b qp %0d",
+          "%s %0dx%0d depth %0d %s bpp16 %0d offset %0d mip %0b mts %0b dq %0b row-above %0b qp %0d tools %0d",
           name,
           width,
           height,
@@ -334,7 +370,8 @@ package bly_tb_pkg;
           mts_en,
           dq_en,
           inter_row_en,
-          base_qp
+          base_qp,
+          tools
       );
     endfunction
   endclass

@@ -554,6 +554,7 @@ task automatic test_registers_full();
   join
   core_restart(fall + RESET_EDGES);
   compare_snapshot("rst_n alone");
+  $display("BLY_TB cover access in the first cycle after a core reset");
 
   // MIP writes are refused while the core is in reset and taken in the cycle after.
   apb.write(REG_CTRL, 0);
@@ -665,6 +666,7 @@ task automatic test_registers_full();
   apb.check(REG_CFG_RATE, rate_b);
   apb.write(REG_CFG_RATE, CFG_RATE_RESET);
   check_reset_values("a second preset_n");
+  $display("BLY_TB cover access in the first cycle after a register reset");
 endtask
 
 // ROW BUFFER OVERRUN

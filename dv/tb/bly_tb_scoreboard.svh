@@ -32,6 +32,16 @@ int worst_latency_period = 1;
 int unsigned ctus_checked = 0;
 int unsigned fallbacks = 0;
 
+// cover points of the test plan
+int unsigned row_start_terms[4];  // rows whose start each term of the row start decided
+int unsigned narrow_rows = 0;  // rows of fewer than R_MIN CTUs
+int unsigned last_beat_stalls = 0;
+int unsigned frames_closed_first_row = 0;
+int unsigned frames_closed_later_row = 0;
+int unsigned frames_closed_last_row = 0;
+int unsigned apb_resets_mid_slot = 0;
+int unsigned core_resets_mid_slot = 0;
+
 // events as the testbench expects them to be counted
 int unsigned frames_short = 0;
 int unsigned frames_dropped = 0;
@@ -61,16 +71,29 @@ endfunction
 
 function automatic void place_row(bly_tb_frame frame, int row);
   bly_tb_slot slot = new();
+  longint unsigned terms[4];
+  int deciding = 0;
   slot.frame = frame;
   slot.row = row;
   slot.ready = frame.row_ready(row);
-  slot.row_start = slot.ready + ROW_START_DELAY;
+  terms[0] = slot.ready + ROW_START_DELAY;
+  terms[1] = 0;
+  terms[2] = 0;
+  terms[3] = 0;
   if (rows_started >= 1) begin
-    slot.row_start = later(slot.row_start, previous_row_start + previous_period);
-    slot.row_start = later(slot.row_start, previous_slot_end[0] - frame.slot_offset);
+    terms[1] = previous_row_start + previous_period;
+    terms[2] = later(0, longint'(previous_slot_end[0]) - frame.slot_offset);
   end
   if (rows_started >= 2)
-    slot.row_start = later(slot.row_start, previous_slot_end[1] - SLICE_BUFFER_SLOTS * SLOT_CYCLES);
+    terms[3] = later(0, longint'(previous_slot_end[1]) - SLICE_BUFFER_SLOTS * SLOT_CYCLES);
+  slot.row_start = terms[0];
+  for (int i = 1; i < 4; i++)
+    if (terms[i] > slot.row_start) begin
+      slot.row_start = terms[i];
+      deciding = i;
+    end
+  row_start_terms[deciding]++;
+  if (frame.ctu_columns() < R_MIN) narrow_rows++;
   slot.late = slot.row_start != slot.ready + ROW_START_DELAY;
   if (slot.late) rows_late++;
   slot.slot_start = slot.row_start + frame.slot_offset;
@@ -95,6 +118,7 @@ function automatic void place_ready_rows();
     ) != 0)
     place_row(frame, frame.rows_planned);
     if (frame.rows_planned == frame.ctu_rows() && !frame.closed) begin
+      frames_closed_last_row++;
       frame.closed = 1;
       frame.closed_cycle = frame.row_ready(frame.rows_planned - 1);
       if (open_frame == frame) open_frame = null;
@@ -109,6 +133,8 @@ function automatic void close_frame(bly_tb_frame frame, longint unsigned at);
   int rows = 0;
   if (frame.closed) return;
   while (rows < frame.ctu_rows() && frame.row_ready(rows) != 0) rows++;
+  if (rows == 0) frames_closed_first_row++;
+  else frames_closed_later_row++;
   frame.rows_expected = rows;
   frame.closed = 1;
   frames_short++;
@@ -236,6 +262,7 @@ task automatic check_slice(bly_tb_slice slice);
                    ));
   end else begin
     compare_bytes = slice.byte_count();
+    if (slice.stall_cycles != 0) last_beat_stalls++;
     if (slice.beats.size() != beats)
       report_error($sformatf(
                    "%s row %0d: %0d beats, expected %0d", frame.name, row, slice.beats.size(), beats
@@ -372,14 +399,20 @@ initial begin
 end
 
 // FRAME LAUNCH
+// +model_tools sets the tool set of the model's decisions for every frame, so the whole suite can
+// be run against decisions that use tools the stages do not run yet.
+int model_tools = MODEL_TOOLS_STAGES;
+initial void'($value$plusargs("model_tools=%d", model_tools));
+
 // The model codes a frame once its start of frame is granted, because the header carries the
 // capture time sampled with that beat.
 task automatic launch(bly_tb_frame frame);
   int expected;
+  if (model_tools != MODEL_TOOLS_STAGES) frame.tools = model_tools;
   fork
     isp.send(frame);
   join_none
-  if (!frame.send_sof) return;
+  if (!frame.send_sof || !frame.send_luma) return;
   while (frame.sof_cycle == 0) @(negedge clk);
 
   if (open_frame != null) close_frame(open_frame, frame.sof_cycle);
@@ -422,6 +455,8 @@ task automatic launch(bly_tb_frame frame);
   if (frame.broken_line >= 0 && frame.broken_beats < 0)
     bly_tb_image_cut_line(frame.image, frame.broken_line, 2 * frame.line_beats(frame.broken_line, 0
                           ));
+  if (frame.chroma_short_line >= 0 && frame.chroma_420)
+    bly_tb_image_cut_chroma_line(frame.image, frame.chroma_short_line, frame.chroma_short_beats);
 
   ctx_owner[frame.ctx] = frame;
   ctx_free_at[frame.ctx] = frame.sof_cycle;
@@ -439,7 +474,8 @@ task automatic launch(bly_tb_frame frame);
       int'(frame.inter_row_en),
       frame.base_qp,
       frame.frame_number,
-      frame.capture_ns
+      frame.capture_ns,
+      frame.tools
   );
   if (frame.encoding < 0)
     report_error($sformatf("%s: model could not code the frame (%0d)", frame.name, frame.encoding));

@@ -15,14 +15,22 @@ module bly_tb_stage_probe
   int unsigned longest = 0;
   int unsigned bad_slots = 0;
   logic        busy_previous = 0;
+  int unsigned idle_run = 0;
+  int unsigned idle_slots = 0;  // whole slots without a token inside a row period
 
   // A slot is the run of busy cycles that follows a start pulse and must be exactly 448 long.
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_run = 0;
       busy_previous = 0;
+      idle_run = 0;
     end else begin
       if (slot.start && busy_run != 0) close_slot();
+      if (slot.busy && idle_run != 0) begin
+        if (slots != 0 && idle_run < R_MIN * SLOT_CYCLES) idle_slots += idle_run / SLOT_CYCLES;
+        idle_run = 0;
+      end
+      if (!slot.busy) idle_run++;
       if (slot.busy) busy_run++;
       else if (busy_previous) close_slot();
       if (slot.busy && slot.count != SLOT_COUNT_W'(busy_run - 1)) begin
@@ -45,8 +53,9 @@ module bly_tb_stage_probe
   endfunction
 
   function automatic void print();
-    $display("BLY_TB MEASURE cycles per CTU in %-7s: %0d slots, shortest %0d, longest %0d", NAME,
-             slots, shortest, longest);
+    $display(
+        "BLY_TB MEASURE cycles per CTU in %-7s: %0d slots, shortest %0d, longest %0d, %0d slots without a token",
+        NAME, slots, shortest, longest, idle_slots);
   endfunction
 
 endmodule

@@ -56,13 +56,20 @@ task automatic load_mip_table();
     apb.write(REG_MIP_TABLE + 16'(4 * i), bly_tb_mip_table_word(i));
 endtask
 
+function automatic bit stages_busy();
+  return fetch_probe.busy_run != 0 || search_probe.busy_run != 0 || decide_probe.busy_run != 0 ||
+      recon_probe.busy_run != 0 || code_probe.busy_run != 0;
+endfunction
+
 task automatic pulse_core_reset(int cycles = 6);
+  if (stages_busy()) core_resets_mid_slot++;
   rst_n = 0;
   repeat (cycles) @(negedge clk);
   rst_n = 1;
 endtask
 
 task automatic pulse_apb_reset(int cycles = 6);
+  if (stages_busy()) apb_resets_mid_slot++;
   preset_n = 0;
   repeat (RESET_EDGES) @(posedge clk);
   enabled = 0;
@@ -144,6 +151,16 @@ task automatic finish_test();
       slices_checked, slices_cut, slices_dropped, slices_ignored, rows_late, ctus_checked,
       fallbacks);
   $display(
+      "BLY_TB MEASURE rows started by each term: ready %0d, period %0d, last slot %0d, slice buffer %0d; %0d rows below R_MIN",
+      row_start_terms[0], row_start_terms[1], row_start_terms[2], row_start_terms[3], narrow_rows);
+  $display(
+      "BLY_TB MEASURE starts of frame: %0d refused for configuration, %0d refused for want of a context; frames closed: %0d in the first row, %0d in a later row, %0d by the last row",
+      frames_refused, frames_dropped, frames_closed_first_row, frames_closed_later_row,
+      frames_closed_last_row);
+  $display(
+      "BLY_TB MEASURE stalls on the last beat %0d; resets in mid-slot: core %0d, register %0d",
+      last_beat_stalls, core_resets_mid_slot, apb_resets_mid_slot);
+  $display(
       "BLY_TB state at cycle %0d: ISP %s, %0d slots planned, %0d frames with rows to come, APB %s",
       cycle, string'(isp.busy ? "sending" : "idle"), planned.size(), live_frames.size(),
       string'(apb.busy ? "busy" : "idle"));
@@ -202,9 +219,12 @@ task automatic test_tools();
   frame.mts_en  = 1;
   frame.dq_en   = 1;
   frame.bpp16   = 48;
-  frame.base_qp = 4;
+  frame.base_qp = 50;
+  frame.tools   = MODEL_TOOLS_ALL;
   configure(frame);
   run_and_drain(frame);
+  if (model_ctus(frame, MODEL_CTU_FALLBACK) == frame.ctu_rows() * frame.ctu_columns())
+    report_error("stimulus: every CTU falls back in the model");
 endtask
 
 // Random formats, line timing and tready drops on a fixed seed.
@@ -700,6 +720,236 @@ task automatic test_registers();
   if (irq !== 1'b0) report_error("irq high after the register reset");
 endtask
 
+
+// A one-row 1024-wide frame at its largest offset, then a 256-wide frame at its smallest offset
+// whose lines follow at the wide frame's pace. The last-slot term starts the narrow frame's first
+// row, and the slice buffer term its second row, 64 cycles after the row period would.
+task automatic test_row_start();
+  bly_tb_frame wide = make_frame("wide-late-slot", "texture_256x64_10", 1024, 16, 10);
+  bly_tb_frame narrow = make_frame("narrow-early-slot", "texture_256x64_10", 256, 32, 10, 32, 16);
+  wide.bpp16 = 16;
+  wide.slot_offset = offset_max(1024, wide.bpp16);
+  narrow.line_period = row_period(1024) / CTU_SIZE - 12;
+  configure(wide);
+  launch(wide);
+  write_config(narrow);
+  commit();
+  wait_sent(wide);
+  narrow.sof_at = wide.row_ready(0) + 400;
+  run(narrow);
+  drain(4 * longint'(wide.slot_offset) + 4 * row_period(1024));
+  if (row_start_terms[2] == 0) report_error("stimulus: no row was started by the last slot term");
+  if (row_start_terms[3] == 0) report_error("stimulus: no row was started by the slice buffer term");
+  expect_counter(EVENT_OVERRUN, 0);
+  expect_counter(EVENT_FRAME_SHORT, 0);
+endtask
+
+// TOOLS OF THE FULL DECISION
+// These frames are compared with the model's decisions with every tool available, which the
+// stages do not make yet.
+
+// CTUs of a frame for which the model reports a fact, in one column or in all of them
+function automatic int model_ctus(bly_tb_frame frame, int field, int column = -1);
+  int count = 0;
+  if (frame.encoding < 0) return 0;
+  for (int row = 0; row < frame.rows_expected; row++)
+    for (int col = 0; col < frame.ctu_columns(); col++)
+      if ((column < 0 || col == column) && bly_tb_model_ctu(frame.encoding, row, col, field) == 1)
+        count++;
+  return count;
+endfunction
+
+// one frame at each depth and format with the given tools
+task automatic run_tool_frames(string name, bit mip, bit mts, bit dq);
+  string sources[] = '{"texture_256x64_10", "edges_192x64_12", "gradient_256x64_10"};
+  int depths[] = '{8, 10, 12};
+  for (int format = 0; format < 2; format++)
+    foreach (depths[i]) begin
+      bly_tb_frame frame = make_frame($sformatf("%s-%0d-%s", name, depths[i], format ? "400" : "420"),
+                                      sources[i], 96, 32, depths[i], 16 * i, 8 * format);
+      frame.chroma_420 = format == 0;
+      frame.mip_en = mip;
+      frame.mts_en = mts;
+      frame.dq_en = dq;
+      frame.bpp16 = 24 + 8 * i;
+      frame.base_qp = 26 + 6 * i + 4 * format;
+      frame.tools = MODEL_TOOLS_ALL;
+      configure(frame);
+      run_and_drain(frame);
+    end
+endtask
+
+// Dependent quantization alone at every depth and format.
+task automatic test_dq();
+  run_tool_frames("dq", 0, 0, 1);
+endtask
+
+// Dependent quantization with MIP and MTS at every depth and format.
+task automatic test_dq_tools();
+  run_tool_frames("dq-mip-mts", 1, 1, 1);
+endtask
+
+// MIP with the table loaded over APB before the first frame, alone and with MTS.
+task automatic test_mip();
+  run_tool_frames("mip", 1, 0, 0);
+  begin
+    bly_tb_frame frame = make_frame("mip-mts", "texture_256x64_10", 128, 32, 10, 64, 0);
+    frame.mip_en = 1;
+    frame.mts_en = 1;
+    frame.tools = MODEL_TOOLS_ALL;
+    configure(frame);
+    run_and_drain(frame);
+  end
+endtask
+
+// Random run-time modes with every tool on. Heights are drawn against a budget of CTU slots so
+// that a 3840-wide frame stays within a CI run, and the second frame has a width that is not a
+// multiple of 16.
+task automatic test_random_tools();
+  string sources[] = '{
+      "gradient_256x64_10",
+      "edges_192x64_12",
+      "texture_256x64_10",
+      "text_200x40_8",
+      "noise_128x32_12"
+  };
+  for (int i = 0; i < 3; i++) begin
+    int width = i == 0 ? 2 * $urandom_range(1920, 32) : 2 * $urandom_range(300, 32);
+    int columns;
+    int rows;
+    int height;
+    int depth = 8 + 2 * $urandom_range(2);
+    bly_tb_frame frame;
+    if (i == 1 && width % 16 == 0) width -= 2 * $urandom_range(7, 1);
+    columns = ctu_count(width);
+    rows = 240 / (columns > R_MIN ? columns : R_MIN);
+    rows = rows < 1 ? 1 : rows > 135 ? 135 : rows;
+    height = 2 * $urandom_range(8 * rows, 8);
+    frame = make_frame($sformatf("random-tools-%0d", i), sources[$urandom_range(4)], width, height,
+                       depth, $urandom_range(255), $urandom_range(63));
+    frame.chroma_420 = $urandom_range(2) != 0;
+    frame.bpp16 = $urandom_range(48, 16);
+    frame.base_qp = $urandom_range(51 + 6 * (depth - 8));
+    frame.inter_row_en = $urandom_range(1);
+    frame.mip_en = 1;
+    frame.mts_en = 1;
+    frame.dq_en = 1;
+    frame.tools = MODEL_TOOLS_ALL;
+    frame.slot_offset = $urandom_range(offset_max(width, frame.bpp16), offset_min(width));
+    frame.line_period = input_line_period(width) + $urandom_range(400);
+    configure(frame);
+    run_and_drain(frame);
+  end
+endtask
+
+// Corner cases with every tool on, each checked on the model's decisions to reach its case:
+// 12-bit full-scale detail that the model codes as a 16x16 CU with DST-VII, a fully 4x4-split
+// CTU in the left column with no row above, and white noise whose slices spend their reserve
+// before the last CTU.
+task automatic test_corners_tools();
+  bly_tb_frame frame;
+  int last;
+  bit spent = 0;
+
+  frame = new("corner-dst7", bly_tb_image_pattern(64, 32, 12, 2, seed), 64, 32);
+  frame.depth = 12;
+  frame.inter_row_en = 0;
+  frame.mip_en = 1;
+  frame.mts_en = 1;
+  frame.dq_en = 1;
+  frame.bpp16 = 48;
+  frame.base_qp = 75;
+  frame.tools = MODEL_TOOLS_ALL;
+  configure(frame);
+  run_and_drain(frame);
+  if (model_ctus(frame, MODEL_CTU_DST7_16) == 0)
+    report_error("stimulus: the model codes no 16x16 CU with DST-VII");
+
+  frame = make_frame("corner-split-tools", "text_200x40_8", 64, 32, 8);
+  frame.inter_row_en = 0;
+  frame.mip_en = 1;
+  frame.mts_en = 1;
+  frame.dq_en = 1;
+  frame.bpp16 = 48;
+  frame.base_qp = 30;
+  frame.tools = MODEL_TOOLS_ALL;
+  configure(frame);
+  run_and_drain(frame);
+  if (model_ctus(frame, MODEL_CTU_FULL_SPLIT, 0) == 0)
+    report_error("stimulus: no CTU of the left column is split to 4x4 in the model");
+
+  frame = new("corner-noise-tools", bly_tb_image_noise(200, 32, 12, seed), 200, 32);
+  frame.depth = 12;
+  frame.mip_en = 1;
+  frame.mts_en = 1;
+  frame.dq_en = 1;
+  frame.bpp16 = 16;
+  frame.base_qp = 65;
+  frame.tools = MODEL_TOOLS_ALL;
+  configure(frame);
+  run_and_drain(frame);
+  last = frame.ctu_columns() - 1;
+  for (int row = 0; row < frame.rows_expected; row++)
+    if (bly_tb_model_ctu(frame.encoding, row, last, MODEL_CTU_FALLBACK) == 1 &&
+        bly_tb_model_ctu(frame.encoding, row, 0, MODEL_CTU_FALLBACK) == 0)
+      spent = 1;
+  if (!spent) report_error("stimulus: no slice of the model spends its reserve before its last CTU");
+endtask
+
+// CHROMA LEAD WINDOW
+// A chroma line of two beats ends while its marker waits for the luma marker, CHROMA_LEAD cycles
+// later. In 4:2:0 it belongs to the frame that opens, so it is a short line and no NO_SOF_LINE.
+// With no luma marker its lines have no frame and each counts as NO_SOF_LINE, except after a
+// 4:0:0 frame, whose chroma stream is discarded without any count. +lead_cycles and +lead_beats
+// (0 for a whole line) change the lead and the first chroma line to narrow down a failure.
+int lead_cycles = CHROMA_LEAD;
+int lead_beats = 2;
+
+function automatic bly_tb_frame lead_frame(string name, bit chroma_420, bit luma, int x0);
+  bly_tb_frame frame = make_frame(name, "edges_192x64_12", 128, 32, 10, x0, 0);
+  frame.chroma_420 = chroma_420;
+  frame.send_chroma = 1;
+  frame.send_luma = luma;
+  frame.chroma_lead = lead_cycles;
+  frame.chroma_delay = 0;
+  frame.chroma_short_line = lead_beats > 0 ? 0 : -1;
+  frame.chroma_short_beats = lead_beats;
+  if (!luma) frame.luma_lines = 8;
+  return frame;
+endfunction
+
+task automatic test_chroma_lead();
+  bly_tb_frame frame;
+  void'($value$plusargs("lead_cycles=%d", lead_cycles));
+  void'($value$plusargs("lead_beats=%d", lead_beats));
+  frame = lead_frame("lead-420", 1, 1, 0);
+  configure(frame);
+  run_and_drain(frame);
+  expect_counter(EVENT_LINE_SHORT, lead_beats > 0 ? 1 : 0);
+  expect_counter(EVENT_NO_SOF_LINE, 0);
+  expect_counter(EVENT_FRAME_SHORT, 0);
+  expect_counter(EVENT_EXTRA_LINE, 0);
+
+  frame = lead_frame("lead-alone-after-420", 1, 0, 16);
+  run(frame);
+  repeat (400) @(negedge clk);
+  expect_counter(EVENT_NO_SOF_LINE, 4);
+
+  frame = lead_frame("lead-400", 0, 1, 32);
+  configure(frame);
+  run_and_drain(frame);
+  expect_counter(EVENT_NO_SOF_LINE, 4);
+
+  frame = lead_frame("lead-alone-after-400", 0, 0, 48);
+  run(frame);
+  repeat (400) @(negedge clk);
+  expect_counter(EVENT_NO_SOF_LINE, 4);
+  expect_counter(EVENT_FRAME_SHORT, 0);
+  expect_counter(EVENT_CONFIG_ERROR, 0);
+  expect_counter(EVENT_FRAME_DROP, 0);
+  expect_counter(EVENT_FRAME_DONE, 2);
+endtask
+
 // TEST SELECTION
 // Each test has its own initial block, which keeps the generated coroutines small enough to
 // compile in reasonable time.
@@ -877,6 +1127,62 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "row_start") begin
+    test_row_start();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "dq") begin
+    test_dq();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "dq_tools") begin
+    test_dq_tools();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "mip") begin
+    test_mip();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "random_tools") begin
+    test_random_tools();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "corners_tools") begin
+    test_corners_tools();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "chroma_lead") begin
+    test_chroma_lead();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -901,7 +1207,14 @@ initial begin
       "reset_mip_table",
       "registers",
       "registers_full",
-      "overrun"
+      "overrun",
+      "row_start",
+      "dq",
+      "dq_tools",
+      "mip",
+      "random_tools",
+      "corners_tools",
+      "chroma_lead"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin

@@ -87,8 +87,8 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 4 survive (M10, M14, M24, M38) | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
-| slot fill at 2 bits per pixel over the synthetic images | at least 95% | not measured | none yet |
-| mean RD cost against exhaustive search | within 4% | not measured on the RTL | none yet |
+| slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
+| mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
 Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `make synth` calls
 them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
@@ -158,10 +158,12 @@ failing CI while they are still counted as failed.
   no test ends a chroma line while chroma waits in its lead window, where the `NO_SOF_LINE` count
   depends on the frame being 4:2:0 or 4:0:0. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run.
-- Slot fill and the RD cost against exhaustive search are not measured on the RTL, and no make
-  target measures them yet. A first look with the C model's front end (`-x`) showed its coarse
-  angle search missing the angles that the exhaustive search picks on a gradient image, so the RD
-  target is at risk once angular prediction is in.
+- The slot fill target is missed on the C model: 48.7% against 95% at 2 bits per pixel. Smooth
+  pictures (gradient 8%, flat 27%) stay far below their budget even at the lowest QP that the
+  buffer term reaches, and 12-bit noise fills 11% because every CTU falls back. A fallback CTU is
+  committed at its small bound, so the spend never runs ahead of the target and the buffer term
+  never raises the QP out of the fallback. Both figures are taken on the model, whose decisions
+  the stages will make once they run every tool, not on the RTL.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
 - The commit deadline of the binarizer is shown only for the CTUs of the unit tests.
 - The overrun margin at 4K30 is about 400 cycles, so a row start delayed by more than that closes
