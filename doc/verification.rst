@@ -195,8 +195,8 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        random stalls in the last frame
      - drops allowed only behind a stall
    * - ``tools``
-     - MIP, MTS and dependent quantization on 12-bit texture at 3 bpp and low QP
-     - none
+     - MIP, MTS and dependent quantization on 12-bit texture at 3 bpp and QP' 50
+     - that the model codes some CTU normally
    * - ``dq``, ``dq_tools``
      - dependent quantization alone, and with MIP and MTS, at 8, 10 and 12 bits in 4:2:0 and
        4:0:0
@@ -217,94 +217,19 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        direction, that a CTU of the left column is split to 4x4 everywhere, and that a slice
        spends its reserve so that its last CTU falls back while its first does not
    * - ``chroma_lead``
-     - a chroma line of two beats that ends while its marker waits ``CHROMA_LEAD`` cycles for the
-       luma marker: in a 4:2:0 frame, with no luma marker after a 4:2:0 frame, in a 4:0:0 frame
-       and with no luma marker after a 4:0:0 frame
-     - one short line and no ``NO_SOF_LINE`` for the 4:2:0 frame, four ``NO_SOF_LINE`` for the
-       unpaired chroma after it, none for the 4:0:0 cases, no frame error, both frames coded
-   * - ``latency_4k``
-     - three 3840-wide rows of 12-bit noise at the 4K30 line time of 6,720 cycles and the smallest
-       offset
-     - latency target
-   * - ``corners``
-     - text-like content at QP' 20 and 3 bpp with no row above, so the left CTU has no neighbors,
-       then 12-bit noise at 1 bpp and QP' 0, which uses up the reserve
-     - at least one normal CTU in the first frame and at least one fallback in the second, every
-       slice equal to the model and within its budget. The test does not check that the left CTU
-       was fully split
-   * - ``row_period``
-     - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
-     - every slice equal to the model, which sees no timing
-   * - ``short_frames``
-     - short frames back to back with changed sizes, depths and rates
-     - a start of frame finds both contexts in use, every slice carries its own frame's number,
-       time and settings, frame short and drop counters
-   * - ``first_row_cut``
-     - two frames cut in their first row, the time base jumped by two hours between them, then two
-       normal frames
-     - both normal frames taken and coded, no frame dropped, four contexts released
-   * - ``core_reset-<seed>``
-     - ``rst_n`` alone in mid-slot for 4 to 12 cycles, then an APB read and a start of frame offered
-       in the first cycle after release, with no new commit
-     - open slice discarded at the next marker, shadow registers, frame number and counters kept,
-       next frames coded with the active configuration
-   * - ``apb_reset``
-     - ``preset_n`` alone in mid-frame, an APB read right after release
-     - frame in flight finished with its latched configuration, registers at reset values, the next
-       start of frame refused without a number, coding resumes after a new commit
-   * - ``apb_reset_sof``
-     - ``preset_n`` placed so that it reaches the logic from five cycles before to two cycles after
-       the edge that accepts a start of frame
-     - the frame is either refused or coded whole with its configuration, and the next frame is
-       coded
-   * - ``reset_mip_table``
-     - MIP frames before and after ``rst_n`` alone and ``preset_n`` alone in mid-frame, a MIP table
-       write while the core is in reset
-     - the write refused, the table written at the start still used bit-exactly after both resets
-   * - ``shadow_commit``
-     - configuration A committed, B written from before to after the start of frame, no commit; a
-       later commit in the start-of-frame cycle
-     - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle is
-       taken by the frame after it
-   * - ``chroma_short``
-     - a frame cut after 40 lines whose last chroma line stops after 30 of 96 beats, then two frames
-     - the next frames' chroma is not displaced (model and rebuilt reconstruction compare)
-   * - ``stall_last_beat``
-     - ``tready`` low for 5 cycles on the beat with ``tlast``, then on the beat before it and in the
-       middle of a slot
-     - no closing beat after a stalled last beat, one after each other stall, cut and last-beat
-       counters
-   * - ``slot_drop``
-     - a stall that lasts past the next slot start
-     - the next slot dropped whole, cut and drop counters
-   * - ``width_change``
-     - a 1024 x 16 frame at 3 bpp followed by a 64 x 64 frame at its smallest offset
-     - the narrow frame's first row starts late, and slots never overlap
-   * - ``input_errors``
-     - a short line, a long line, a long frame followed by lines without a marker, a frame refused
-       for an offset one below the smallest
-     - the short line coded as replicated, line, extra-line, no-frame-line and configuration error
-       counters, the refused frame coded nothing
-   * - ``registers``
-     - reset values, byte strobes, read-only and unmapped addresses, MIP window rules, interrupt
-       enable through both resets
-     - ``pslverr`` and read data
-   * - ``registers_full``
-     - every register after both resets, ``rst_n`` alone and ``preset_n`` alone, each byte strobe,
-       reserved bits, read-only, unmapped and misaligned addresses, ``pprot``, the MIP window rules,
-       the range rules through ``SHADOW_VALID``, masked and enabled events, a shadow write in the
-       last input cycle of a frame, commits in the last input cycle and on the last slice beat of a
-       frame, and accesses on exact edges around both resets
-     - read data and ``pslverr``, ``irq`` one cycle after an enable or clear, an access held by the
-       register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
-       cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
-       frame coded with the bank the commit rules give it
-   * - ``overrun``
-     - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
-       row in 4:0:0, each followed by a frame at the normal pace
-     - the rows ready before the overrun coded, late and equal to the model, the frame closed short,
-       overrun, frame short and late row counters and the interrupt, the next frames equal to the
-       model
+     - a chroma marker with no luma marker after it, whose first line of two beats ends inside the
+       ``CHROMA_LEAD`` window, after a 4:2:0 frame and after a 4:0:0 frame
+     - four ``NO_SOF_LINE`` after the 4:2:0 frame and none after the 4:0:0 frame
+   * - ``chroma_lead_pair``
+     - the same chroma ``CHROMA_LEAD`` cycles ahead of a luma marker that opens a 4:2:0 frame and
+       then a 4:0:0 frame
+     - one short line and no ``NO_SOF_LINE`` for the 4:2:0 frame, no count for the 4:0:0 frame,
+       both frames coded whole
+   * - ``row_start``
+     - a one-row 1024-wide frame at its largest offset, then a 256-wide frame at its smallest
+       offset whose lines follow at the wide frame's pace
+     - the last-slot term starts the narrow frame's first row and the slice buffer term its second,
+       no overrun or short frame
 
 Cases from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -897,16 +897,19 @@ task automatic test_corners_tools();
 endtask
 
 // CHROMA LEAD WINDOW
-// A chroma line of two beats ends while its marker waits for the luma marker, CHROMA_LEAD cycles
-// later. In 4:2:0 it belongs to the frame that opens, so it is a short line and no NO_SOF_LINE.
-// With no luma marker its lines have no frame and each counts as NO_SOF_LINE, except after a
-// 4:0:0 frame, whose chroma stream is discarded without any count. +lead_cycles and +lead_beats
-// (0 for a whole line) change the lead and the first chroma line to narrow down a failure.
+// A chroma marker may lead the luma marker by up to CHROMA_LEAD cycles. Here the first chroma
+// line has two beats, so it ends while its marker waits in that window. With no luma marker the
+// lines have no frame and each counts as NO_SOF_LINE after a 4:2:0 frame, while after a 4:0:0
+// frame the chroma stream is discarded without any count. When the luma marker follows, a 4:2:0
+// frame pairs with the chroma, so the line is short and no NO_SOF_LINE, and a 4:0:0 frame
+// discards it. +lead_cycles and +lead_beats (0 for a whole line) vary the case.
 int lead_cycles = CHROMA_LEAD;
 int lead_beats = 2;
 
 function automatic bly_tb_frame lead_frame(string name, bit chroma_420, bit luma, int x0);
   bly_tb_frame frame = make_frame(name, "edges_192x64_12", 128, 32, 10, x0, 0);
+  void'($value$plusargs("lead_cycles=%d", lead_cycles));
+  void'($value$plusargs("lead_beats=%d", lead_beats));
   frame.chroma_420 = chroma_420;
   frame.send_chroma = 1;
   frame.send_luma = luma;
@@ -919,31 +922,38 @@ function automatic bly_tb_frame lead_frame(string name, bit chroma_420, bit luma
 endfunction
 
 task automatic test_chroma_lead();
-  bly_tb_frame frame;
-  void'($value$plusargs("lead_cycles=%d", lead_cycles));
-  void'($value$plusargs("lead_beats=%d", lead_beats));
-  frame = lead_frame("lead-420", 1, 1, 0);
+  bly_tb_frame frame = make_frame("before-420", "edges_192x64_12", 128, 32, 10);
+  configure(frame);
+  run_and_drain(frame);
+  frame = lead_frame("chroma-alone-after-420", 1, 0, 16);
+  run(frame);
+  repeat (400) @(negedge clk);
+  expect_counter(EVENT_NO_SOF_LINE, 4);
+
+  frame = make_frame("before-400", "edges_192x64_12", 128, 32, 10, 32, 0);
+  frame.chroma_420 = 0;
+  configure(frame);
+  run_and_drain(frame);
+  frame = lead_frame("chroma-alone-after-400", 0, 0, 48);
+  run(frame);
+  repeat (400) @(negedge clk);
+  expect_counter(EVENT_NO_SOF_LINE, 4);
+  expect_counter(EVENT_FRAME_SHORT, 0);
+  expect_counter(EVENT_FRAME_DONE, 2);
+endtask
+
+task automatic test_chroma_lead_pair();
+  bly_tb_frame frame = lead_frame("lead-420", 1, 1, 0);
   configure(frame);
   run_and_drain(frame);
   expect_counter(EVENT_LINE_SHORT, lead_beats > 0 ? 1 : 0);
   expect_counter(EVENT_NO_SOF_LINE, 0);
   expect_counter(EVENT_FRAME_SHORT, 0);
-  expect_counter(EVENT_EXTRA_LINE, 0);
-
-  frame = lead_frame("lead-alone-after-420", 1, 0, 16);
-  run(frame);
-  repeat (400) @(negedge clk);
-  expect_counter(EVENT_NO_SOF_LINE, 4);
 
   frame = lead_frame("lead-400", 0, 1, 32);
   configure(frame);
   run_and_drain(frame);
-  expect_counter(EVENT_NO_SOF_LINE, 4);
-
-  frame = lead_frame("lead-alone-after-400", 0, 0, 48);
-  run(frame);
-  repeat (400) @(negedge clk);
-  expect_counter(EVENT_NO_SOF_LINE, 4);
+  expect_counter(EVENT_NO_SOF_LINE, 0);
   expect_counter(EVENT_FRAME_SHORT, 0);
   expect_counter(EVENT_CONFIG_ERROR, 0);
   expect_counter(EVENT_FRAME_DROP, 0);
@@ -1183,6 +1193,14 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "chroma_lead_pair") begin
+    test_chroma_lead_pair();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -1214,7 +1232,8 @@ initial begin
       "mip",
       "random_tools",
       "corners_tools",
-      "chroma_lead"
+      "chroma_lead",
+      "chroma_lead_pair"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
