@@ -84,7 +84,7 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
-| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the passing tests | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 4 survive (M10, M14, M24, M38) | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
@@ -127,7 +127,15 @@ failing CI while they are still counted as failed.
 - Planar, angular, MIP, MTS, the dependent quantizer and the full rough search are not used by the
   stages. The predictor, MIP engine, every transform kernel and the dependent dequantizer are built
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
-  model (`make run-top-tools` fails).
+  model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
+  `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
+- A chroma line that ends while its marker waits in the `CHROMA_LEAD` window keeps the chroma
+  from pairing with the 4:2:0 frame that opens, so the frame's rows never become ready and the next
+  start of frame closes it short. In 4:0:0 the line counts as `NO_SOF_LINE`. A whole first line
+  with the same lead pairs correctly (`chroma_lead_pair` fails).
+- A 256-wide frame at its smallest offset after a one-row 1024-wide frame at its largest offset
+  trips the slot scheduler's assertion that the slice buffer half holds the row of its slot, so
+  the last-slot and slice buffer terms of the row start are not met (`row_start` fails).
 - The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
@@ -151,7 +159,9 @@ failing CI while they are still counted as failed.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
-  against 90%, and 11 of the 22 cover points of the test plan had no recording (`make coverage`).
+  against 90%. Every cover point of the test plan now has a recording, and the logs of the
+  passing top-level tests show 21 of the 22. A row started by each term of the row start is shown
+  only by `row_start`, which fails. `make coverage` itself has not been run since.
 - Four mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
   has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
   configuration for M14 hits a partition conflict, so neither is committed. M38 survives because
