@@ -210,6 +210,89 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        of 16, random height within a budget of about 240 CTU slots per frame, depth, format, rate,
        QP, offset, line period and prediction from the row above
      - none
+   * - ``latency_4k``
+     - three 3840-wide rows of 12-bit noise at the 4K30 line time of 6,720 cycles and the smallest
+       offset
+     - latency target
+   * - ``corners``
+     - text-like content at QP' 20 and 3 bpp with no row above, so the left CTU has no neighbors,
+       then 12-bit noise at 1 bpp and QP' 0, which uses up the reserve
+     - at least one normal CTU in the first frame and at least one fallback in the second, every
+       slice equal to the model and within its budget. The test does not check that the left CTU
+       was fully split
+   * - ``row_period``
+     - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
+     - every slice equal to the model, which sees no timing
+   * - ``short_frames``
+     - short frames back to back with changed sizes, depths and rates
+     - a start of frame finds both contexts in use, every slice carries its own frame's number,
+       time and settings, frame short and drop counters
+   * - ``first_row_cut``
+     - two frames cut in their first row, the time base jumped by two hours between them, then two
+       normal frames
+     - both normal frames taken and coded, no frame dropped, four contexts released
+   * - ``core_reset-<seed>``
+     - ``rst_n`` alone in mid-slot for 4 to 12 cycles, then an APB read and a start of frame offered
+       in the first cycle after release, with no new commit
+     - open slice discarded at the next marker, shadow registers, frame number and counters kept,
+       next frames coded with the active configuration
+   * - ``apb_reset``
+     - ``preset_n`` alone in mid-frame, an APB read right after release
+     - frame in flight finished with its latched configuration, registers at reset values, the next
+       start of frame refused without a number, coding resumes after a new commit
+   * - ``apb_reset_sof``
+     - ``preset_n`` placed so that it reaches the logic from five cycles before to two cycles after
+       the edge that accepts a start of frame
+     - the frame is either refused or coded whole with its configuration, and the next frame is
+       coded
+   * - ``reset_mip_table``
+     - MIP frames before and after ``rst_n`` alone and ``preset_n`` alone in mid-frame, a MIP table
+       write while the core is in reset
+     - the write refused, the table written at the start still used bit-exactly after both resets
+   * - ``shadow_commit``
+     - configuration A committed, B written from before to after the start of frame, no commit; a
+       later commit in the start-of-frame cycle
+     - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle is
+       taken by the frame after it
+   * - ``chroma_short``
+     - a frame cut after 40 lines whose last chroma line stops after 30 of 96 beats, then two frames
+     - the next frames' chroma is not displaced (model and rebuilt reconstruction compare)
+   * - ``stall_last_beat``
+     - ``tready`` low for 5 cycles on the beat with ``tlast``, then on the beat before it and in the
+       middle of a slot
+     - no closing beat after a stalled last beat, one after each other stall, cut and last-beat
+       counters
+   * - ``slot_drop``
+     - a stall that lasts past the next slot start
+     - the next slot dropped whole, cut and drop counters
+   * - ``width_change``
+     - a 1024 x 16 frame at 3 bpp followed by a 64 x 64 frame at its smallest offset
+     - the narrow frame's first row starts late, and slots never overlap
+   * - ``input_errors``
+     - a short line, a long line, a long frame followed by lines without a marker, a frame refused
+       for an offset one below the smallest
+     - the short line coded as replicated, line, extra-line, no-frame-line and configuration error
+       counters, the refused frame coded nothing
+   * - ``registers``
+     - reset values, byte strobes, read-only and unmapped addresses, MIP window rules, interrupt
+       enable through both resets
+     - ``pslverr`` and read data
+   * - ``registers_full``
+     - every register after both resets, ``rst_n`` alone and ``preset_n`` alone, each byte strobe,
+       reserved bits, read-only, unmapped and misaligned addresses, ``pprot``, the MIP window rules,
+       the range rules through ``SHADOW_VALID``, masked and enabled events, a shadow write in the
+       last input cycle of a frame, commits in the last input cycle and on the last slice beat of a
+       frame, and accesses on exact edges around both resets
+     - read data and ``pslverr``, ``irq`` one cycle after an enable or clear, an access held by the
+       register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
+       cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
+       frame coded with the bank the commit rules give it
+   * - ``overrun``
+     - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
+       row in 4:0:0, each followed by a frame at the normal pace
+     - the rows ready before the overrun coded, late and equal to the model, the frame closed short,
+       overrun, frame short and late row counters and the interrupt, the next frames equal to the
+       model
    * - ``corners_tools``
      - with every tool on: 12-bit full-scale detail at QP' 75, text at QP' 30 with no row above,
        12-bit noise at 1 bpp and QP' 65
@@ -270,7 +353,18 @@ Cover points
 
 We count a cover point as hit when the measurement line of some passing test shows it.
 ``dv/coverage/cover_points.txt`` names the evidence for each point, and ``make coverage`` reports
-the points hit and missed. The testbench records them as follows:
+the points hit and missed.
+
+- a slot of every stage with and without a token, and rows whose width is below ``R_MIN``
+- a late row, and a row started by each of the four terms of the row start
+- a cut slice, a stall on the last beat, a dropped slot
+- a start of frame taken, refused for its configuration and refused for want of a context
+- a frame closed in its first row, in a later row, and by its last row
+- both resets alone, each in mid-slot and with an access or a beat in the first cycle after
+- widths and heights that are not multiples of 16, 4:0:0, every bit depth
+- a CTU committed as fallback
+
+The testbench records them as follows:
 
 - The stage probes count the slots with a token and the whole slots without one in an idle gap
   shorter than ``R_MIN`` slots, which is the gap a row narrower than ``R_MIN`` CTUs leaves.
@@ -281,15 +375,6 @@ the points hit and missed. The testbench records them as follows:
   a last beat that did not cut the slice.
 - The reset tasks count resets placed while a stage holds a token, and ``registers_full`` reports
   its accesses in the first cycle after each reset once they have passed their checks.
-
-- a slot of every stage with and without a token, and rows whose width is below ``R_MIN``
-- a late row, and a row started by each of the four terms of the row start
-- a cut slice, a stall on the last beat, a dropped slot
-- a start of frame taken, refused for its configuration and refused for want of a context
-- a frame closed in its first row, in a later row, and by its last row
-- both resets alone, each in mid-slot and with an access or a beat in the first cycle after
-- widths and heights that are not multiples of 16, 4:0:0, every bit depth
-- a CTU committed as fallback
 
 Sign-off checks
 ---------------
