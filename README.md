@@ -85,7 +85,7 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the passing tests | `make coverage` |
-| mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 4 survive (M10, M14, M24, M38) | `make mutants` |
+| mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 3 survive (M10, M14, M24). M38 is killed by `chroma_lead` in a run by hand, not yet by `make mutants` | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
@@ -162,11 +162,13 @@ failing CI while they are still counted as failed.
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
   passing top-level tests show 21 of the 22. A row started by each term of the row start is shown
   only by `row_start`, which fails. `make coverage` itself has not been run since.
-- Four mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
+- Three mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
   has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
-  configuration for M14 hits a partition conflict, so neither is committed. M38 survives because
-  no test ends a chroma line while chroma waits in its lead window, where the `NO_SOF_LINE` count
-  depends on the frame being 4:2:0 or 4:0:0. M05 and M11 are waived with their reasons in
+  configuration for M14 hits a partition conflict, so neither is committed. M38 now runs against
+  `chroma_lead`, which ends a chroma line while its marker waits in the lead window. Applied to a
+  copy as `dv/mutants/run.sh` applies it, it reads 3 `NO_SOF_LINE` where 4 are expected, so the
+  test fails. `make mutants` has not been rerun, and it builds the whole testbench for that row.
+  M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run.
 - The slot fill target is missed on the C model: 48.7% against 95% at 2 bits per pixel. Smooth
   pictures (gradient 8%, flat 27%) stay far below their budget even at the lowest QP that the
