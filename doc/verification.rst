@@ -402,7 +402,7 @@ Sign-off checks
        ``dv/coverage/exclusions.txt`` with their reasons
    * - ``make mutants``
      - the one-line faults of ``dv/mutants/mutants.tsv``, each applied to a copy of the tree and
-       run against its unit test
+       run against the test the table names
      - every fault is killed by a failing check, an assertion or the cycle watchdog. A build error
        or a time-out is no kill
 
