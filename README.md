@@ -84,11 +84,11 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
-| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
-| mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 4 survive (M10, M14, M24, M38) | `make mutants` |
+| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the passing tests | `make coverage` |
+| mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 3 survive (M10, M14, M24). M38 is killed by `chroma_lead` in a run by hand, not yet by `make mutants` | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
-| slot fill at 2 bits per pixel over the synthetic images | at least 95% | not measured | none yet |
-| mean RD cost against exhaustive search | within 4% | not measured on the RTL | none yet |
+| slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
+| mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
 Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `make synth` calls
 them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
@@ -151,7 +151,15 @@ failing CI while they are still counted as failed.
 - Planar, angular, MIP, MTS, the dependent quantizer and the full rough search are not used by the
   stages. The predictor, MIP engine, every transform kernel and the dependent dequantizer are built
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
-  model (`make run-top-tools` fails).
+  model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
+  `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
+- A chroma line that ends while its marker waits in the `CHROMA_LEAD` window keeps the chroma
+  from pairing with the 4:2:0 frame that opens, so the frame's rows never become ready and the next
+  start of frame closes it short. In 4:0:0 the line counts as `NO_SOF_LINE`. A whole first line
+  with the same lead pairs correctly (`chroma_lead_pair` fails).
+- A 256-wide frame at its smallest offset after a one-row 1024-wide frame at its largest offset
+  trips the slot scheduler's assertion that the slice buffer half holds the row of its slot, so
+  the last-slot and slice buffer terms of the row start are not met (`row_start` fails).
 - The trellis engines are built and match the C model's trellis (`make unit-trellis`), but no
   stage uses them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
   trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
@@ -183,22 +191,28 @@ failing CI while they are still counted as failed.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
-  against 90%, and 11 of the 22 cover points of the test plan had no recording (`make coverage`).
-- Four mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
+  against 90%. Every cover point of the test plan now has a recording, and the logs of the
+  passing top-level tests show 21 of the 22. A row started by each term of the row start is shown
+  only by `row_start`, which fails. `make coverage` itself has not been run since.
+- Three mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
   has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
   configuration for M14 hits a partition conflict, so neither is committed. A second attempt on
   M10 split `bly_decide_rate` into one partition per register and proved them with ABC's PDR. The
   partition of the last-position registers holds the lane position logic with its divisions by
   the TU width, and its X-propagation step passed 2.7 GB before it was stopped. Without
   X-propagation eqy called partitions that the fault cannot reach not equivalent, so that run
-  proves nothing either. M38 survives because
-  no test ends a chroma line while chroma waits in its lead window, where the `NO_SOF_LINE` count
-  depends on the frame being 4:2:0 or 4:0:0. M05 and M11 are waived with their reasons in
+  proves nothing either. M38 now runs against
+  `chroma_lead`, which ends a chroma line while its marker waits in the lead window. Applied to a
+  copy as `dv/mutants/run.sh` applies it, it reads 3 `NO_SOF_LINE` where 4 are expected, so the
+  test fails. `make mutants` has not been rerun, and it builds the whole testbench for that row.
+  M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run.
-- Slot fill and the RD cost against exhaustive search are not measured on the RTL, and no make
-  target measures them yet. A first look with the C model's front end (`-x`) showed its coarse
-  angle search missing the angles that the exhaustive search picks on a gradient image, so the RD
-  target is at risk once angular prediction is in.
+- The slot fill target is missed on the C model: 48.7% against 95% at 2 bits per pixel. Smooth
+  pictures (gradient 8%, flat 27%) stay far below their budget even at the lowest QP that the
+  buffer term reaches, and 12-bit noise fills 11% because every CTU falls back. A fallback CTU is
+  committed at its small bound, so the spend never runs ahead of the target and the buffer term
+  never raises the QP out of the fallback. Both figures are taken on the model, whose decisions
+  the stages will make once they run every tool, not on the RTL.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
 - The binarizer's commit deadline is asserted by the front end checker in every unit and
   top-level test, so it is shown for the CTUs of those tests and not in general.
