@@ -81,15 +81,21 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 set cell_args {}
 foreach lib $cell_libs { lappend cell_args -liberty $lib }
 dfflibmap {*}$cell_args {*}$dont_use
-# The mapping script of the layout flow buffers and sizes every net, so that the timing before
-# placement is not ruled by unbuffered fanout.
+# The mapping script of the layout flow buffers and sizes every net against the clock period of
+# the constraints, with the driver and load that the layout flow gives abc for this platform.
+set handle [open [file join $root syn constraints.sdc]]
+set sdc [read $handle]
+close $handle
+if {![regexp -line {^set clk_period ([0-9.]+)} $sdc -> clock_period]} {
+  error "no clk_period in syn/constraints.sdc"
+}
 set constraints [file join $lib_dir abc.constr]
 set handle [open $constraints w]
 puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $handle "set_load 3.898"
 close $handle
-abc -script [file join $::env(FLOW_HOME) scripts abc_speed.script] -constr $constraints -D 2083 \
-  {*}$cell_args {*}$dont_use
+abc -script [file join $::env(FLOW_HOME) scripts abc_speed.script] -constr $constraints \
+  -D $clock_period {*}$cell_args {*}$dont_use
 opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 select -assert-none t:\$*

@@ -119,6 +119,19 @@ boxes.
 
 The input unit was about 157,600 cells before its CTU buffer moved into the stages.
 
+`syn/synth.tcl` maps with the layout flow's own abc script (`abc_speed.script` of the OpenROAD
+flow), which buffers and sizes every net against the clock period of `syn/constraints.sdc`, with
+the driver and load that the flow gives abc for ASAP7. The transform figures above were made with a
+plain `abc -D 2083`, which neither buffers nor sizes. Two small units measured both ways with
+`make run-synth-<unit>` and `make run-sta-<unit>`:
+
+| unit | mapping | cells | area | worst setup slack | run time |
+| --- | --- | --- | --- | --- | --- |
+| bly_rate_ctrl | plain abc | 1,479 | 197 | +14 ps | 5 s |
+| bly_rate_ctrl | layout flow script | 2,176 | 262 | +38 ps | 15 s |
+| bly_ec_coder | plain abc | 13,112 | 2,740 | -3.76 ns | 20 s |
+| bly_ec_coder | layout flow script | 17,327 | 3,121 | +334 ps | 123 s |
+
 ## Known issues
 
 The same list, for the checks that fail, is in `dv/tests/known_issues.txt`, which keeps them from
