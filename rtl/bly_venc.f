@@ -82,5 +82,8 @@ rtl/search/bly_search_stage.sv
 rtl/xform/bly_fwd_xform.sv
 rtl/xform/bly_inv_xform.sv
 rtl/xform/bly_xform_cols.sv
+rtl/xform/bly_xform_column.sv
+rtl/xform/bly_xform_delay.sv
 rtl/xform/bly_xform_rows.sv
+rtl/xform/bly_xform_tree.sv
 rtl/bly_venc_top.sv

@@ -89,9 +89,7 @@ module bly_fwd_xform
   bly_xform_beat_t cols_out_beat;
 
   bly_xform_cols #(
-      .INVERSE(1'b0),
-      .IN_W   (COEF_W),
-      .OUT_W  (COEF_W)
+      .INVERSE(1'b0)
   ) u_cols (
       .clk             (clk),
       .rst_n           (rst_n),

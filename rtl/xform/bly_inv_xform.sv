@@ -65,9 +65,7 @@ module bly_inv_xform
   logic signed     [LANES-1:0][COEF_W-1:0] cols_rows_data;
 
   bly_xform_cols #(
-      .INVERSE(1'b1),
-      .IN_W   (COEF_W),
-      .OUT_W  (COEF_W)
+      .INVERSE(1'b1)
   ) u_cols (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -3,37 +3,28 @@ module bly_xform_cols
   import bly_pkg::*;
   import bly_xform_pkg::*;
 #(
-    parameter bit INVERSE = 1'b0,
-    parameter int IN_W = COEF_W,
-    parameter int OUT_W = COEF_W
+    parameter bit INVERSE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                    pass_cols_valid,
-    input bly_xform_beat_t                         pass_cols_beat,
-    input bly_kernel_e                             pass_cols_kernel,
-    input logic            [SHIFT_W-1:0]           pass_cols_shift,
-    input logic signed     [  LANES-1:0][IN_W-1:0] pass_cols_data,
+    input logic                                      pass_cols_valid,
+    input bly_xform_beat_t                           pass_cols_beat,
+    input bly_kernel_e                               pass_cols_kernel,
+    input logic            [SHIFT_W-1:0]             pass_cols_shift,
+    input logic signed     [  LANES-1:0][COEF_W-1:0] pass_cols_data,
 
-    output logic                                   cols_pass_valid,
-    output bly_xform_beat_t                        cols_pass_beat,
-    output logic signed     [LANES-1:0][OUT_W-1:0] cols_pass_data
+    output logic                                     cols_pass_valid,
+    output bly_xform_beat_t                          cols_pass_beat,
+    output logic signed     [  LANES-1:0][COEF_W-1:0] cols_pass_data
 );
 
   localparam int ACC_STAGES = 3;  // operands, products, row group sums
-  localparam int PRODUCT_BITS = IN_W + KERNEL_COEF_W - 1;
-  localparam int GROUP_W = PRODUCT_BITS + 2;
-  localparam int OUT_MAX = (1 << (OUT_W - 1)) - 1;
-  localparam int OUT_MIN = -(1 << (OUT_W - 1));
   localparam int SLOTS = LANES;
+  localparam int SIDEBAND_W = $bits(bly_xform_beat_t) + SHIFT_W;
 
   typedef logic signed [XFORM_ACC_W-1:0] acc_t;
   typedef logic signed [KERNEL_COEF_W-1:0] coef_t;
-
-  function automatic logic [3:0] size_mask(input logic [1:0] log2_size_m2);
-    return 4'((5'd4 << log2_size_m2) - 5'd1);
-  endfunction
 
   // Weight of input row in_row for output row out_row.
   function automatic coef_t weight(input bly_kernel_e kernel, input logic [1:0] log2_size_m2,
@@ -57,29 +48,26 @@ module bly_xform_cols
   assign beat_index_s0 = pass_cols_beat.first ? 4'd0 : beat_count;
 
   // SIDEBAND PIPELINE
-  logic                          valid_pipe[ACC_STAGES];
-  bly_xform_beat_t               beat_pipe [ACC_STAGES];
-  logic            [SHIFT_W-1:0] shift_pipe[ACC_STAGES];
+  logic                               valid_pipe   [ACC_STAGES];
+  logic            [SIDEBAND_W-1:0]   sideband_pipe[ACC_STAGES];
+  bly_xform_beat_t                    beat_pipe    [ACC_STAGES];
+  logic            [   SHIFT_W-1:0]   shift_pipe   [ACC_STAGES];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < ACC_STAGES; stage++) valid_pipe[stage] <= 1'b0;
-    end else begin
-      valid_pipe[0] <= pass_cols_valid;
-      for (int stage = 1; stage < ACC_STAGES; stage++) valid_pipe[stage] <= valid_pipe[stage-1];
-    end
-  end
+  bly_xform_delay #(
+      .STAGES(ACC_STAGES),
+      .WIDTH (SIDEBAND_W)
+  ) u_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (pass_cols_valid),
+      .pass_delay_sideband({pass_cols_beat, pass_cols_shift}),
+      .delay_pass_valid   (valid_pipe),
+      .delay_pass_sideband(sideband_pipe)
+  );
 
-  always_ff @(posedge clk) begin
-    if (pass_cols_valid) begin
-      beat_pipe[0]  <= pass_cols_beat;
-      shift_pipe[0] <= pass_cols_shift;
-    end
-    for (int stage = 1; stage < ACC_STAGES; stage++) begin
-      if (valid_pipe[stage-1]) begin
-        beat_pipe[stage]  <= beat_pipe[stage-1];
-        shift_pipe[stage] <= shift_pipe[stage-1];
-      end
+  always_comb begin
+    for (int stage = 0; stage < ACC_STAGES; stage++) begin
+      {beat_pipe[stage], shift_pipe[stage]} = sideband_pipe[stage];
     end
   end
 
@@ -88,8 +76,8 @@ module bly_xform_cols
   // pairs multipliers s and s + 4 (s < 4) for output row 2s + l / 8, one per input row of the
   // beat, and a 4x4 beat adds multipliers 0, 4, 8 and 12 for output row l / 4. The weights depend
   // only on the kernel, the beat and at most four lane groups, so each slot looks up seven.
-  logic signed [ IN_W-1:0] operand_s1[SLOTS][LANES];
-  coef_t                   weight_s1 [SLOTS][LANES];
+  logic signed [COEF_W-1:0] operand_s1[LANES][SLOTS];
+  coef_t                    weight_s1 [LANES][SLOTS];
 
   always_ff @(posedge clk) begin
     if (pass_cols_valid) begin
@@ -108,18 +96,18 @@ module bly_xform_cols
         for (int lane = 0; lane < LANES; lane++) begin
           case (pass_cols_beat.tu.log2_size_m2)
             SIZE_16: begin
-              operand_s1[slot][lane] <= $signed(pass_cols_data[lane]);
-              weight_s1[slot][lane]  <= weight16;
+              operand_s1[lane][slot] <= $signed(pass_cols_data[lane]);
+              weight_s1[lane][slot]  <= weight16;
             end
             SIZE_8: begin
-              operand_s1[slot][lane] <= (slot < 8) ?
+              operand_s1[lane][slot] <= (slot < 8) ?
                   $signed(pass_cols_data[lane%8+8*(slot/4)]) : '0;
-              weight_s1[slot][lane] <= (slot < 8) ? weight8[lane/8] : '0;
+              weight_s1[lane][slot] <= (slot < 8) ? weight8[lane/8] : '0;
             end
             default: begin
-              operand_s1[slot][lane] <= (slot % 4 == 0) ?
+              operand_s1[lane][slot] <= (slot % 4 == 0) ?
                   $signed(pass_cols_data[lane%4+slot]) : '0;
-              weight_s1[slot][lane] <= (slot % 4 == 0) ? weight4[lane/4] : '0;
+              weight_s1[lane][slot] <= (slot % 4 == 0) ? weight4[lane/4] : '0;
             end
           endcase
         end
@@ -127,73 +115,16 @@ module bly_xform_cols
     end
   end
 
-  // PRODUCTS
-  logic signed [PRODUCT_BITS-1:0] products_s2[SLOTS][LANES];
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[0]) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          products_s2[slot][lane] <= operand_s1[slot][lane] * weight_s1[slot][lane];
-        end
-      end
-    end
-  end
-
-  // ROW GROUP SUMS
-  logic signed [GROUP_W-1:0] groups_s3[SLOTS][LANES];
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[1]) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (beat_pipe[1].tu.log2_size_m2 == SIZE_16) begin
-            groups_s3[slot][lane] <= GROUP_W'(products_s2[slot][lane]);
-          end else if (beat_pipe[1].tu.log2_size_m2 == SIZE_8) begin
-            groups_s3[slot][lane] <= (slot < 4) ?
-                GROUP_W'(products_s2[slot][lane]) + GROUP_W'(products_s2[slot+4][lane]) : '0;
-          end else begin
-            groups_s3[slot][lane] <= (slot == 0) ?
-                GROUP_W'(products_s2[0][lane]) + GROUP_W'(products_s2[4][lane]) +
-                GROUP_W'(products_s2[8][lane]) + GROUP_W'(products_s2[12][lane]) : '0;
-          end
-        end
-      end
-    end
-  end
-
-  // ACCUMULATE
-  // Slot s of the accumulator holds output beat s, so the finished sums move to the hold
-  // registers as they are and shift out one beat a cycle while the next TU accumulates. The
-  // rounding offset is the starting value.
-  acc_t accumulator[SLOTS][LANES];
-  acc_t hold       [SLOTS][LANES];
-  acc_t total      [SLOTS][LANES];
-  acc_t rounding;
-
-  assign rounding = acc_t'(1) <<< (shift_pipe[2] - SHIFT_W'(1));
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        total[slot][lane] = (beat_pipe[2].first ? rounding : accumulator[slot][lane]) +
-                            acc_t'(groups_s3[slot][lane]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[2]) accumulator <= total;
-  end
-
-  // READOUT
+  // READOUT CONTROL
   logic                        reading;
   logic          [        3:0] read_beat;
   bly_xform_tu_t               hold_tu;
   logic          [SHIFT_W-1:0] hold_shift;
   logic                        capture;
+  acc_t                        rounding;
 
-  assign capture = valid_pipe[2] && beat_pipe[2].last;
+  assign capture  = valid_pipe[2] && beat_pipe[2].last;
+  assign rounding = acc_t'(1) <<< (shift_pipe[2] - SHIFT_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,15 +141,11 @@ module bly_xform_cols
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      hold       <= total;
       hold_tu    <= beat_pipe[2].tu;
       hold_shift <= shift_pipe[2];
-    end else if (reading) begin
-      for (int slot = 0; slot < SLOTS - 1; slot++) hold[slot] <= hold[slot+1];
     end
   end
 
-  // SHIFT AND CLIP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cols_pass_valid <= 1'b0;
     else cols_pass_valid <= reading;
@@ -229,14 +156,26 @@ module bly_xform_cols
       cols_pass_beat.first <= (read_beat == 4'd0);
       cols_pass_beat.last  <= (5'(read_beat) + 5'd1 == xform_beats(hold_tu.log2_size_m2));
       cols_pass_beat.tu    <= hold_tu;
-      for (int lane = 0; lane < LANES; lane++) begin
-        acc_t shifted;
-        shifted = hold[0][lane] >>> hold_shift;
-        if (shifted > acc_t'(OUT_MAX)) cols_pass_data[lane] <= OUT_W'(OUT_MAX);
-        else if (shifted < acc_t'(OUT_MIN)) cols_pass_data[lane] <= OUT_W'(OUT_MIN);
-        else cols_pass_data[lane] <= OUT_W'(shifted);
-      end
     end
+  end
+
+  // LANE COLUMNS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    bly_xform_column u_column (
+        .clk                    (clk),
+        .cols_column_operand_s1 (operand_s1[lane]),
+        .cols_column_weight_s1  (weight_s1[lane]),
+        .cols_column_valid_s1   (valid_pipe[0]),
+        .cols_column_valid_s2   (valid_pipe[1]),
+        .cols_column_size_s2    (beat_pipe[1].tu.log2_size_m2),
+        .cols_column_valid_s3   (valid_pipe[2]),
+        .cols_column_first_s3   (beat_pipe[2].first),
+        .cols_column_rounding_s3(rounding),
+        .cols_column_capture    (capture),
+        .cols_column_reading    (reading),
+        .cols_column_shift      (hold_shift),
+        .column_cols_data       (cols_pass_data[lane])
+    );
   end
 
 endmodule

@@ -23,7 +23,6 @@ module bly_xform_rows
 
   // butterfly inputs, products, tree levels, output
   localparam int PIPE_STAGES = 8;
-  localparam int TREE_LEVELS = $clog2(LANES);
 
   // The forward DCT-II multiplies butterfly outputs, one bit wider per level. The inverse
   // multiplies the coefficients themselves.
@@ -31,12 +30,13 @@ module bly_xform_rows
   localparam int ODD8_W = INVERSE ? IN_W : IN_W + 2;
   localparam int ODD4_W = INVERSE ? IN_W : IN_W + 3;
   localparam int TERM_W = INVERSE ? IN_W + KERNEL_COEF_W - 1 : IN_W + KERNEL_COEF_W + 2;
-  localparam int ACC_W = IN_W + 11;  // 16 terms of a row sum up to 1024 times the input
-  localparam int CORRECTION_W = 14;
   localparam int OUT_MAX = (1 << (OUT_W - 1)) - 1;
   localparam int OUT_MIN = -(1 << (OUT_W - 1));
 
-  typedef logic signed [ACC_W-1:0] acc_t;
+  // The lane trees are one netlist for both directions, so the terms must have their width.
+  if (TERM_W != PRODUCT_W || OUT_W > COEF_W) begin : g_width_check
+    $error("bly_xform_rows terms are %0d bits and bly_xform_tree takes %0d", TERM_W, PRODUCT_W);
+  end
 
   // TERM MAP
   // Every output lane is the sum of 16 tree slots. A slot holds a sine term (slot t is input
@@ -201,32 +201,29 @@ module bly_xform_rows
   endfunction
 
   // SIDEBAND PIPELINE
-  logic                          valid_pipe [PIPE_STAGES];
-  bly_xform_beat_t               beat_pipe  [PIPE_STAGES];
-  logic            [SHIFT_W-1:0] shift_pipe [PIPE_STAGES];
-  bly_kernel_e                   kernel_pipe[PIPE_STAGES];
+  localparam int SIDEBAND_W = $bits(bly_xform_beat_t) + SHIFT_W + $bits(bly_kernel_e);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < PIPE_STAGES; stage++) valid_pipe[stage] <= 1'b0;
-    end else begin
-      valid_pipe[0] <= pass_rows_valid;
-      for (int stage = 1; stage < PIPE_STAGES; stage++) valid_pipe[stage] <= valid_pipe[stage-1];
-    end
-  end
+  logic                               valid_pipe   [PIPE_STAGES];
+  logic            [SIDEBAND_W-1:0]   sideband_pipe[PIPE_STAGES];
+  bly_xform_beat_t                    beat_pipe    [PIPE_STAGES];
+  logic            [   SHIFT_W-1:0]   shift_pipe   [PIPE_STAGES];
+  bly_kernel_e                        kernel_pipe  [PIPE_STAGES];
 
-  always_ff @(posedge clk) begin
-    if (pass_rows_valid) begin
-      beat_pipe[0]   <= pass_rows_beat;
-      shift_pipe[0]  <= pass_rows_shift;
-      kernel_pipe[0] <= pass_rows_kernel;
-    end
-    for (int stage = 1; stage < PIPE_STAGES; stage++) begin
-      if (valid_pipe[stage-1]) begin
-        beat_pipe[stage]   <= beat_pipe[stage-1];
-        shift_pipe[stage]  <= shift_pipe[stage-1];
-        kernel_pipe[stage] <= kernel_pipe[stage-1];
-      end
+  bly_xform_delay #(
+      .STAGES(PIPE_STAGES),
+      .WIDTH (SIDEBAND_W)
+  ) u_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (pass_rows_valid),
+      .pass_delay_sideband({pass_rows_beat, pass_rows_shift, pass_rows_kernel}),
+      .delay_pass_valid   (valid_pipe),
+      .delay_pass_sideband(sideband_pipe)
+  );
+
+  always_comb begin
+    for (int stage = 0; stage < PIPE_STAGES; stage++) begin
+      {beat_pipe[stage], shift_pipe[stage], kernel_pipe[stage]} = sideband_pipe[stage];
     end
   end
 
@@ -450,17 +447,17 @@ module bly_xform_rows
   // ROUNDING AND INVERSION CORRECTION
   // Forward DCT-VIII negates its odd outputs. Those lanes add -(rounding + 1) here and invert the
   // sum at the end, which gives rounding - sum without another adder.
-  logic signed [CORRECTION_W-1:0] correction_s3[LANES];
+  logic signed [XFORM_CORRECTION_W-1:0] correction_s3[LANES];
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic signed [CORRECTION_W-1:0] count;
-        logic signed [CORRECTION_W-1:0] rounding;
-        count = CORRECTION_W'(INVERTED[kernel_pipe[1]][size_s2][lane]);
-        rounding = CORRECTION_W'(1) <<< (shift_pipe[1] - SHIFT_W'(1));
+        logic signed [XFORM_CORRECTION_W-1:0] count;
+        logic signed [XFORM_CORRECTION_W-1:0] rounding;
+        count = XFORM_CORRECTION_W'(INVERTED[kernel_pipe[1]][size_s2][lane]);
+        rounding = XFORM_CORRECTION_W'(1) <<< (shift_pipe[1] - SHIFT_W'(1));
         if (!INVERSE && kernel_pipe[1] == KERNEL_DCT8 && lane % 2 == 1) begin
-          correction_s3[lane] <= count - rounding - CORRECTION_W'(1);
+          correction_s3[lane] <= count - rounding - XFORM_CORRECTION_W'(1);
         end else begin
           correction_s3[lane] <= count + rounding;
         end
@@ -468,52 +465,40 @@ module bly_xform_rows
     end
   end
 
-  // ADDER TREE
-  // One registered level per stage, because the inverse sums pass 24 bits. Level n is TERM_W + n
-  // bits wide at most.
-  for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_level
-    localparam int SUM_W = (TERM_W + level < ACC_W) ? TERM_W + level : ACC_W;
-    logic signed [SUM_W-1:0] sums[LANES][LANES>>level];
+  // ADDER TREES
+  logic signed [COEF_W-1:0] clipped[LANES];
+  logic [XFORM_LEVELS-1:0]  level_valid;
 
-    if (level == 1) begin : g_first
-      always_ff @(posedge clk) begin
-        if (valid_pipe[2]) begin
-          for (int lane = 0; lane < LANES; lane++) begin
-            for (int term = 0; term < LANES / 2; term++) begin
-              sums[lane][term] <= SUM_W'(terms_s3[lane][2*term]) +
-                                  SUM_W'(terms_s3[lane][2*term+1]) +
-                                  ((term == 0) ? SUM_W'(correction_s3[lane]) : SUM_W'(0));
-            end
-          end
-        end
-      end
-    end else begin : g_next
-      always_ff @(posedge clk) begin
-        if (valid_pipe[level+1]) begin
-          for (int lane = 0; lane < LANES; lane++) begin
-            for (int term = 0; term < (LANES >> level); term++) begin
-              sums[lane][term] <= SUM_W'(g_level[level-1].sums[lane][2*term]) +
-                                  SUM_W'(g_level[level-1].sums[lane][2*term+1]);
-            end
-          end
-        end
-      end
-    end
+  always_comb begin
+    for (int level = 0; level < XFORM_LEVELS; level++) level_valid[level] = valid_pipe[level+2];
   end
 
-  // SHIFT, CLIP AND LANE ORDER
-  logic signed [OUT_W-1:0] clipped[LANES];
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tree
+    logic invert;
+
+    assign invert = !INVERSE && kernel_pipe[PIPE_STAGES-2] == KERNEL_DCT8 && lane % 2 == 1;
+
+    bly_xform_tree u_tree (
+        .clk                  (clk),
+        .rows_tree_terms      (terms_s3[lane]),
+        .rows_tree_correction (correction_s3[lane]),
+        .rows_tree_level_valid(level_valid),
+        .rows_tree_invert     (invert),
+        .rows_tree_shift      (shift_pipe[PIPE_STAGES-2]),
+        .tree_rows_clipped    (clipped[lane])
+    );
+  end
+
+  // NARROWING AND LANE ORDER
+  // The trees clip to the coefficient range, and a narrower output saturates again, which equals
+  // one saturation to its own range.
+  logic signed [OUT_W-1:0] narrowed[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      acc_t sum;
-      acc_t shifted;
-      sum = acc_t'(g_level[TREE_LEVELS].sums[lane][0]);
-      if (!INVERSE && kernel_pipe[PIPE_STAGES-2] == KERNEL_DCT8 && lane % 2 == 1) sum = ~sum;
-      shifted = sum >>> shift_pipe[PIPE_STAGES-2];
-      if (shifted > acc_t'(OUT_MAX)) clipped[lane] = OUT_W'(OUT_MAX);
-      else if (shifted < acc_t'(OUT_MIN)) clipped[lane] = OUT_W'(OUT_MIN);
-      else clipped[lane] = OUT_W'(shifted);
+      if (clipped[lane] > COEF_W'(OUT_MAX)) narrowed[lane] = OUT_W'(OUT_MAX);
+      else if (clipped[lane] < COEF_W'(OUT_MIN)) narrowed[lane] = OUT_W'(OUT_MIN);
+      else narrowed[lane] = OUT_W'(clipped[lane]);
     end
   end
 
@@ -522,11 +507,11 @@ module bly_xform_rows
     if (valid_pipe[PIPE_STAGES-2]) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (INVERSE && kernel_pipe[PIPE_STAGES-2] == KERNEL_DCT8) begin
-          rows_pass_data[lane] <= clipped[4'(lane)^size_mask(
+          rows_pass_data[lane] <= narrowed[4'(lane)^size_mask(
               beat_pipe[PIPE_STAGES-2].tu.log2_size_m2
           )];
         end else begin
-          rows_pass_data[lane] <= clipped[lane];
+          rows_pass_data[lane] <= narrowed[lane];
         end
       end
     end
