@@ -147,27 +147,34 @@ summary:
 # OTHER TARGETS
 # IMPLEMENTATION
 # Neither runs in CI. make synth takes the full width, make pnr the 1280-pixel build of the flow.
-# Every unit instanced in the top is synthesized and timed on its own. The transforms go first,
-# because the stages that hold them read their netlists as black boxes. The glue of the top comes
-# last, with every unit as a black box, and its report links all netlists into one hierarchy.
+# Every unit instanced in the top is synthesized and timed on its own. A module that repeats inside
+# a unit is synthesized once, before the modules that hold it, and is read as a black box there:
+# the lane trees and lane columns of the transforms first, then the transforms, then the units.
+# The glue of the top comes last, with every unit as a black box, and its report links all
+# netlists into one hierarchy.
 SYN_DIR     := $(abspath $(BUILD)/synth)
 SYN_JOBS    ?= 2
+SYN_LEAVES  := bly_xform_tree bly_xform_column
 SYN_PARTS   := bly_fwd_xform bly_inv_xform
 SYN_UNITS   := $(TOP_UNITS)
-SYN_CHECKS  := $(addprefix synth-,$(SYN_PARTS) $(SYN_UNITS) $(TOP)) \
-               $(addprefix sta-,$(SYN_PARTS) $(SYN_UNITS)) synth-summary
-syn_boxes    = $(if $(filter $(TOP),$(1)),$(SYN_PARTS) $(SYN_UNITS),$(if $(filter $(SYN_PARTS),$(1)),,$(SYN_PARTS)))
+SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_UNITS)
+SYN_CHECKS  := $(addprefix synth-,$(SYN_ALL) $(TOP)) $(addprefix sta-,$(SYN_ALL)) synth-summary
+syn_boxes    = $(strip $(if $(filter $(TOP),$(1)),$(SYN_ALL),\
+               $(if $(filter $(SYN_LEAVES),$(1)),,\
+               $(if $(filter $(SYN_PARTS),$(1)),$(SYN_LEAVES),$(SYN_LEAVES) $(SYN_PARTS)))))
 
 synth:
 	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .result,$(SYN_CHECKS)))
 	@test -n "$(TOP_UNITS)" || { echo "no unit instances found in rtl/$(TOP).sv" >&2; false; }
-	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_PARTS)); true
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_LEAVES)); true
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_PARTS)) \
+	  $(addprefix run-sta-,$(SYN_LEAVES)); true
 	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_UNITS)) \
 	  $(addprefix run-sta-,$(SYN_PARTS)); true
 	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) run-synth-$(TOP) \
 	  $(addprefix run-sta-,$(SYN_UNITS)); true
 	@$(CHECK) synth-summary 60 bash dv/tools/bly_synth_summary.sh $(SYN_DIR) $(RESULTS) $(TOP) \
-	  $(SYN_PARTS) $(SYN_UNITS); cat $(SYN_DIR)/summary.txt 2>/dev/null; true
+	  $(SYN_ALL); cat $(SYN_DIR)/summary.txt 2>/dev/null; true
 	@$(SUMMARY) $(SYN_CHECKS)
 
 run-synth-%:

@@ -69,9 +69,27 @@ foreach box $boxes {
   if {$count > 0} {
     read_verilog -lib [file join $out $box.v]
     lappend used_boxes $box
+    # The frontend gives a black box instance every constant of the module body as a parameter,
+    # which the netlist does not have, so they are dropped.
+    tee -q -o $count_file dump t:$box
+    set handle [open $count_file]
+    set unset_args {}
+    foreach {line name} [regexp -all -inline -line {^ +parameter \\(\S+) } [read $handle]] {
+      if {[lsearch -exact $unset_args $name] < 0} { lappend unset_args -unset $name }
+    }
+    close $handle
+    if {$unset_args ne ""} { setparam {*}$unset_args t:$box }
   }
 }
 hierarchy -check -top $top
+# A black box may hold black boxes of its own, which the timing of this module links as well.
+for {set index 0} {$index < [llength $used_boxes]} {incr index} {
+  set handle [open [file join $out [lindex $used_boxes $index].boxes.txt]]
+  foreach inner [split [string trim [read $handle]] "\n"] {
+    if {$inner ne "" && [lsearch -exact $used_boxes $inner] < 0} { lappend used_boxes $inner }
+  }
+  close $handle
+}
 # Carry chains are mapped to Kogge-Stone lookahead, as in the layout flow.
 synth -top $top -flatten -extra-map [file join $::env(FLOW_HOME) platforms common lcu_kogge_stone.v]
 # Flops take the names of the signals they drive, so the timing reports name them.
@@ -115,7 +133,7 @@ close $handle
 if {$used_boxes ne ""} {
   design -reset
   foreach lib [concat $cell_libs $macro_libs] { read_liberty -lib $lib }
-  foreach box $boxes { read_verilog [file join $out $box.v] }
+  foreach box $used_boxes { read_verilog [file join $out $box.v] }
   read_verilog [file join $out $top.v]
   hierarchy -check -top $top
   tee -o [file join $out $top.total.txt] stat -top $top {*}$liberty_args

@@ -143,6 +143,13 @@ rows, in eight stages.
 - Stages 4 to 7 are a four-level adder tree, one level per stage.
 - Stage 8 shifts and clips, and reverses the lanes of the inverse DCT-VIII.
 
+The adder tree of each output lane, with its shift and clip, is one ``bly_xform_tree``. The module
+has no parameters and works at the widths of the inverse pass (23-bit terms, 27-bit sums, clip to
+16 bits), so both directions instance the same netlist 16 times. The forward sums never pass 24
+bits, so the wider adders give the same results. The inverse output is clipped a second time to the
+residual range, which equals one clip to that range. The forward DCT-VIII inversion of the odd
+lanes is an input of the tree.
+
 DCT-II runs in even-odd (partial butterfly) form. Its products fall into four classes, and the units
 of the smaller classes are shared between sizes:
 
@@ -209,6 +216,15 @@ of one beat, accumulation and, after the TU, shift and clip.
 The accumulator holds the TU in output beat order and starts from the rounding offset. On the last
 beat it is copied to the hold registers, which shift one beat per cycle into the shift and clip
 stage while the next TU accumulates. Neither array is read by index, so both stay in flops.
+
+The products, row group sums, accumulator, hold registers and output clip of one lane are one
+``bly_xform_column``, instanced 16 times in each direction. It has no parameters, because both
+directions take and give 16-bit coefficients. The operand and kernel entry registers and the
+readout count stay in ``bly_xform_cols``, which chooses them by lane.
+
+Both passes carry their valid bit and the sideband of each beat (first, last, TU, shift and, in the
+row pass, kernel) through one ``bly_xform_delay``. A sideband stage loads only behind a valid beat,
+and only the valid bits are reset.
 
 The hold registers are the only hazard. A TU may start once the readout of the previous TU ends no
 later than the cycle the new TU's last beat reaches the accumulator. ``inv_stage_ready`` applies

@@ -20,40 +20,36 @@ module bly_xform_column
     output logic signed [COEF_W-1:0] column_cols_data
 );
 
-  localparam int SLOTS = LANES;
-  localparam int PRODUCT_BITS = COEF_W + KERNEL_COEF_W - 1;
-  localparam int GROUP_W = PRODUCT_BITS + 2;
-  localparam int OUT_MAX = (1 << (COEF_W - 1)) - 1;
-  localparam int OUT_MIN = -(1 << (COEF_W - 1));
-
+  // The module has no parameters of its own, so that synthesis can keep one netlist for all lanes.
   typedef logic signed [XFORM_ACC_W-1:0] acc_t;
+  typedef logic signed [PRODUCT_W+1:0] group_t;  // sum of four products
 
   // PRODUCTS
-  logic signed [PRODUCT_BITS-1:0] products_s2[SLOTS];
+  logic signed [PRODUCT_W-1:0] products_s2[LANES];
 
   always_ff @(posedge clk) begin
     if (cols_column_valid_s1) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < LANES; slot++) begin
         products_s2[slot] <= cols_column_operand_s1[slot] * cols_column_weight_s1[slot];
       end
     end
   end
 
   // ROW GROUP SUMS
-  logic signed [GROUP_W-1:0] groups_s3[SLOTS];
+  group_t groups_s3[LANES];
 
   always_ff @(posedge clk) begin
     if (cols_column_valid_s2) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < LANES; slot++) begin
         if (cols_column_size_s2 == SIZE_16) begin
-          groups_s3[slot] <= GROUP_W'(products_s2[slot]);
+          groups_s3[slot] <= group_t'(products_s2[slot]);
         end else if (cols_column_size_s2 == SIZE_8) begin
           groups_s3[slot] <= (slot < 4) ?
-              GROUP_W'(products_s2[slot]) + GROUP_W'(products_s2[slot+4]) : '0;
+              group_t'(products_s2[slot]) + group_t'(products_s2[slot+4]) : '0;
         end else begin
           groups_s3[slot] <= (slot == 0) ?
-              GROUP_W'(products_s2[0]) + GROUP_W'(products_s2[4]) +
-              GROUP_W'(products_s2[8]) + GROUP_W'(products_s2[12]) : '0;
+              group_t'(products_s2[0]) + group_t'(products_s2[4]) +
+              group_t'(products_s2[8]) + group_t'(products_s2[12]) : '0;
         end
       end
     end
@@ -61,12 +57,12 @@ module bly_xform_column
 
   // ACCUMULATE
   // Slot s holds output beat s, and the rounding offset is the starting value.
-  acc_t accumulator[SLOTS];
-  acc_t hold       [SLOTS];
-  acc_t total      [SLOTS];
+  acc_t accumulator[LANES];
+  acc_t hold       [LANES];
+  acc_t total      [LANES];
 
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < LANES; slot++) begin
       total[slot] = (cols_column_first_s3 ? cols_column_rounding_s3 : accumulator[slot]) +
                     acc_t'(groups_s3[slot]);
     end
@@ -81,7 +77,7 @@ module bly_xform_column
     if (cols_column_capture) begin
       hold <= total;
     end else if (cols_column_reading) begin
-      for (int slot = 0; slot < SLOTS - 1; slot++) hold[slot] <= hold[slot+1];
+      for (int slot = 0; slot < LANES - 1; slot++) hold[slot] <= hold[slot+1];
     end
   end
 
@@ -89,8 +85,8 @@ module bly_xform_column
     if (cols_column_reading) begin
       acc_t shifted;
       shifted = hold[0] >>> cols_column_shift;
-      if (shifted > acc_t'(OUT_MAX)) column_cols_data <= COEF_W'(OUT_MAX);
-      else if (shifted < acc_t'(OUT_MIN)) column_cols_data <= COEF_W'(OUT_MIN);
+      if (shifted > acc_t'(XFORM_COEF_MAX)) column_cols_data <= COEF_W'(XFORM_COEF_MAX);
+      else if (shifted < acc_t'(XFORM_COEF_MIN)) column_cols_data <= COEF_W'(XFORM_COEF_MIN);
       else column_cols_data <= COEF_W'(shifted);
     end
   end

@@ -9,6 +9,8 @@ package bly_xform_pkg;
   localparam int KERNEL_COEF_W = 8;
   localparam int PRODUCT_W = COEF_W + KERNEL_COEF_W - 1;
   localparam int XFORM_ACC_W = PRODUCT_W + 4;  // sum of 16 products
+  localparam int XFORM_COEF_MAX = (1 << (COEF_W - 1)) - 1;
+  localparam int XFORM_COEF_MIN = -(1 << (COEF_W - 1));
   localparam int XFORM_LEVELS = $clog2(LANES);  // adder tree of the row pass
   localparam int XFORM_CORRECTION_W = 14;  // rounding plus inverted term count
   localparam int MIP_WEIGHT_W = 8;

@@ -14,9 +14,7 @@ module bly_xform_tree
     output logic signed [COEF_W-1:0] tree_rows_clipped
 );
 
-  localparam int OUT_MAX = (1 << (COEF_W - 1)) - 1;
-  localparam int OUT_MIN = -(1 << (COEF_W - 1));
-
+  // The module has no parameters of its own, so that synthesis can keep one netlist for all lanes.
   typedef logic signed [XFORM_ACC_W-1:0] acc_t;
 
   // ADDER TREE
@@ -54,8 +52,8 @@ module bly_xform_tree
     sum = acc_t'(g_level[XFORM_LEVELS].sums[0]);
     if (rows_tree_invert) sum = ~sum;
     shifted = sum >>> rows_tree_shift;
-    if (shifted > acc_t'(OUT_MAX)) tree_rows_clipped = COEF_W'(OUT_MAX);
-    else if (shifted < acc_t'(OUT_MIN)) tree_rows_clipped = COEF_W'(OUT_MIN);
+    if (shifted > acc_t'(XFORM_COEF_MAX)) tree_rows_clipped = COEF_W'(XFORM_COEF_MAX);
+    else if (shifted < acc_t'(XFORM_COEF_MIN)) tree_rows_clipped = COEF_W'(XFORM_COEF_MIN);
     else tree_rows_clipped = COEF_W'(shifted);
   end
 
