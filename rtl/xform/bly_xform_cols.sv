@@ -14,9 +14,9 @@ module bly_xform_cols
     input logic            [SHIFT_W-1:0]             pass_cols_shift,
     input logic signed     [  LANES-1:0][COEF_W-1:0] pass_cols_data,
 
-    output logic                                     cols_pass_valid,
-    output bly_xform_beat_t                          cols_pass_beat,
-    output logic signed     [  LANES-1:0][COEF_W-1:0] cols_pass_data
+    output logic                                    cols_pass_valid,
+    output bly_xform_beat_t                         cols_pass_beat,
+    output logic signed     [LANES-1:0][COEF_W-1:0] cols_pass_data
 );
 
   localparam int ACC_STAGES = 3;  // operands, products, row group sums
@@ -48,10 +48,10 @@ module bly_xform_cols
   assign beat_index_s0 = pass_cols_beat.first ? 4'd0 : beat_count;
 
   // SIDEBAND PIPELINE
-  logic                               valid_pipe   [ACC_STAGES];
-  logic            [SIDEBAND_W-1:0]   sideband_pipe[ACC_STAGES];
-  bly_xform_beat_t                    beat_pipe    [ACC_STAGES];
-  logic            [   SHIFT_W-1:0]   shift_pipe   [ACC_STAGES];
+  logic                             valid_pipe   [ACC_STAGES];
+  logic            [SIDEBAND_W-1:0] sideband_pipe[ACC_STAGES];
+  bly_xform_beat_t                  beat_pipe    [ACC_STAGES];
+  logic            [   SHIFT_W-1:0] shift_pipe   [ACC_STAGES];
 
   bly_xform_delay #(
       .STAGES(ACC_STAGES),

@@ -1,21 +1,21 @@
-// One lane of the column pass: products, row group sums, accumulator, hold and readout.
+// One lane of the column pass, from the products to the clipped readout.
 module bly_xform_column
   import bly_pkg::*;
   import bly_xform_pkg::*;
 (
     input logic clk,
 
-    input logic signed [        COEF_W-1:0] cols_column_operand_s1[LANES],
-    input logic signed [ KERNEL_COEF_W-1:0] cols_column_weight_s1 [LANES],
-    input logic                             cols_column_valid_s1,
-    input logic                             cols_column_valid_s2,
-    input logic        [               1:0] cols_column_size_s2,
-    input logic                             cols_column_valid_s3,
-    input logic                             cols_column_first_s3,
-    input logic signed [   XFORM_ACC_W-1:0] cols_column_rounding_s3,
-    input logic                             cols_column_capture,
-    input logic                             cols_column_reading,
-    input logic        [       SHIFT_W-1:0] cols_column_shift,
+    input logic signed [       COEF_W-1:0] cols_column_operand_s1 [LANES],
+    input logic signed [KERNEL_COEF_W-1:0] cols_column_weight_s1  [LANES],
+    input logic                            cols_column_valid_s1,
+    input logic                            cols_column_valid_s2,
+    input logic        [              1:0] cols_column_size_s2,
+    input logic                            cols_column_valid_s3,
+    input logic                            cols_column_first_s3,
+    input logic signed [  XFORM_ACC_W-1:0] cols_column_rounding_s3,
+    input logic                            cols_column_capture,
+    input logic                            cols_column_reading,
+    input logic        [      SHIFT_W-1:0] cols_column_shift,
 
     output logic signed [COEF_W-1:0] column_cols_data
 );

@@ -203,11 +203,11 @@ module bly_xform_rows
   // SIDEBAND PIPELINE
   localparam int SIDEBAND_W = $bits(bly_xform_beat_t) + SHIFT_W + $bits(bly_kernel_e);
 
-  logic                               valid_pipe   [PIPE_STAGES];
-  logic            [SIDEBAND_W-1:0]   sideband_pipe[PIPE_STAGES];
-  bly_xform_beat_t                    beat_pipe    [PIPE_STAGES];
-  logic            [   SHIFT_W-1:0]   shift_pipe   [PIPE_STAGES];
-  bly_kernel_e                        kernel_pipe  [PIPE_STAGES];
+  logic                             valid_pipe   [PIPE_STAGES];
+  logic            [SIDEBAND_W-1:0] sideband_pipe[PIPE_STAGES];
+  bly_xform_beat_t                  beat_pipe    [PIPE_STAGES];
+  logic            [   SHIFT_W-1:0] shift_pipe   [PIPE_STAGES];
+  bly_kernel_e                      kernel_pipe  [PIPE_STAGES];
 
   bly_xform_delay #(
       .STAGES(PIPE_STAGES),
@@ -467,7 +467,7 @@ module bly_xform_rows
 
   // ADDER TREES
   logic signed [COEF_W-1:0] clipped[LANES];
-  logic [XFORM_LEVELS-1:0]  level_valid;
+  logic [XFORM_LEVELS-1:0] level_valid;
 
   always_comb begin
     for (int level = 0; level < XFORM_LEVELS; level++) level_valid[level] = valid_pipe[level+2];

@@ -5,11 +5,11 @@ module bly_xform_tree
 (
     input logic clk,
 
-    input logic signed [       PRODUCT_W-1:0] rows_tree_terms      [LANES],
+    input logic signed [         PRODUCT_W-1:0] rows_tree_terms      [LANES],
     input logic signed [XFORM_CORRECTION_W-1:0] rows_tree_correction,
-    input logic        [     XFORM_LEVELS-1:0] rows_tree_level_valid,  // one enable per level
-    input logic                                rows_tree_invert,
-    input logic        [          SHIFT_W-1:0] rows_tree_shift,
+    input logic        [      XFORM_LEVELS-1:0] rows_tree_level_valid,
+    input logic                                 rows_tree_invert,
+    input logic        [           SHIFT_W-1:0] rows_tree_shift,
 
     output logic signed [COEF_W-1:0] tree_rows_clipped
 );
