@@ -283,8 +283,12 @@ multipliers.
 Synthesis
 """""""""
 
-Each transform was synthesized alone with the flow of ``make synth`` (``syn/synth.tcl`` with
-``BLY_TOP`` set to the module) and timed with ``syn/sta.tcl`` at 480 MHz and the slow corner.
+``make synth`` synthesizes ``bly_xform_tree`` and ``bly_xform_column`` once each and reads their
+netlists as black boxes in both transforms, and the transform netlists are black boxes in the
+stages. The timing of a transform links the lane netlists, so every path through a lane is timed
+whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>`` at
+480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
+instances.
 
 .. list-table::
    :header-rows: 1
@@ -293,27 +297,37 @@ Each transform was synthesized alone with the flow of ``make synth`` (``syn/synt
      - cells
      - area
      - worst setup slack
+     - run time, peak memory
+   * - ``bly_xform_tree``
+     - 3,522
+     - 494 um2
+     - +249 ps
+     - 21 s, 168 MB
+   * - ``bly_xform_column``
+     - 22,075
+     - 2,815 um2
+     - +149 ps
+     - 191 s, 206 MB
    * - ``bly_fwd_xform``
-     - 387,019
-     - 53,763 um2, 26% in flops
-     - -187.9 ns
+     - 522,759 (113,239 outside the lanes)
+     - 67,307 um2
+     - +523 ps
+     - 1,164 s, 1,403 MB
    * - ``bly_inv_xform``
-     - 398,159
-     - 55,113 um2, 26% in flops
-     - -185.9 ns
-   * - ``bly_recon_fdct4``
-     - 8,370
-     - 1,104 um2
-     - -1.11 ns
-   * - ``bly_recon_idct4``
-     - 9,233
-     - 1,177 um2
-     - -0.78 ns
+     - 538,098 (128,578 outside the lanes)
+     - 68,963 um2
+     - +432 ps
+     - 2,347 s, 1,527 MB
 
-The flow inserts no buffers, so the slack is set by fanout, not by logic depth. The worst paths of
-the transforms start at the valid and readout flops that enable whole register banks, with up to
-10,723 loads on one net and more than 100 ns on the first gate. In the 4-point kernels a shift
-amount drives every lane, and the 1.27 ns of its unbuffered inverter is most of the violation.
+A lane module alone is timed with the port delays of a unit, 30% of the period at each side, which
+its paths through the shift and clip do not need inside a transform. In both transforms the worst
+path is the input TU to the ready output, and the worst register path runs from the column
+sideband through the accumulator adders with 560 ps to spare. The inverse run took twice as long
+as the forward one while other builds shared the machine.
+
+The recon kernels were last synthesized before the flow buffered and sized its nets. Their figures
+are 8,370 cells and -1.11 ns for ``bly_recon_fdct4`` and 9,233 cells and -0.78 ns for
+``bly_recon_idct4``.
 
 Quantizer and dequantizer
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -70,9 +70,10 @@ line `N passed, N failed`.
 
 `make elab` reads the whole design with no black box, kept hierarchical until `check`, and every
 top-level unit on its own. `make synth` synthesizes each unit instanced in the top on its own at
-MAX_WIDTH 3840, with the transforms first and kept as black boxes in the stages, then the glue of
-the top, and times each unit netlist with OpenSTA at the slow corner before placement, on data
-pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst setup slack.
+MAX_WIDTH 3840, then the glue of the top, and times each unit netlist with OpenSTA at the slow corner before placement, on data
+pins only. A module that repeats goes first and is kept as a black box in the modules that hold
+it: the lane trees and lane columns of the transforms, then the transforms, which are black boxes
+in the stages. `build/synth/summary.txt` lists cells, area, peak memory and worst setup slack.
 
 ## Measured results
 
@@ -86,15 +87,15 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 4 survive (M10, M14, M24, M38) | `make mutants` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms meet it. The stages and the input unit miss by nanoseconds in runs made before the flow buffered its nets | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images | at least 95% | not measured | none yet |
 | mean RD cost against exhaustive search | within 4% | not measured on the RTL | none yet |
 
 Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `make synth` calls
-them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
-transforms were made unit by unit with the same scripts while `make synth` as a whole had not
-completed, and the decide and reconstruct figures have the transforms and the predictor as black
-boxes.
+them. Area is in square micrometres with macros. The runs of the stages and the input unit were
+made unit by unit while `make synth` as a whole had not completed, and the decide and reconstruct
+figures have the transforms and the predictor as black boxes. The transform rows include their 32
+lane instances and come from `make run-synth-<module>` and `make run-sta-<module>`.
 
 | unit | cells | area | worst setup slack |
 | --- | --- | --- | --- |
@@ -113,16 +114,19 @@ boxes.
 | bly_search_stage | 176,514 | 25,438 | -14.5 ns |
 | bly_decide_stage, without transforms and predictor | 171,215 | 24,842 | -66.9 ns |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
-| bly_fwd_xform | 387,019 | 53,763 | -187.9 ns |
-| bly_inv_xform | 398,159 | 55,113 | -185.9 ns |
+| bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
+| bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
+| bly_fwd_xform | 522,759 | 67,307 | +523 ps |
+| bly_inv_xform | 538,098 | 68,963 | +432 ps |
 | whole design | not run | | |
 
 The input unit was about 157,600 cells before its CTU buffer moved into the stages.
 
 `syn/synth.tcl` maps with the layout flow's own abc script (`abc_speed.script` of the OpenROAD
 flow), which buffers and sizes every net against the clock period of `syn/constraints.sdc`, with
-the driver and load that the flow gives abc for ASAP7. The transform figures above were made with a
-plain `abc -D 2083`, which neither buffers nor sizes. Two small units measured both ways with
+the driver and load that the flow gives abc for ASAP7. The figures above for the input unit, the
+entropy front end and the stages may come from runs with a plain `abc -D 2083`, which neither
+buffers nor sizes, and have not been repeated. Two small units measured both ways with
 `make run-synth-<unit>` and `make run-sta-<unit>`:
 
 | unit | mapping | cells | area | worst setup slack | run time |
@@ -144,18 +148,17 @@ failing CI while they are still counted as failed.
 - The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
-- Timing at 480 MHz is not closed. The control, scheduling, line store and coder units meet it
-  before placement. The input unit, the entropy front end, the three stages and the transforms
-  miss by 2 to 190 ns, and every worst path read so far starts at a valid, count or read-address
-  flop whose net drives thousands of loads, which the synthesis flow does not buffer. In the
-  search stage the read address of the copy and of the prediction store comes through a gate with
-  7.4 ns on such a net, in reconstruct a net of 9,225 loads starts at the decision record, and in
-  the transforms the valid, readout and shift-amount flops drive up to 10,723 loads. The fix is to
-  register each read request one cycle earlier and duplicate the wide enables, which has not been
-  made. These figures are the second attempt for the control units and the first for the stages.
-- `make synth` has not completed on the whole design. Each transform maps to about 390,000 cells
-  with 439 constant products and 256 narrow 16 x 8 multipliers, and its run takes more than 40
-  minutes, so the whole-design area is not measured.
+- Timing at 480 MHz is not closed. The control, scheduling, line store and coder units and both
+  transforms meet it before placement. The input unit, the entropy front end and the three stages
+  miss by 2 to 96 ns in runs whose worst paths start at valid, count or read-address flops with
+  thousands of unbuffered loads. In the search stage the read address of the copy and of the
+  prediction store comes through a gate with 7.4 ns on such a net, and in reconstruct a net of
+  9,225 loads starts at the decision record. These runs have not been repeated with the buffering
+  flow.
+- `make synth` has not completed on the whole design, so the whole-design area is not measured.
+  The transforms now take about 20 minutes each at 1.4 GB, but the stages, at 170,000 to 480,000
+  cells outside the transforms, have not been run with the buffering flow, which took six times
+  as long as plain abc on `bly_ec_coder`.
 - `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
   coder alone at 1280 wide (not a make target) passed placement, clock tree and global route with
   18,657 cells and +51 ps of setup slack, and detailed routing was killed out of memory at 10%
