@@ -70,8 +70,8 @@ line `N passed, N failed`.
 
 `make elab` reads the whole design with no black box, kept hierarchical until `check`, and every
 top-level unit on its own. `make synth` synthesizes each unit instanced in the top on its own at
-MAX_WIDTH 3840, then the glue of the top, and times each unit netlist with OpenSTA at the slow corner before placement, on data
-pins only. A module that repeats goes first and is kept as a black box in the modules that hold
+MAX_WIDTH 3840, then the glue of the top, and times each unit netlist with OpenSTA at the slow
+corner before placement, on data pins only. A module that repeats goes first and is kept as a black box in the modules that hold
 it: the lane trees and lane columns of the transforms, then the transforms, which are black boxes
 in the stages. `build/synth/summary.txt` lists cells, area, peak memory and worst setup slack.
 
@@ -156,7 +156,7 @@ failing CI while they are still counted as failed.
   9,225 loads starts at the decision record. These runs have not been repeated with the buffering
   flow.
 - `make synth` has not completed on the whole design, so the whole-design area is not measured.
-  The transforms now take about 20 minutes each at 1.4 GB, but the stages, at 170,000 to 480,000
+  The transforms took 19 and 39 minutes at 1.4 and 1.5 GB on a shared machine, but the stages, at 170,000 to 480,000
   cells outside the transforms, have not been run with the buffering flow, which took six times
   as long as plain abc on `bly_ec_coder`.
 - `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
