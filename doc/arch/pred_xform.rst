@@ -163,6 +163,13 @@ rows, in eight stages.
 - Stages 4 to 7 are a four-level adder tree, one level per stage.
 - Stage 8 shifts and clips, and reverses the lanes of the inverse DCT-VIII.
 
+The adder tree of each output lane, with its shift and clip, is one ``bly_xform_tree``. The module
+has no parameters and works at the widths of the inverse pass (23-bit terms, 27-bit sums, clip to
+16 bits), so both directions instance the same netlist 16 times. The forward sums never pass 24
+bits, so the wider adders give the same results. The inverse output is clipped a second time to the
+residual range, which equals one clip to that range. The forward DCT-VIII inversion of the odd
+lanes is an input of the tree.
+
 DCT-II runs in even-odd (partial butterfly) form. Its products fall into four classes, and the units
 of the smaller classes are shared between sizes:
 
@@ -230,6 +237,15 @@ The accumulator holds the TU in output beat order and starts from the rounding o
 beat it is copied to the hold registers, which shift one beat per cycle into the shift and clip
 stage while the next TU accumulates. Neither array is read by index, so both stay in flops.
 
+The products, row group sums, accumulator, hold registers and output clip of one lane are one
+``bly_xform_column``, instanced 16 times in each direction. It has no parameters, because both
+directions take and give 16-bit coefficients. The operand and kernel entry registers and the
+readout count stay in ``bly_xform_cols``, which chooses them by lane.
+
+Both passes carry their valid bit and the sideband of each beat (first, last, TU, shift and, in the
+row pass, kernel) through one ``bly_xform_delay``. A sideband stage loads only behind a valid beat,
+and only the valid bits are reset.
+
 The hold registers are the only hazard. A TU may start once the readout of the previous TU ends no
 later than the cycle the new TU's last beat reaches the accumulator. ``inv_stage_ready`` applies
 this rule for the size offered on the input, so same-size TUs run back to back and a 4x4 after a
@@ -287,8 +303,12 @@ multipliers.
 Synthesis
 """""""""
 
-Each transform was synthesized alone with the flow of ``make synth`` (``syn/synth.tcl`` with
-``BLY_TOP`` set to the module) and timed with ``syn/sta.tcl`` at 480 MHz and the slow corner.
+``make synth`` synthesizes ``bly_xform_tree`` and ``bly_xform_column`` once each and reads their
+netlists as black boxes in both transforms, and the transform netlists are black boxes in the
+stages. The timing of a transform links the lane netlists, so every path through a lane is timed
+whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>`` at
+480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
+instances.
 
 .. list-table::
    :header-rows: 1
@@ -297,27 +317,37 @@ Each transform was synthesized alone with the flow of ``make synth`` (``syn/synt
      - cells
      - area
      - worst setup slack
+     - run time, peak memory
+   * - ``bly_xform_tree``
+     - 3,522
+     - 494 um2
+     - +249 ps
+     - 21 s, 168 MB
+   * - ``bly_xform_column``
+     - 22,075
+     - 2,815 um2
+     - +149 ps
+     - 191 s, 206 MB
    * - ``bly_fwd_xform``
-     - 387,019
-     - 53,763 um2, 26% in flops
-     - -187.9 ns
+     - 522,759 (113,239 outside the lanes)
+     - 67,307 um2
+     - +523 ps
+     - 1,164 s, 1,403 MB
    * - ``bly_inv_xform``
-     - 398,159
-     - 55,113 um2, 26% in flops
-     - -185.9 ns
-   * - ``bly_recon_fdct4``
-     - 8,370
-     - 1,104 um2
-     - -1.11 ns
-   * - ``bly_recon_idct4``
-     - 9,233
-     - 1,177 um2
-     - -0.78 ns
+     - 538,098 (128,578 outside the lanes)
+     - 68,963 um2
+     - +432 ps
+     - 2,347 s, 1,527 MB
 
-The flow inserts no buffers, so the slack is set by fanout, not by logic depth. The worst paths of
-the transforms start at the valid and readout flops that enable whole register banks, with up to
-10,723 loads on one net and more than 100 ns on the first gate. In the 4-point kernels a shift
-amount drives every lane, and the 1.27 ns of its unbuffered inverter is most of the violation.
+A lane module alone is timed with the port delays of a unit, 30% of the period at each side, which
+its paths through the shift and clip do not need inside a transform. In both transforms the worst
+path is the input TU to the ready output, and the worst register path runs from the column
+sideband through the accumulator adders with 560 ps to spare. The inverse run took twice as long
+as the forward one while other builds shared the machine.
+
+The recon kernels were last synthesized before the flow buffered and sized its nets. Their figures
+are 8,370 cells and -1.11 ns for ``bly_recon_fdct4`` and 9,233 cells and -0.78 ns for
+``bly_recon_idct4``.
 
 Quantizer and dequantizer
 ^^^^^^^^^^^^^^^^^^^^^^^^^

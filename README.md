@@ -70,9 +70,10 @@ line `N passed, N failed`.
 
 `make elab` reads the whole design with no black box, kept hierarchical until `check`, and every
 top-level unit on its own. `make synth` synthesizes each unit instanced in the top on its own at
-MAX_WIDTH 3840, with the transforms first and kept as black boxes in the stages, then the glue of
-the top, and times each unit netlist with OpenSTA at the slow corner before placement, on data
-pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst setup slack.
+MAX_WIDTH 3840, then the glue of the top, and times each unit netlist with OpenSTA at the slow
+corner before placement, on data pins only. A module that repeats goes first and is kept as a black box in the modules that hold
+it: the lane trees and lane columns of the transforms, then the transforms, which are black boxes
+in the stages. `build/synth/summary.txt` lists cells, area, peak memory and worst setup slack.
 
 ## Measured results
 
@@ -86,7 +87,7 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the passing tests | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 3 survive (M10, M14, M24). M38 is killed by `chroma_lead` in a run by hand, not yet by `make mutants` | `make mutants` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage misses by 38 ps, the entropy front end by 119 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
@@ -96,7 +97,9 @@ transforms were made unit by unit with the same scripts while `make synth` as a 
 completed, and the decide and reconstruct figures have the transforms and the predictor as black
 boxes. The input unit and the search and decide stages were run again on the current RTL, and the
 worst path of each is named below the table. The reconstruct figure is from an earlier RTL,
-because its run on the current one needs more memory than the shared machine had free.
+because its run on the current one needs more memory than the shared machine had free. The
+transform rows include their 32 lane instances and come from `make run-synth-<module>` and
+`make run-sta-<module>`.
 
 | unit | cells | area | worst setup slack |
 | --- | --- | --- | --- |
@@ -119,8 +122,10 @@ because its run on the current one needs more memory than the shared machine had
 | bly_search_stage | 206,862 | 27,946 | +439 ps |
 | bly_decide_stage, without transforms and predictor | 258,061 | 37,273 | -38 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
-| bly_fwd_xform | 387,019 | 53,763 | -187.9 ns |
-| bly_inv_xform | 398,159 | 55,113 | -185.9 ns |
+| bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
+| bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
+| bly_fwd_xform | 522,759 | 67,307 | +523 ps |
+| bly_inv_xform | 538,098 | 68,963 | +432 ps |
 | whole design | not run | | |
 
 The input unit was about 157,600 cells before its CTU buffer moved into the stages. Its area is
@@ -142,6 +147,20 @@ own registers has +135 ps, from the first scan position of the group through the
 the prepared group register. The binarizer's modules on their own spend the 30% input and output
 budgets on both ends of their combinational port-to-port paths, so their negative slack does not
 occur inside the front end.
+
+`syn/synth.tcl` maps with the layout flow's own abc script (`abc_speed.script` of the OpenROAD
+flow), which buffers and sizes every net against the clock period of `syn/constraints.sdc`, with
+the driver and load that the flow gives abc for ASAP7. The figures above for the input unit, the
+entropy front end and the stages may come from runs with a plain `abc -D 2083`, which neither
+buffers nor sizes, and have not been repeated. Two small units measured both ways with
+`make run-synth-<unit>` and `make run-sta-<unit>`:
+
+| unit | mapping | cells | area | worst setup slack | run time |
+| --- | --- | --- | --- | --- | --- |
+| bly_rate_ctrl | plain abc | 1,479 | 197 | +14 ps | 5 s |
+| bly_rate_ctrl | layout flow script | 2,176 | 262 | +38 ps | 15 s |
+| bly_ec_coder | plain abc | 13,112 | 2,740 | -3.76 ns | 20 s |
+| bly_ec_coder | layout flow script | 17,327 | 3,121 | +334 ps | 123 s |
 
 ## Known issues
 
@@ -166,23 +185,20 @@ failing CI while they are still counted as failed.
   cases T2 and T4).
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
-  unit and the search stage meet it before placement. The decide stage misses by 38 ps on the read
-  address of its CTU copy, which comes from the slot count in the same cycle as the bank read.
-  Registering the bank word of each read inside `bly_plane_ram`, with the lanes put in order after
-  the bank outputs, would take that path off and keep the read latency at two. A read issued in the
-  cycle before the reset warning would then be blocked as well. The change is not in the RTL,
-  because it has been neither synthesized nor run at the top level. The entropy front end misses by 119 ps
-  on the paths from its slot input into the bypass accumulator, and the transforms by about 190 ns, and in the transforms the valid, readout and shift-amount flops
-  drive up to 10,723 loads. The reconstruct figure is from an earlier RTL. Since then two deep paths
-  of decide and reconstruct have been removed. The rate unit of decide found the scan position of
-  every lane by dividing by the TU width, and the level rows of reconstruct indexed a beat by a
-  product of two signals. The rate unit alone went from a run stopped out of memory at 178,000 cells
-  before mapping to 10,609 cells and +243 ps. The luma lane of reconstruct also registers the TU of
-  each window a cycle ahead, so the decision record drives only those registers. Reconstruct has not
-  been timed whole since.
-- `make synth` has not completed on the whole design. Each transform maps to about 390,000 cells
-  with 439 constant products and 256 narrow 16 x 8 multipliers, and its run takes more than 40
-  minutes, so the whole-design area is not measured.
+  unit, the search stage and both transforms meet it before placement. The decide stage misses by
+  38 ps on the read address of its CTU copy, which comes from the slot count in the same cycle as
+  the bank read. Registering the bank word of each read inside `bly_plane_ram`, with the lanes put
+  in order after the bank outputs, would take that path off and keep the read latency at two. It
+  is not in the RTL because it has been neither synthesized nor run at the top level. The entropy
+  front end misses by 119 ps on the paths from its slot input through the push gate of the bypass
+  accumulator. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
+  buffering. Since then the level rows of reconstruct no longer index a beat by a product of two
+  signals, and its luma lane registers the TU of each window a cycle ahead, so the decision record
+  drives only those registers. Reconstruct has not been timed whole since, because its run needs
+  more memory than the shared machine had free. These figures are the second attempt.
+- `make synth` has not completed on the whole design, so the whole-design area is not measured.
+  The transforms took 19 and 39 minutes at 1.4 and 1.5 GB on a shared machine. The stages, at
+  170,000 to 480,000 cells outside the transforms, have not been run in one `make synth`.
 - `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
   coder alone at 1280 wide (not a make target) passed placement, clock tree and global route with
   18,657 cells and +51 ps of setup slack, and detailed routing was killed out of memory at 10%
