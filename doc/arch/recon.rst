@@ -192,11 +192,8 @@ so the whole chain from reference gathering to the written reconstruction has to
 next window opens. The lane therefore sends 4x4 CUs to a dedicated loop (``bly_recon_loop4``) and
 only 8x8 and 16x16 TUs to the TU engine. The loop is described in its own section below.
 
-The 8x8 and 16x16 paths stream 16 samples per cycle through the TU engine. An 8x8 TU spends 4
-cycles in prediction, 8 in the forward transform, 32 in the trellis and 8 in the inverse transform,
-so it closes well inside its 76 cycles. A 16x16 TU spends 16, 32, 128 and 32 cycles. Its levels
-are final by about count 220 and its reconstruction by about count 270, which leaves the binarizer
-more than 160 cycles for its bins before the commit.
+The 8x8 and 16x16 paths stream 16 samples per cycle through the TU engine. Their timing with the
+trellis is given in its own section below.
 
 In the TU engine a TU moves through the predictor, the transforms and the quantizer in beats of 16
 samples in raster order. A beat holds two rows of an 8x8 TU or one row of a 16x16 TU. The prediction
@@ -206,77 +203,115 @@ residual. Each rebuilt beat updates the boundary registers.
 4x4 loop
 ^^^^^^^^
 
-The loop takes one 4x4 block from its issue to its rebuilt samples in 18 cycles. All 16 samples move
-together, and every 1-D pass of the transforms works on the four rows or the four columns at once
-(``bly_recon_fdct4`` and ``bly_recon_idct4``, two cycles each). The loop closes before the next
-window opens, so only one block is ever in flight. Its TU record and the values derived from the
-QP and the bit depth are held once, from the issue to the write of the reconstruction.
+The loop takes one 4x4 block from its issue to its rebuilt samples in exactly 20 cycles, the whole
+window, so only one block is ever in flight. All 16 samples move together, and every 1-D pass of
+the transforms works on the four rows or the four columns at once. Its TU record and the values
+derived from the QP and the bit depth are held once, from the issue to the write of the
+reconstruction.
+
+With dependent quantization enabled the levels come from a trellis of the loop's own
+(``bly_recon_trellis4``), described below. With it disabled the scalar quantizer and dequantizer
+finish by cycle 11 and their result waits until cycle 15, so the loop has one schedule in both
+modes and the checker one count.
 
 The table gives the work of each cycle, counted from the issue at count 24 + 20 b of block ``b``.
-The work of every cycle ends in a register, and cycle 17 writes the boundary registers.
+The work of every cycle ends in a register.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
-     - work
+     - trellis
+     - scalar quantizer
    * - 0
-     - issue, raw references from the boundary registers with one availability flag per run of
-       four, read of the original block from the copy, QP scales and shifts of the block
+     - issue, raw references from the boundary registers with one availability flag per run of four,
+       substitution and DC sum, read of the original block from the copy, QP scales and shifts of
+       the block
+     -
    * - 1
-     - substitution, DC sum
+     - DC value and boundary filter, prediction parked, butterflies of the prediction rows
+     -
    * - 2
-     - DC value and boundary filter, residual against the original block, prediction parked
+     - original block arrives, butterflies of its rows less those of the prediction, forward row
+       products
+     -
    * - 3
-     - forward row pass, butterflies and constant products
+     - forward row sums, shift by ``bd - 7`` and clip to 16 bits
+     -
    * - 4
-     - forward row pass, sums, shift by ``bd - 7`` and clip to 16 bits
+     - forward column butterflies and constant products
+     -
    * - 5
-     - forward column pass, butterflies and constant products
+     - forward column sums, shift by 8 and clip, giving the coefficients ``C``
+     -
    * - 6
-     - forward column pass, sums, shift by 8 and clip
+     - ``|C| x Q[q mod 6]`` at ``q = QP' + 1``
+     - magnitude and sign
    * - 7
-     - magnitude and sign of each coefficient
-   * - 8
+     - whole steps ``m``, candidate levels, clip flags, ``|C|^2`` and remainder bins
      - magnitude times the quantizer scale
-   * - 9
+   * - 8
+     - errors of the four multiples ``w = m - 1`` to ``m + 2``, remainder terms
      - rounding offset added
+   * - 9
+     - errors squared with the rate terms added, giving every branch cost, signed dequantized
+       value of every candidate
+     - shift, limit and sign, giving the levels
    * - 10
-     - shift, limit to 32767 and sign, giving the level beat
+     - pairs of positions
+     - level times the dequantizer scale
    * - 11
-     - level beat into the row queue, level times the dequantizer scale
-   * - 12
+     - quads
      - dequantizer rounding, shift and clip
+   * - 12
+     - octs
+     - held
    * - 13
-     - inverse column pass, even sums with rounding and odd products
+     - path cost of each end state
+     - held
    * - 14
-     - inverse column pass, output sums, shift by 7 and clip
+     - cheapest end state, levels and dequantized coefficients of its path
+     - held
    * - 15
-     - inverse row pass, even sums with rounding and odd products
+     - level beat into the row queue, inverse column pass, even sums with rounding and odd products
+     -
    * - 16
-     - inverse row pass, output sums and shift by ``20 - bd``
+     - inverse column pass, output sums, shift by 7 and clip
+     -
    * - 17
+     - inverse row pass, even sums with rounding and odd products
+     -
+   * - 18
+     - inverse row pass, output sums and shift by ``20 - bd``
+     -
+   * - 19
      - parked prediction plus residual, clipped to the bit depth and written
-   * - 18, 19
-     - idle
+     -
    * - 20
      - next block issued, gathering its references from the boundary registers
+     -
 
-The level rows of the block reach the coefficient buffer on cycles 13 to 16, and its TU notice
-follows at cycle 18 at the earliest.
+The level rows of the block reach the coefficient buffer on cycles 16 to 19, before the next issue,
+and its TU notice follows at cycle 20.
+
+Compared with the scalar release, three cycles come back from the front and the back of the loop:
+
+- Cycle 0 substitutes and sums the references on the lane's gather, and cycle 1 forms the
+  prediction. The original block still arrives in cycle 2, because its read starts at the issue.
+- The row butterflies are linear, so those of the prediction are formed in cycle 1 and subtracted
+  from those of the original in cycle 2. The residual is never formed on its own.
+- The dequantizer disappears into the trellis. Every candidate's dequantized value is computed for
+  its branch cost anyway, and the path carries it to the inverse transform.
 
 The arithmetic follows the Transforms and Quantization sections of the Decoding process. We keep
 every add of more than 24 bits in a stage of its own, and multiply by the kernel constants 83 and 36
-with shift-add. Two points are less obvious:
+with shift-add. The inverse row pass has no clip, as the Decoding process defines it. Its output
+still fits 16 bits, because 247 x 32768 is shifted right by at least 8.
 
-- The quantizer sum of cycle 9 is 32 bits wide, so it has a cycle to itself.
-- The dequantizer skips the wide rounding add. When ``QP' div 6`` is at least the shift
-  ``t = bd - 7``, the rounding offset cannot carry into the result, and the scaled level is shifted
-  left by the difference. Otherwise both are shifted right by the difference after a rounding add of
-  24 bits. Both give exactly the value of the Scalar dequantization formula.
-
-The inverse row pass has no clip, as the Decoding process defines it. Its output still fits 16 bits,
-because 247 x 32768 is shifted right by at least 8.
+The scalar dequantizer skips the wide rounding add. When ``QP' div 6`` is at least the shift
+``t = bd - 7``, the rounding offset cannot carry into the result, and the scaled level is shifted
+left by the difference. Otherwise both are shifted right by the difference after a rounding add of
+24 bits. Both give exactly the value of the Scalar dequantization formula.
 
 The loop takes only what DC needs from the lane's gather: the first four samples of the row above
 and of the left column, the corner, and the first sample of each far run for the substitution.
@@ -287,6 +322,143 @@ DC never depends on the above-left corner. The corner enters only the substituti
 the corner is available at least one near run next to it is available too. The corner registers are
 therefore exercised today by the unit test's reference check only, and by prediction once the
 angular modes reach the lanes.
+
+Trellis of the 4x4 loop
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A trellis that steps two positions per cycle needs 8 cycles for the 16 positions of a 4x4 TU, and
+its branch costs need at least 4 cycles more, which leaves no room in the 20-cycle window. In the
+loop, however, every coefficient of the TU is known at once and no other TU shares the trellis. The
+search is then a min-plus product of one 4x4 cost matrix per position, which we evaluate as a tree
+of depth four instead of a chain of sixteen steps. It chooses the same path as the search of the
+Encoder algorithm (section Trellis), ties included.
+
+The positions are taken in coding order, from scan index 15 down to 0, with the up-right diagonal
+scan of the Bitstream specification. Cycles 6 to 9 compute, for every position and every state
+group ({0, 1}, 2 and 3, which have the same contexts within a group), the branch cost of each
+candidate level:
+
+- ``m = (|C| x Q[q mod 6]) >> (26 + q div 6 - bd)``, with ``k0 = m >> 1`` and ``k1 = (m + 1) >> 1``.
+  At 4x4 ``m`` stays below 52429, so neither the cap on whole steps nor the level cap is ever
+  reached. The checker asserts this.
+- The candidates of Q0 are 0, ``k0`` and ``k0 + 1`` with ``w = 2 l``, those of Q1 are 0, ``k1`` and
+  ``k1 + 1`` with ``w = 2 l - 1``. Together they use the four multiples ``w = m - 1`` to ``m + 2``.
+- With ``k = q div 6`` and ``r = t + 1 - k``, the error of a multiple is ``a - t(w) =
+  (a 2^r - w L + 2^(r - 1) - 1) >> r`` for ``r > 0`` and ``a - (w L << -r)`` otherwise. The
+  product ``m L 2^s`` (``s`` the shift of ``m``) is the scaled magnitude of cycle 6 with its low
+  ``s`` bits cleared, times ``L``. Cycle 8 therefore needs no shift ahead of its multiply, and
+  ``a``, the rounding term and ``j L 2^s`` for ``w = m + j`` enter as addends.
+- A multiple whose ``t(w)`` passes 32767 takes ``t = 32767``, as the clip of the Dependent
+  dequantization formula gives. The flag compares ``w`` with a constant table of the largest
+  unclipped multiple per ``q`` and bit depth.
+- At 4x4 ``K`` is negative at every bit depth, so the distortion is the plain square. The rate term
+  ``rho_T`` of the state group, position class and level kind, plus the remainder term for levels
+  of 4 or more, enters the squarer as an addend.
+- The signed dequantized value of a candidate is ``t(w)`` with the coefficient's sign, except that
+  a negative coefficient rounds with ``2^(r - 1) - 1``. It differs from ``-t(w)`` by one when the
+  low ``r`` bits of ``w L`` equal ``2^(r - 1)``, and it may reach -32768.
+
+The rate terms are those of the 4x4 luma table (``bly_trellis_rates_t``), which decide computes from
+the snapshot ``S(k - 1)`` for the same CTU.
+
+Cycles 10 to 14 combine the positions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - nodes
+     - operation per entry
+   * - 10
+     - 8 pairs, 16 entries each
+     - cheaper candidate of each state and parity at both positions, then their sum
+   * - 11
+     - a vector from state 0 over positions 15 to 12, matrices over 11 to 8, 7 to 4 and 3 to 0
+     - add and four-way minimum over the middle state
+   * - 12
+     - a vector from state 0 over positions 15 to 8, a matrix over 7 to 0
+     - add and four-way minimum
+   * - 13
+     - path cost of each end state
+     - add and four-way minimum
+   * - 14
+     - the path
+     - four-way minimum over the end states
+
+Within a pair the middle state is fixed by the two end states, so a pair needs no minimum. The first
+pair and the first quad start in state 0 only. Every state is reachable from state 0 in two
+positions, so no entry of the tree is ever empty.
+
+Every entry carries the levels and the dequantized values of the path it stands for, so there is no
+traceback. The levels of cycle 14 are the level beat, and the dequantized values go straight to the
+inverse transform.
+
+The tie rule of the one-position search is to take the lower predecessor state and then the lower
+level. Followed back from the end, it prefers, among paths of equal cost, the one whose states are
+lower at the latest position where they differ. A node compares its candidates on the cost, then on
+the states inside its right operand from the latest, then on the middle state. The levels only
+break ties inside one state and parity, where the candidates are picked in cycle 10. We keep as a
+tie key only what a later node can still compare:
+
+- a pair carries none, because its middle state rises with its start state,
+- a quad carries its middle state,
+- the matrix over positions 7 to 0 carries its middle state and those of its two quads.
+
+The widths are those of the trellis package. A branch cost fits 34 bits and the cost of 16 positions
+38 bits. Every node of cycles 11 to 13 is an add of two such costs and a four-way minimum, with the
+six compares taken from the operands in carry-save form so that they do not wait for the adds.
+
+Trellis in the TU engine
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the TU engine the trellis engine of the Quantizer takes the place of the scalar quantizer
+(``bly_quant``). It steps two positions per cycle and can start only after the TU's last coefficient
+beat, because coding starts at the bottom-right corner. Its level beats carry one Q1 flag per lane,
+and the dequantizer takes them with ``dq_en`` high.
+
+Let ``E`` be the cycles from the last coefficient beat into the engine to the first level beat out.
+Compared with the scalar quantizer, which takes 3 cycles per beat as it comes, a TU of ``B`` beats
+then needs ``B - 1 + E - 3`` more cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - beats
+     - scalar cycles
+     - window
+     - largest ``E``
+     - steps of the two-position engine
+   * - 16x16 luma
+     - 16
+     - 90
+     - 316
+     - 214
+     - 128
+   * - 8x8 luma
+     - 4
+     - 54
+     - 76
+     - 22
+     - 32
+   * - 8x8 chroma
+     - 4
+     - 54
+     - 60
+     - 6
+     - 32
+
+The 16x16 TU fits with room to spare. The 8x8 TUs do not fit with the two-position engine at the
+current issue counts, whatever its cost and traceback latency, so they are open:
+
+- The 8x8 luma TU can take the four-position node of the loop as a step (16 steps for 64 positions)
+  and the dequantized values along the path, which gives an ``E`` of about 22 with no dequantizer.
+- The chroma windows of 60 cycles cannot hold any trellis. Cb and Cr need either two TUs in flight
+  in the chroma engine or longer windows. With windows of 75 cycles the chroma lane is done by
+  count 174, and the luma notice queue then holds at most 7 4x4 TUs.
+
+Until this is settled, the TU engine keeps the scalar quantizer for every TU, and frames with
+dependent quantization enabled do not match the model in their 8x8 and 16x16 TUs.
 
 Chroma lane
 ^^^^^^^^^^^
@@ -455,8 +627,9 @@ Checker
 - at most one reader requests the copy's read port in a cycle, and only in a slot with a token,
 - no level row or TU is sent outside a slot with a token,
 - no transform unit stalls and no queue overflows,
-- the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (18) cycles after its issue, counting
+- the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (20) cycles after its issue, counting
   both, and this fits the 20-cycle window (checked at elaboration),
+- the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
 - every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
 
 First release
@@ -466,7 +639,7 @@ The first release predicts DC only, quantizes with the scalar quantizer and uses
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
 transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
 
-- the trellis in each lane (the dequantizer is driven with ``dq_en`` low),
+- the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
 - the reconstruct copy of the MIP table (MIP blocks read zero weights).
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
@@ -491,13 +664,8 @@ its issue to its last reconstructed beat. The latencies of its units are 7 cycle
      - 54
      - 60
    * - 4x4 luma, in the loop
-     - 18
      - 20
-
-The trellis of the full tool set spends eight cycles where the scalar quantizer spends four (cycles
-7 to 10), which would make the loop 22 cycles. It will need two cycles back from the other steps,
-for example by folding the magnitude into the last forward stage and the dequantizer into the first
-inverse stage.
+     - 20
 
 Edges and availability
 ^^^^^^^^^^^^^^^^^^^^^^
