@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 requirements and the plan. They worked concrete cases through it and reported faults they could
 show. A second reading of the plan against the requirements added cases D1 to D5. The move of
 the CTU-sized arrays into RAM was read the same way, against the requirements and the
-microarchitecture only, before its RTL was written, and gave cases S1 to S14. Each finding
+microarchitecture only, before its RTL was written, and gave cases S1 to S14. The 4x4 loop with its
+trellis and the trellis timing of the TU engine were read against the requirements and the
+architecture before the loop's RTL changed, and gave cases L1 to L14. Each finding
 below was fixed in the plan or the specification. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -155,9 +157,10 @@ covers it, or says that it does not exist yet.
      - The generic pipelined predictor, transforms and quantizers take 42 cycles from a 4x4 block's
        issue to its reconstruction, against 20 for the z-order loop.
      - high
-     - Reconstruct has a dedicated 4x4 loop of 18 cycles for DC and DCT-II. With the trellis it
-       needs two cycles more than the window, which is open.
-     - unit-recon, which fails a run if any block takes more than 20 cycles
+     - Reconstruct has a dedicated 4x4 loop of exactly 20 cycles with DC and DCT-II, with the scalar
+       quantizer or its own trellis, a min-plus tree over the 16 positions.
+     - unit-recon, which fails a run if any block takes more than 20 cycles, the checker in every
+       top-level test, and unit-trellis4
    * - S1
      - In a fully split CTU the boundary registers hold (3, 7) and (7, 3) when block (4, 4) is
        predicted, so its above-left corner (3, 3) is lost. The 8x8 CU at (8, 8) loses (7, 7) the same
@@ -251,3 +254,93 @@ covers it, or says that it does not exist yet.
      - Stated in the microarchitecture. The read multiplexers are one bank deep instead of a whole CTU
        wide.
      - not measured on the whole design, because make synth has not completed
+   * - L1
+     - The loop uses all 20 cycles with DC and DCT-II. A fully split CTU with MIP, angular 4x4 CUs
+       or the 4-point DST-VII and DCT-VIII cannot be predicted and transformed in the cycles left.
+     - high
+     - The schedule is stated for DC, DCT-II and either quantizer only, and the other 4x4 modes and
+       kernels stand in the known-issues list.
+     - not yet: no 4x4 mode but DC is built, and the checker stops a run with one
+   * - L2
+     - Cycle 8 held a 31 by 7 multiply, a 40-bit add and a six-level shift.
+     - high
+     - The error is formed at natural width: cycle 7 shifts the operands, and cycle 8 holds one
+       multiply of at most 23 by 7 bits with one addend and a shift of at most 6.
+     - unit-trellis4, synthesis of bly_recon_trellis4
+   * - L3
+     - A 16-bit negate ahead of the 16 by 15 multiply of cycle 6 does not fit a cycle.
+     - high
+     - The one's complement of a negative coefficient is multiplied and the scale added as one more
+       partial product.
+     - unit-trellis4 with coefficients -32768, -1, 0 and 1 at every QP, synthesis of
+       bly_recon_trellis4
+   * - L4
+     - Cycle 10 compared the candidates of a parity and then added the two positions of a pair.
+     - high
+     - Cycle 9 decides between level 0 and the even candidate by a second sum on the same square,
+       so cycle 10 only selects and adds.
+     - unit-trellis4, synthesis of bly_recon_trellis4
+   * - L5
+     - The tree nodes selected payloads of up to 8 positions of levels and values per entry, with
+       no timing figure for the loop.
+     - medium
+     - Entries carry 2-bit states only. The picks are held, and cycle 14 selects the path's levels
+       while it compares the end states.
+     - synthesis of bly_recon_trellis4 alone. Not yet: a buffered synthesis of the whole loop
+   * - L6
+     - At the largest E allowed by the window, a 16x16 CU's levels end near count 309 and its
+       binarization near 470, past the commit.
+     - high
+     - E of the 16x16 TU is bounded by the binarizer at about 173.
+     - not yet: the TU engine has no trellis
+   * - L7
+     - With dependent quantization on, no 8x8 TU has a schedule, and 75-cycle chroma windows would
+       still be one cycle short and delay every luma notice.
+     - high
+     - The windows stay. The 8x8 luma TU is to take the four-position node as a step, and the
+       chroma engine is to hold Cb and Cr in flight together.
+     - not yet: the TU engine has no trellis, recorded in the known-issues list
+   * - L8
+     - With dependent quantization on, the TU engine dequantizes scalar while the header carries
+       the flag, so a decoder drifts on 8x8 and 16x16 TUs.
+     - high
+     - Recorded in the known-issues list. No test enables dependent quantization until the TU
+       engine has its trellis.
+     - not yet
+   * - L9
+     - The loop's rate tables are decide's for the CTU, but decide works on the next CTU while
+       reconstruct runs this one, and no signal carries them.
+     - medium
+     - The snapshot is to travel in the decision record and reconstruct builds its own tables from
+       it. Until then the loop reads a zero table.
+     - not yet, recorded in the known-issues list
+   * - L10
+     - The tree equals the one-position search only if no branch cost depends on the path.
+     - medium
+     - Stated, with the Encoder algorithm's definition of the costs as the reason.
+     - unit-trellis4 against the model's search on random and initial snapshots
+   * - L11
+     - The TU engine's recursion and its relation to the engines of the requirements were not
+       given.
+     - low
+     - The engine of the trellis package is named, with its two positions per cycle and the plan's
+       choice of it.
+     - not yet: the TU engine has no trellis
+   * - L12
+     - Candidates of value 0, the clip of a multiple and the rounding of a negative coefficient
+       were not defined.
+     - medium
+     - Defined in the loop's trellis section, following the Encoder algorithm.
+     - unit-trellis4 with mostly-zero TUs and the coefficient edges at every bit depth and QP
+   * - L13
+     - The loop's substitution cycle, the unit test figure, the quantizer latency and the name t
+       disagreed between sections.
+     - low
+     - Aligned. The dequantized magnitude is v(w), the quantizer latency 4 cycles, and the 18-cycle
+       figure is marked as not rerun.
+     - none (documents)
+   * - L14
+     - The original block is used in cycle 2, which needs registered read data.
+     - low
+     - Stated: the copy registers its read data after the lane rotation.
+     - unit-recon

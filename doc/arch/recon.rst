@@ -117,9 +117,9 @@ Schedule
 ^^^^^^^^
 
 Every TU is issued at a fixed count that depends only on the partition. A TU must have its levels
-and its reconstruction written by the end of its window, which the checker asserts. The table is
-the worst case of the full tool set. The first release replaces the trellis by the scalar quantizer
-and issues at the same counts.
+and its reconstruction written by the end of its window, which the checker asserts. The counts hold
+for DC prediction, DCT-II and either quantizer in every lane. The 4x4 loop has no schedule yet for
+planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues list records.
 
 .. list-table::
    :header-rows: 1
@@ -298,6 +298,7 @@ Compared with the scalar release, three cycles come back from the front and the 
 
 - Cycle 0 substitutes and sums the references on the lane's gather, and cycle 1 forms the
   prediction. The original block still arrives in cycle 2, because its read starts at the issue.
+  The copy registers its read data after the lane rotation, so cycle 2 starts from flops.
 - The row butterflies are linear, so those of the prediction are formed in cycle 1 and subtracted
   from those of the original in cycle 2. The residual is never formed on its own.
 - The dequantizer disappears into the trellis. Every candidate's dequantized value is computed for
@@ -328,10 +329,14 @@ Trellis of the 4x4 loop
 
 A trellis that steps two positions per cycle needs 8 cycles for the 16 positions of a 4x4 TU, and
 its branch costs need at least 4 cycles more, which leaves no room in the 20-cycle window. In the
-loop, however, every coefficient of the TU is known at once and no other TU shares the trellis. The
-search is then a min-plus product of one 4x4 cost matrix per position, which we evaluate as a tree
-of depth four instead of a chain of sixteen steps. It chooses the same path as the search of the
-Encoder algorithm (section Trellis), ties included.
+loop, however, every coefficient of the TU is known at once and no other TU shares the trellis.
+
+Every branch cost of the Encoder algorithm (section Trellis) depends on the position, the state
+group and the level only. Its rate terms take the neighbour template as zero, it charges nothing
+for the cbf, the last position or the group flags, and the search starts in state 0 at scan index
+15. The search is then a min-plus product of one 4x4 cost matrix per position, which we evaluate
+as a tree of depth four instead of a chain of sixteen steps. It chooses the same path as the search
+of the Encoder algorithm, ties included.
 
 The positions are taken in coding order, from scan index 15 down to 0, with the up-right diagonal
 scan of the Bitstream specification. Cycles 6 to 9 compute, for every position and every state
@@ -342,26 +347,28 @@ candidate level:
   At 4x4 ``m`` stays below 52429, so neither the cap on whole steps nor the level cap is ever
   reached. The checker asserts this.
 - The candidates of Q0 are 0, ``k0`` and ``k0 + 1`` with ``w = 2 l``, those of Q1 are 0, ``k1`` and
-  ``k1 + 1`` with ``w = 2 l - 1``. Together they use the four multiples ``w = m - 1`` to ``m + 2``.
-- With ``k = q div 6`` and ``r = t + 1 - k``, the error of a multiple is ``a - t(w) =
-  (a 2^r - w L + 2^(r - 1) - 1) >> r`` for ``r > 0`` and ``a - (w L << -r)`` otherwise. The
-  product ``m L 2^s`` (``s`` the shift of ``m``) is the scaled magnitude of cycle 6 with its low
-  ``s`` bits cleared, times ``L``. Cycle 8 therefore needs no shift ahead of its multiply, and
-  ``a``, the rounding term and ``j L 2^s`` for ``w = m + j`` enter as addends.
-- A multiple whose ``t(w)`` passes 32767 takes ``t = 32767``, as the clip of the Dependent
-  dequantization formula gives. The flag compares ``w`` with a constant table of the largest
-  unclipped multiple per ``q`` and bit depth.
-- At 4x4 ``K`` is negative at every bit depth, so the distortion is the plain square. The rate term
-  ``rho_T`` of the state group, position class and level kind, plus the remainder term for levels
-  of 4 or more, enters the squarer as an addend.
-- The signed dequantized value of a candidate is ``t(w)`` with the coefficient's sign, except that
-  a negative coefficient rounds with ``2^(r - 1) - 1``. It differs from ``-t(w)`` by one when the
-  low ``r`` bits of ``w L`` equal ``2^(r - 1)``, and it may reach -32768.
+  ``k1 + 1`` with ``w = 2 l - 1``. Each quantizer has one even and one odd nonzero candidate. A
+  candidate of value 0 (``k0`` or ``k1`` when ``m`` is below 2) is the zero level, with ``w = 0``,
+  and takes no multiple.
+- We write ``v(w)`` for the dequantized magnitude of a multiple, clipped to 32767. With ``k = q div
+  6`` and ``r = bd - 6 - k``, the error is ``|C| - v(w) = ((|C| << r) + 2^(r - 1) - 1 - w L) >> r``
+  for ``r > 0`` and ``|C| - (w << -r) L`` otherwise. Cycle 7 forms the left operand and ``w << -r``,
+  so cycle 8 holds one multiply of at most 23 by 7 bits with one addend, and a shift of at most 6.
+- A multiple whose ``v(w)`` would pass 32767 takes ``v = 32767``, as the clip of the Dependent
+  dequantization formula gives. The flag compares ``w`` with a constant table of the first clipped
+  multiple per ``q`` and bit depth.
+- At 4x4 ``K`` is negative at every bit depth, so the distortion is the plain square. The branch
+  cost is that square plus ``rho_T`` of the state group, position class and level kind, plus the
+  remainder term for levels of 4 or more.
+- The distortion uses ``v(w)`` of the positive level, as the Encoder algorithm's ``t(l)`` does. Only
+  the dequantized value that goes to the inverse transform carries the sign, and a negative
+  coefficient rounds with ``2^(r - 1) - 1``. That value differs from ``-v(w)`` by one when the low
+  ``r`` bits of the error sum are all set, and it may reach -32768.
 
-The rate terms are those of the 4x4 luma table (``bly_trellis_rates_t``), which decide computes from
-the snapshot ``S(k - 1)`` for the same CTU.
+The rate terms are those of the 4x4 luma table (``bly_trellis_rates_t``) built from the snapshot
+``S(k - 1)`` that decide used for the same CTU.
 
-Cycles 10 to 14 combine the positions:
+The work per cycle is as follows:
 
 .. list-table::
    :header-rows: 1
@@ -369,9 +376,23 @@ Cycles 10 to 14 combine the positions:
    * - cycle
      - nodes
      - operation per entry
+   * - 6
+     - 16 positions
+     - ``|C| x Q``, with the one's complement of a negative ``C`` multiplied and ``Q`` added as one
+       more partial product, so the magnitude costs no carry chain
+   * - 7
+     - 16 positions
+     - ``m`` selected from the product, candidates and their multiples, clip flags, ``|C|^2``
+   * - 8
+     - 16 positions, 4 multiples
+     - error sum and shift, remainder bins times the remainder unit plus ``rho_T``
+   * - 9
+     - 16 positions, 3 groups, 2 parities
+     - square plus rate term. For the even parity a second sum on the same square less the cost
+       of level 0 gives the sign that picks between them.
    * - 10
      - 8 pairs, 16 entries each
-     - cheaper candidate of each state and parity at both positions, then their sum
+     - the picked branch costs of both positions selected and added
    * - 11
      - a vector from state 0 over positions 15 to 12, matrices over 11 to 8, 7 to 4 and 3 to 0
      - add and four-way minimum over the middle state
@@ -383,42 +404,49 @@ Cycles 10 to 14 combine the positions:
      - add and four-way minimum
    * - 14
      - the path
-     - four-way minimum over the end states
+     - four-way minimum over the end states, levels and dequantized values selected
 
 Within a pair the middle state is fixed by the two end states, so a pair needs no minimum. The first
 pair and the first quad start in state 0 only. Every state is reachable from state 0 in two
 positions, so no entry of the tree is ever empty.
 
-Every entry carries the levels and the dequantized values of the path it stands for, so there is no
-traceback. The levels of cycle 14 are the level beat, and the dequantized values go straight to the
-inverse transform.
+An entry carries no levels. It keeps the states at its inner pair boundaries, 2 bits each. The
+picked level and dequantized value of every position, state group and parity are held from cycle 10,
+because only one block is in flight. In cycle 14 the states of each end state's path select its
+levels while the end-state costs are compared, and the cheapest end state picks one of the four.
+There is no traceback and no separate dequantizer.
 
 The tie rule of the one-position search is to take the lower predecessor state and then the lower
 level. Followed back from the end, it prefers, among paths of equal cost, the one whose states are
 lower at the latest position where they differ. A node compares its candidates on the cost, then on
 the states inside its right operand from the latest, then on the middle state. The levels only
-break ties inside one state and parity, where the candidates are picked in cycle 10. We keep as a
+break ties inside one state and parity, where the candidates are picked in cycle 9. We keep as a
 tie key only what a later node can still compare:
 
 - a pair carries none, because its middle state rises with its start state,
 - a quad carries its middle state,
 - the matrix over positions 7 to 0 carries its middle state and those of its two quads.
 
-The widths are those of the trellis package. A branch cost fits 34 bits and the cost of 16 positions
-38 bits. Every node of cycles 11 to 13 is an add of two such costs and a four-way minimum, with the
-six compares taken from the operands in carry-save form so that they do not wait for the adds.
+A branch cost fits 34 bits and the cost of 16 positions 38 bits. Each node of cycles 11 to 13 is an
+add of two such costs and a four-way minimum, with the tie key appended below the cost so that one
+subtraction decides each compare.
 
 Trellis in the TU engine
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-In the TU engine the trellis engine of the Quantizer takes the place of the scalar quantizer
-(``bly_quant``). It steps two positions per cycle and can start only after the TU's last coefficient
-beat, because coding starts at the bottom-right corner. Its level beats carry one Q1 flag per lane,
-and the dequantizer takes them with ``dq_en`` high.
+The TU engine keeps the scalar quantizer (``bly_quant``) for now. The trellis engine of the
+Quantizer (``bly_trellis_engine``, Prediction and transform units, section Trellis) is to take its
+place. It is a path-metric recursion over one TU at two positions per cycle with no second TU
+interleaved, which the plan chose over the one-coefficient, two-TU engines of the requirements
+(design review A1). It can start only after the TU's last coefficient beat, because coding starts
+at the bottom-right corner.
 
-Let ``E`` be the cycles from the last coefficient beat into the engine to the first level beat out.
-Compared with the scalar quantizer, which takes 3 cycles per beat as it comes, a TU of ``B`` beats
-then needs ``B - 1 + E - 3`` more cycles:
+Let ``E`` be the cycles from the last coefficient beat into the trellis to the first level beat out.
+Compared with the scalar quantizer, which takes 4 cycles per beat as it comes, a TU of ``B`` beats
+then needs ``B - 1 + E - 4`` more cycles. The largest ``E`` is set by the window and, for the 16x16
+TU, by the binarizer. The binarizer needs up to 161 cycles after the last level row of a CU and must
+finish by count 431, so the last level row of a 16x16 TU must come by count 270. Its last
+coefficient beat comes near count 80, which allows an ``E`` of about 173.
 
 .. list-table::
    :header-rows: 1
@@ -433,32 +461,40 @@ then needs ``B - 1 + E - 3`` more cycles:
      - 16
      - 90
      - 316
-     - 214
+     - 173 (binarizer)
      - 128
    * - 8x8 luma
      - 4
      - 54
      - 76
-     - 22
+     - 23
      - 32
    * - 8x8 chroma
      - 4
      - 54
      - 60
-     - 6
+     - 7
      - 32
 
-The 16x16 TU fits with room to spare. The 8x8 TUs do not fit with the two-position engine at the
-current issue counts, whatever its cost and traceback latency, so they are open:
+The 16x16 TU fits if the engine's cost and traceback latency stay below 45 cycles. No 8x8 TU fits
+with the two-position engine at the current issue counts, so the 8x8 paths have no schedule with
+the trellis yet. The way we intend to take is:
 
-- The 8x8 luma TU can take the four-position node of the loop as a step (16 steps for 64 positions)
-  and the dequantized values along the path, which gives an ``E`` of about 22 with no dequantizer.
-- The chroma windows of 60 cycles cannot hold any trellis. Cb and Cr need either two TUs in flight
-  in the chroma engine or longer windows. With windows of 75 cycles the chroma lane is done by
-  count 174, and the luma notice queue then holds at most 7 4x4 TUs.
+- The 8x8 luma TU takes the four-position node of the loop as a step, 16 steps for 64 positions,
+  with the dequantized values along the path in place of the dequantizer.
+- Cb and Cr do not depend on each other, so the chroma engine holds both in flight within the
+  lane's 24 to 144, with the Cr front end running while Cb is in the trellis.
 
-Until this is settled, the TU engine keeps the scalar quantizer for every TU, and frames with
-dependent quantization enabled do not match the model in their 8x8 and 16x16 TUs.
+The rate tables must reach reconstruct with the CTU. Decide samples the snapshot at its count 0 and
+reconstruct runs the CTU one slot later, while decide already works on the next. The snapshot (117
+states of 7 bits) is to travel in the decision record, and reconstruct builds its own tables from it
+with ``bly_trellis_rates`` before count 24. Until that is built, the loop's rate table input is held
+at zero.
+
+With dependent quantization enabled the TU engine therefore still dequantizes with ``dq_en`` low,
+while the slice header carries the flag. A decoder then reconstructs the 8x8 and 16x16 TUs of such a
+frame differently from the encoder, and its prediction drifts. This is a known issue, and no test
+enables dependent quantization until the TU engine has its trellis.
 
 Chroma lane
 ^^^^^^^^^^^
@@ -635,17 +671,20 @@ Checker
 First release
 ^^^^^^^^^^^^^
 
-The first release predicts DC only, quantizes with the scalar quantizer and uses DCT-II. The TU
+The first release predicts DC only and uses DCT-II. The TU engine quantizes with the scalar
+quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled. The TU
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
 transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
 
 - the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
+- the snapshot in the decision record and the rate tables built from it in reconstruct (the loop's
+  trellis reads a zero table),
 - the reconstruct copy of the MIP table (MIP blocks read zero weights).
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
 its issue to its last reconstructed beat. The latencies of its units are 7 cycles for the predictor,
-13 for each transform and 3 each for the quantizer and the dequantizer. The lane adds 6, of which
+13 for each transform and 4 each for the quantizer and the dequantizer. The lane adds 6, of which
 2 wait for the original beat and 1 reads the park.
 
 .. list-table::
@@ -673,7 +712,7 @@ Edges and availability
 Each lane hands the predictor the raw references of a TU with one availability flag per four
 samples. Substitution and smoothing are done by the predictor, which search and decide share, so
 the three stages follow one rule. The 4x4 loop has no time for the predictor's latency and
-substitutes its own references in cycle 1, by the same rule. The flags are set as follows:
+substitutes its own references in cycle 0, by the same rule. The flags are set as follows:
 
 - A sample inside the CTU is available when its 4x4 block precedes the TU in z-order.
 - A sample of the row above the CTU is available when the token has ``above_available``. Columns of
@@ -713,7 +752,9 @@ in the first cycle after the reset ends. The row above is random until count 24,
 ``NBR_READY_COUNT`` shows up as a mismatch.
 
 The testbench also measures every 4x4 block from its issue to the write of its reconstruction and
-fails the run if a block takes more than 20 cycles. The make target runs three seeds with 16x16 and
+fails the run if a block takes more than 20 cycles. The Python reference has no trellis, so the
+draws keep dependent quantization disabled, and the loop's trellis is covered by its own test
+below. The make target runs three seeds with 16x16 and
 8x8 CUs only and three seeds with every partition, with the checker bound and
 ``+verilator+rand+reset+2``.
 
@@ -738,3 +779,16 @@ fails the run if a block takes more than 20 cycles. The make target runs three s
      - 18 cycles
      - 708 (375)
      - pass
+
+The table gives the last run. The longest 4x4 loop of 18 cycles is from the scalar schedule before
+the trellis, and the table is updated when the 20-cycle schedule has run.
+
+``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
+(``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,
+every QP (with QP 0 and the highest QP drawn more often), random or initial snapshots and six
+coefficient mixes (full range, small, the edges -32768, -1, 0, 1 and 32767, mostly zero, and a
+large DC corner). It builds the rate table from the snapshot as the Encoder algorithm defines it and
+writes the model's levels (``bly_model_trellis``) and dependent dequantization. The testbench issues
+one TU per 20 cycles as the loop does and checks every level and dequantized value and the result
+cycle. It passes. Planted on a copy, a reversed final tie rule and a missing right-operand tie key
+each fail it.
