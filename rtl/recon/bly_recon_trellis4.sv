@@ -18,8 +18,7 @@ module bly_recon_trellis4
 
     output logic                                              trellis_loop_valid,  // cycle 15
     output logic signed [BLOCK4_SAMPLES-1:0][  LEVEL_W-1:0] trellis_loop_level,
-    output logic signed [BLOCK4_SAMPLES-1:0][   COEF_W-1:0] trellis_loop_coef,
-    output logic                                              trellis_check_steps_high
+    output logic signed [BLOCK4_SAMPLES-1:0][   COEF_W-1:0] trellis_loop_coef
 );
 
   localparam int POSITIONS = BLOCK4_SAMPLES;
@@ -163,6 +162,8 @@ module bly_recon_trellis4
   end
 
   // SCALED MAGNITUDE
+  // A negative coefficient is multiplied as its one's complement with the scale added once more,
+  // so the magnitude never sits in front of the multiply.
   logic [POSITIONS-1:0][MAGNITUDE_W-1:0] magnitude_s7;
   logic [POSITIONS-1:0]                  negative_s7;
   logic [POSITIONS-1:0][   SCALED_W-1:0] scaled_s7;
@@ -170,12 +171,15 @@ module bly_recon_trellis4
   always_ff @(posedge clk) begin
     if (loop_trellis_valid) begin
       for (int lane = 0; lane < POSITIONS; lane++) begin
-        logic [MAGNITUDE_W-1:0] magnitude;
-        magnitude = loop_trellis_coef[lane][COEF_W-1] ? MAGNITUDE_W'(-loop_trellis_coef[lane])
-                                                      : MAGNITUDE_W'(loop_trellis_coef[lane]);
-        magnitude_s7[lane] <= magnitude;
-        negative_s7[lane]  <= loop_trellis_coef[lane][COEF_W-1];
-        scaled_s7[lane]    <= SCALED_W'(magnitude) * SCALED_W'(quant_scale);
+        logic negative;
+        logic [MAGNITUDE_W-1:0] complement;
+        negative = loop_trellis_coef[lane][COEF_W-1];
+        complement = MAGNITUDE_W'(loop_trellis_coef[lane]) ^ {MAGNITUDE_W{negative}};
+        magnitude_s7[lane] <= negative ? MAGNITUDE_W'(-loop_trellis_coef[lane])
+                                       : MAGNITUDE_W'(loop_trellis_coef[lane]);
+        negative_s7[lane] <= negative;
+        scaled_s7[lane] <= SCALED_W'(complement) * SCALED_W'(quant_scale) +
+            (negative ? SCALED_W'(quant_scale) : '0);
       end
     end
   end
@@ -300,7 +304,6 @@ module bly_recon_trellis4
   logic [POSITIONS-1:0][GROUPS-1:0][BRANCH_W-1:0]      zero_cost_s10;
   logic signed [POSITIONS-1:0][1:0][1:0][LEVEL_W-1:0]  level_s10;
   logic signed [POSITIONS-1:0][1:0][1:0][COEF_W-1:0]   value_s10;
-  logic                                                steps_high_s10;
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
@@ -349,8 +352,7 @@ module bly_recon_trellis4
           end
         end
       end
-      zero_cost_s10  <= zero_cost_s9;
-      steps_high_s10 <= steps_high_s9;
+      zero_cost_s10 <= zero_cost_s9;
     end
   end
 
@@ -573,7 +575,5 @@ module bly_recon_trellis4
       trellis_loop_coef  <= path_value[best];
     end
   end
-
-  assign trellis_check_steps_high = valid_s10 && steps_high_s10;
 
 endmodule

@@ -25,7 +25,6 @@ module tb_bly_recon_trellis4;
   logic                                            result_valid;
   logic signed        [BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] result_level;
   logic signed        [BLOCK4_SAMPLES-1:0][COEF_W-1:0] result_coef;
-  logic                                            steps_high;
 
   bly_recon_trellis4 u_dut (
       .clk                     (clk),
@@ -38,8 +37,7 @@ module tb_bly_recon_trellis4;
       .loop_trellis_coef       (coef),
       .trellis_loop_valid      (result_valid),
       .trellis_loop_level      (result_level),
-      .trellis_loop_coef       (result_coef),
-      .trellis_check_steps_high(steps_high)
+      .trellis_loop_coef       (result_coef)
   );
 
   // VECTORS
@@ -142,7 +140,6 @@ module tb_bly_recon_trellis4;
             end
           end
         end
-        if (steps_high) $fatal(1, "block %0d: whole steps above the 4x4 bound", blocks);
       end
       if (cycles_seen != RESULT_CYCLE) begin
         $display("block %0d: result in cycle %0d, expected %0d", blocks, cycles_seen, RESULT_CYCLE);

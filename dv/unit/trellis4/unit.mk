@@ -3,7 +3,7 @@ TRELLIS4_UNIT_DIR   := $(BUILD)/unit/trellis4
 TRELLIS4_UNIT_COUNT := 20000
 TRELLIS4_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/recon/bly_recon_pkg.sv \
                        rtl/ec/bly_ec_tables_pkg.sv rtl/quant/bly_trellis_pkg.sv \
-                       rtl/recon/bly_recon_trellis4.sv
+                       rtl/recon/bly_recon_trellis4.sv rtl/recon/bly_recon_trellis4_checker.sv
 TRELLIS4_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_recon_trellis4 \
                        -Mdir $(TRELLIS4_UNIT_DIR)/obj -o Vtb_bly_recon_trellis4 -Wno-fatal \
                        --x-assign unique --x-initial unique
