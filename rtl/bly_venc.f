@@ -3,6 +3,7 @@ rtl/ctrl/bly_ctrl_pkg.sv
 rtl/mem/bly_mem_pkg.sv
 rtl/xform/bly_xform_pkg.sv
 rtl/ec/bly_ec_tables_pkg.sv
+rtl/quant/bly_trellis_pkg.sv
 rtl/ec/bly_ec_pkg.sv
 rtl/ec/bly_ec_bin_pkg.sv
 rtl/search/bly_search_pkg.sv
@@ -70,6 +71,7 @@ rtl/recon/bly_recon_level_rows.sv
 rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_luma.sv
 rtl/recon/bly_recon_stage.sv
+rtl/recon/bly_recon_trellis4.sv
 rtl/recon/bly_recon_tu.sv
 rtl/sched/bly_rate_ctrl.sv
 rtl/sched/bly_seq.sv

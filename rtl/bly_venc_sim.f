@@ -11,6 +11,7 @@ rtl/nbr/bly_line_store_checker.sv
 rtl/pred/bly_mip_table_checker.sv
 rtl/pred/bly_pred_checker.sv
 rtl/recon/bly_recon_checker.sv
+rtl/recon/bly_recon_trellis4_checker.sv
 rtl/sched/bly_rate_ctrl_checker.sv
 rtl/sched/bly_seq_checker.sv
 rtl/sched/bly_slice_buffer_checker.sv

@@ -11,6 +11,7 @@ module bly_recon_fdct4
     input logic loop_fdct_valid,
     input logic [SHIFT_W-1:0] loop_fdct_shift,
     input logic [BLOCK4_SIZE-1:0][BLOCK4_SIZE-1:0][IN_W-1:0] loop_fdct_samples,  // [vector][sample]
+    input logic [BLOCK4_SIZE-1:0][BLOCK4_SIZE-1:0][IN_W:0] loop_fdct_less,  // butterflies taken off
     output logic fdct_loop_valid,
     output logic [BLOCK4_SIZE-1:0][BLOCK4_SIZE-1:0][COEF_W-1:0] fdct_loop_coef  // [vector][frequency]
 );
@@ -53,10 +54,10 @@ module bly_recon_fdct4
         x1   = acc_t'($signed(loop_fdct_samples[v][1]));
         x2   = acc_t'($signed(loop_fdct_samples[v][2]));
         x3   = acc_t'($signed(loop_fdct_samples[v][3]));
-        odd0 = x0 - x3;
-        odd1 = x1 - x2;
-        even_s1[v][0] <= x0 + x3;
-        even_s1[v][1] <= x1 + x2;
+        odd0 = x0 - x3 - acc_t'($signed(loop_fdct_less[v][2]));
+        odd1 = x1 - x2 - acc_t'($signed(loop_fdct_less[v][3]));
+        even_s1[v][0] <= x0 + x3 - acc_t'($signed(loop_fdct_less[v][0]));
+        even_s1[v][1] <= x1 + x2 - acc_t'($signed(loop_fdct_less[v][1]));
         odd_s1[v][0]  <= times83(odd0);
         odd_s1[v][1]  <= times36(odd1);
         odd_s1[v][2]  <= times36(odd0);

@@ -12,6 +12,7 @@ module bly_recon_luma
     input  bly_token_t                         top_luma_token,
     input  bly_depth_e                         top_luma_depth,
     input  logic                               top_luma_mts_en,
+    input  logic                               top_luma_dq_en,
     input  bly_decision_t                      decide_recon_decision,
     input  bly_above_t                         nbr_recon_above,
     input  bly_sample_t     [    CTU_SIZE-1:0] top_luma_left,
@@ -269,6 +270,9 @@ module bly_recon_luma
       .luma_loop_tu           (next_tu),
       .luma_loop_token        (top_luma_token),
       .luma_loop_depth        (top_luma_depth),
+      .luma_loop_dq_en        (top_luma_dq_en),
+      // The snapshot does not reach reconstruct yet, so the trellis reads a zero rate table.
+      .luma_loop_rates        ('0),
       .luma_loop_above        (next_ref.above[LOOP4_REFS-1:0]),
       .luma_loop_left         (next_ref.left[LOOP4_REFS-1:0]),
       .luma_loop_corner       (next_ref.corner),

@@ -6,7 +6,7 @@ package bly_recon_pkg;
   // SCHEDULE
   localparam int LUMA_START_COUNT = NBR_READY_COUNT;
   localparam int BLOCK4_CYCLES = 20;
-  localparam int LOOP4_CYCLES = 18;  // 4x4 loop issue to rebuilt block, both cycles counted
+  localparam int LOOP4_CYCLES = 20;  // 4x4 loop issue to rebuilt block, both cycles counted
   localparam int ENGINE_ISSUE_DELAY = 4;  // luma TU engine issue after its window opens
   localparam int CB_ISSUE_COUNT = NBR_READY_COUNT;
   localparam int CHROMA_TU_CYCLES = 60;

@@ -127,6 +127,7 @@ module bly_recon_stage
       .top_luma_token         (token),
       .top_luma_depth         (frame_ctx.depth),
       .top_luma_mts_en        (frame_ctx.mts_en),
+      .top_luma_dq_en         (frame_ctx.dq_en),
       .decide_recon_decision  (decide_recon_decision),
       .nbr_recon_above        (nbr_recon_above),
       .top_luma_left          (left_luma),

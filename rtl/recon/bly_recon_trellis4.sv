@@ -8,17 +8,17 @@ module bly_recon_trellis4
     input logic clk,
     input logic rst_n,
 
-    input logic                    loop_trellis_issue,
-    input logic         [QP_W-1:0] loop_trellis_qp,
-    input bly_depth_e              loop_trellis_depth,
-    input bly_trellis_rates_t      loop_trellis_rates,  // 4x4 luma table, stable through the block
+    input logic loop_trellis_issue,
+    input logic [QP_W-1:0] loop_trellis_qp,
+    input bly_depth_e loop_trellis_depth,
+    input bly_trellis_rates_t loop_trellis_rates,  // 4x4 luma table, stable through the block
 
-    input logic                                              loop_trellis_valid,  // cycle 6
-    input logic signed [BLOCK4_SAMPLES-1:0][   COEF_W-1:0] loop_trellis_coef,   // raster order
+    input logic                                         loop_trellis_valid,  // cycle 6
+    input logic signed [BLOCK4_SAMPLES-1:0][COEF_W-1:0] loop_trellis_coef,   // raster order
 
-    output logic                                              trellis_loop_valid,  // cycle 15
-    output logic signed [BLOCK4_SAMPLES-1:0][  LEVEL_W-1:0] trellis_loop_level,
-    output logic signed [BLOCK4_SAMPLES-1:0][   COEF_W-1:0] trellis_loop_coef
+    output logic                                          trellis_loop_valid,  // cycle 15
+    output logic signed [BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] trellis_loop_level,
+    output logic signed [BLOCK4_SAMPLES-1:0][ COEF_W-1:0] trellis_loop_coef
 );
 
   localparam int POSITIONS = BLOCK4_SAMPLES;
@@ -101,13 +101,13 @@ module bly_recon_trellis4
   // q = QP' + 1. Whole steps are the scaled magnitude shifted right by 26 + q / 6 - bd. The
   // dequantizer net shift r = bd - 6 - q / 6 is applied to |C| when positive and to the multiple
   // when not, so that the error needs only a multiply by the level scale.
-  logic [          14:0] quant_scale;
-  logic [           6:0] level_scale;
+  logic [             14:0] quant_scale;
+  logic [              6:0] level_scale;
   logic [SCALE_SHIFT_W-1:0] steps_shift;
   logic [SMALL_SHIFT_W-1:0] right_shift;
   logic [SMALL_SHIFT_W-1:0] left_shift;
-  logic [           5:0] rounding;  // 2^(r - 1) - 1
-  logic [MULTIPLE_W-1:0] clip_multiple;
+  logic [              5:0] rounding;  // 2^(r - 1) - 1
+  logic [   MULTIPLE_W-1:0] clip_multiple;
 
   always_ff @(posedge clk) begin
     if (loop_trellis_issue) begin
@@ -173,7 +173,7 @@ module bly_recon_trellis4
       for (int lane = 0; lane < POSITIONS; lane++) begin
         logic negative;
         logic [MAGNITUDE_W-1:0] complement;
-        negative = loop_trellis_coef[lane][COEF_W-1];
+        negative   = loop_trellis_coef[lane][COEF_W-1];
         complement = MAGNITUDE_W'(loop_trellis_coef[lane]) ^ {MAGNITUDE_W{negative}};
         magnitude_s7[lane] <= negative ? MAGNITUDE_W'(-loop_trellis_coef[lane])
                                        : MAGNITUDE_W'(loop_trellis_coef[lane]);
@@ -192,14 +192,14 @@ module bly_recon_trellis4
     logic [MULTIPLE_W-1:0]      multiple;
   } candidate_t;
 
-  logic       [POSITIONS-1:0][MAGNITUDE_W-1:0] magnitude_s8;
-  logic       [POSITIONS-1:0]                  negative_s8;
-  logic       [POSITIONS-1:0][  ANCHOR_W-1:0]  anchor_s8;  // (|C| << r) + 2^(r - 1) - 1
-  logic       [POSITIONS-1:0][ SQUARE_W-1:0]   zero_square_s8;
-  candidate_t [POSITIONS-1:0][1:0][1:0]        candidate_s8;  // [lane][quantizer][parity]
-  logic       [POSITIONS-1:0][1:0][1:0]        clipped_s8;
-  logic       [POSITIONS-1:0][1:0]             even_valid_s8;
-  logic       [POSITIONS-1:0]                  steps_high_s8;
+  logic       [POSITIONS-1:0][MAGNITUDE_W-1:0]      magnitude_s8;
+  logic       [POSITIONS-1:0]                       negative_s8;
+  logic       [POSITIONS-1:0][   ANCHOR_W-1:0]      anchor_s8;  // (|C| << r) + 2^(r - 1) - 1
+  logic       [POSITIONS-1:0][   SQUARE_W-1:0]      zero_square_s8;
+  candidate_t [POSITIONS-1:0][            1:0][1:0] candidate_s8;  // [lane][quantizer][parity]
+  logic       [POSITIONS-1:0][            1:0][1:0] clipped_s8;
+  logic       [POSITIONS-1:0][            1:0]      even_valid_s8;
+  logic       [POSITIONS-1:0]                       steps_high_s8;
 
   always_ff @(posedge clk) begin
     if (valid_s7) begin
@@ -239,17 +239,17 @@ module bly_recon_trellis4
   // ERRORS AND RATE TERMS
   // error = (anchor - (w << l) x L) >> r equals |C| - t(w) exactly. A clipped multiple has
   // t = 32767. The raw error is kept for the dequantized value.
-  logic        [POSITIONS-1:0][1:0][1:0][ERROR_W-1:0] error_s9;
+  logic [POSITIONS-1:0][1:0][1:0][ERROR_W-1:0] error_s9;
   logic signed [POSITIONS-1:0][1:0][1:0][ERROR_W-1:0] raw_error_s9;
-  logic        [POSITIONS-1:0][1:0][1:0]              round_tie_s9;  // low r bits of the sum all set
-  logic        [POSITIONS-1:0][1:0][1:0]              clipped_s9;
-  candidate_t  [POSITIONS-1:0][1:0][1:0]              candidate_s9;
-  logic        [POSITIONS-1:0][1:0]                   even_valid_s9;
-  logic        [POSITIONS-1:0][GROUPS-1:0][1:0][RATE_W-1:0] rate_s9;
-  logic        [POSITIONS-1:0][GROUPS-1:0][BRANCH_W-1:0] zero_cost_s9;
-  logic        [POSITIONS-1:0][MAGNITUDE_W-1:0] magnitude_s9;
-  logic        [POSITIONS-1:0]                  negative_s9;
-  logic                                         steps_high_s9;
+  logic [POSITIONS-1:0][1:0][1:0] round_tie_s9;  // low r bits of the sum all set
+  logic [POSITIONS-1:0][1:0][1:0] clipped_s9;
+  candidate_t [POSITIONS-1:0][1:0][1:0] candidate_s9;
+  logic [POSITIONS-1:0][1:0] even_valid_s9;
+  logic [POSITIONS-1:0][GROUPS-1:0][1:0][RATE_W-1:0] rate_s9;
+  logic [POSITIONS-1:0][GROUPS-1:0][BRANCH_W-1:0] zero_cost_s9;
+  logic [POSITIONS-1:0][MAGNITUDE_W-1:0] magnitude_s9;
+  logic [POSITIONS-1:0] negative_s9;
+  logic steps_high_s9;
 
   always_ff @(posedge clk) begin
     if (valid_s8) begin
@@ -259,8 +259,7 @@ module bly_recon_trellis4
             logic signed [ERROR_SUM_W-1:0] sum;
             logic signed [ERROR_W-1:0] shifted;
             logic signed [ERROR_W-1:0] clip_error;
-            sum = $signed(ERROR_SUM_W'(anchor_s8[lane])) -
-                $signed(ERROR_SUM_W'(ERROR_SUM_W'(candidate_s8[lane][quantizer][parity].multiple)
+            sum = $signed(ERROR_SUM_W'(anchor_s8[lane])) - $signed(ERROR_SUM_W'(ERROR_SUM_W'(candidate_s8[lane][quantizer][parity].multiple)
                                      << left_shift) * ERROR_SUM_W'(level_scale));
             shifted = ERROR_W'(sum >>> right_shift);
             clip_error = $signed(ERROR_W'(magnitude_s8[lane])) - ERROR_W'(VALUE_MAX);
@@ -275,16 +274,20 @@ module bly_recon_trellis4
           int quantizer;
           quantizer = (group == 0) ? 0 : 1;
           for (int parity = 0; parity < 2; parity++) begin
-            logic [TRELLIS_LEVEL_W-1:0] level;
+            logic [ TRELLIS_LEVEL_W-1:0] level;
             logic [REMAINDER_BINS_W-1:0] remainder;
             level = candidate_s8[lane][quantizer][parity].level;
             remainder = level_remainder_bins(level);
-            rate_s9[lane][group][parity] <=
-                RATE_W'(loop_trellis_rates.term[lane_class(lane)][group][level_kind(level)]) +
-                RATE_W'(remainder) * RATE_W'(loop_trellis_rates.remainder_unit);
+            rate_s9[lane][group][parity] <= RATE_W'(loop_trellis_rates.term[lane_class(
+                lane
+            )][group][level_kind(
+                level
+            )]) + RATE_W'(remainder) * RATE_W'(loop_trellis_rates.remainder_unit);
           end
           zero_cost_s9[lane][group] <= BRANCH_W'(zero_square_s8[lane]) +
-              BRANCH_W'(loop_trellis_rates.term[lane_class(lane)][group][0]);
+              BRANCH_W'(loop_trellis_rates.term[lane_class(
+              lane
+          )][group][0]);
         end
       end
       clipped_s9    <= clipped_s8;
@@ -299,11 +302,11 @@ module bly_recon_trellis4
   // BRANCH COSTS
   // The even candidate's test against level 0 is a second sum on the same square, so the pick of
   // the next cycle is only a select.
-  logic [POSITIONS-1:0][GROUPS-1:0][1:0][BRANCH_W-1:0] cost_s10;
-  logic [POSITIONS-1:0][GROUPS-1:0]                    even_wins_s10;
-  logic [POSITIONS-1:0][GROUPS-1:0][BRANCH_W-1:0]      zero_cost_s10;
-  logic signed [POSITIONS-1:0][1:0][1:0][LEVEL_W-1:0]  level_s10;
-  logic signed [POSITIONS-1:0][1:0][1:0][COEF_W-1:0]   value_s10;
+  logic        [POSITIONS-1:0][GROUPS-1:0][         1:0][BRANCH_W-1:0] cost_s10;
+  logic        [POSITIONS-1:0][GROUPS-1:0]                             even_wins_s10;
+  logic        [POSITIONS-1:0][GROUPS-1:0][BRANCH_W-1:0]               zero_cost_s10;
+  logic signed [POSITIONS-1:0][       1:0][         1:0][ LEVEL_W-1:0] level_s10;
+  logic signed [POSITIONS-1:0][       1:0][         1:0][  COEF_W-1:0] value_s10;
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
@@ -314,7 +317,7 @@ module bly_recon_trellis4
           for (int parity = 0; parity < 2; parity++) begin
             logic signed [ERROR_W-1:0] error;
             logic [SQUARE_W-1:0] square;
-            error = $signed(error_s9[lane][quantizer][parity]);
+            error  = $signed(error_s9[lane][quantizer][parity]);
             square = SQUARE_W'(error * error);
             cost_s10[lane][group][parity] <= BRANCH_W'(square) +
                 BRANCH_W'(rate_s9[lane][group][parity]);
@@ -323,8 +326,7 @@ module bly_recon_trellis4
               margin = $signed((BRANCH_W + 2)'(square)) +
                   $signed((BRANCH_W + 2)'(rate_s9[lane][group][parity])) -
                   $signed((BRANCH_W + 2)'(zero_cost_s9[lane][group]));
-              even_wins_s10[lane][group] <= even_valid_s9[lane][quantizer] &&
-                  margin[BRANCH_W+1];
+              even_wins_s10[lane][group] <= even_valid_s9[lane][quantizer] && margin[BRANCH_W+1];
             end
           end
         end
@@ -333,8 +335,7 @@ module bly_recon_trellis4
             logic signed [ERROR_W:0] magnitude;
             logic [ERROR_W:0] value;
             logic [TRELLIS_LEVEL_W-1:0] level;
-            magnitude = $signed({1'b0, ERROR_W'(magnitude_s9[lane])}) -
-                $signed({raw_error_s9[lane][quantizer][parity][ERROR_W-1],
+            magnitude = $signed({1'b0, ERROR_W'(magnitude_s9[lane])}) - $signed({raw_error_s9[lane][quantizer][parity][ERROR_W-1],
                          raw_error_s9[lane][quantizer][parity]});
             level = candidate_s9[lane][quantizer][parity].level;
             if (negative_s9[lane]) begin
@@ -370,7 +371,7 @@ module bly_recon_trellis4
   always_ff @(posedge clk) begin
     if (valid_s10) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
-        for (int from = 0; from < TRELLIS_STATES; from++) begin
+        for (int from = 0; from < TRELLIS_STATES; from ++) begin
           for (int to = 0; to < TRELLIS_STATES; to++) begin
             state_t middle;
             int first_lane;
@@ -378,11 +379,16 @@ module bly_recon_trellis4
             middle = middle_state(state_t'(from), state_t'(to));
             first_lane = STEP_LANE[2*pair];
             second_lane = STEP_LANE[2*pair+1];
-            pair_cost_s11[pair][from][to] <=
-                (BRANCH_W + 1)'(pick_cost(first_lane, int'(state_group(state_t'(from))),
-                                          int'(step_parity(state_t'(from), middle)))) +
-                (BRANCH_W + 1)'(pick_cost(second_lane, int'(state_group(middle)),
-                                          int'(step_parity(middle, state_t'(to)))));
+            pair_cost_s11[pair][from][to] <= (BRANCH_W + 1)'(pick_cost(
+                first_lane,
+                int'(state_group(
+                    state_t'(from)
+                )),
+                int'(step_parity(
+                    state_t'(from), middle))
+            )) + (BRANCH_W + 1)'(pick_cost(
+                second_lane, int'(state_group(middle)), int'(step_parity(middle, state_t'(to)))
+            ));
           end
         end
       end
@@ -444,7 +450,7 @@ module bly_recon_trellis4
   always_ff @(posedge clk) begin
     if (valid_s11) begin
       for (int quad = 0; quad < QUADS; quad++) begin
-        for (int from = 0; from < TRELLIS_STATES; from++) begin
+        for (int from = 0; from < TRELLIS_STATES; from ++) begin
           for (int to = 0; to < TRELLIS_STATES; to++) begin
             path_cost_t [3:0] cost;
             logic [3:0][KEY_W-1:0] key;
@@ -466,10 +472,10 @@ module bly_recon_trellis4
   // OCTS
   // The first oct starts in state 0. The second keeps its path states {quad 3 middle, middle,
   // quad 2 middle} as its tie key.
-  path_cost_t [TRELLIS_STATES-1:0]                     front_cost_s13;
-  state_t     [TRELLIS_STATES-1:0][2:0]                front_path_s13;  // states before steps 2, 4, 6
+  path_cost_t [TRELLIS_STATES-1:0] front_cost_s13;
+  state_t [TRELLIS_STATES-1:0][2:0] front_path_s13;  // states before steps 2, 4, 6
   path_cost_t [TRELLIS_STATES-1:0][TRELLIS_STATES-1:0] back_cost_s13;
-  state_t     [TRELLIS_STATES-1:0][TRELLIS_STATES-1:0][2:0] back_path_s13;  // before steps 10, 12, 14
+  state_t [TRELLIS_STATES-1:0][TRELLIS_STATES-1:0][2:0] back_path_s13;  // before steps 10, 12, 14
 
   always_ff @(posedge clk) begin
     if (valid_s12) begin
@@ -483,10 +489,11 @@ module bly_recon_trellis4
         end
         best = lowest(cost, key);
         front_cost_s13[to] <= cost[best];
-        front_path_s13[to] <= {quad_middle_s12[1][best][to], state_t'(best),
-                               quad_middle_s12[0][0][best]};
+        front_path_s13[to] <= {
+          quad_middle_s12[1][best][to], state_t'(best), quad_middle_s12[0][0][best]
+        };
       end
-      for (int from = 0; from < TRELLIS_STATES; from++) begin
+      for (int from = 0; from < TRELLIS_STATES; from ++) begin
         for (int to = 0; to < TRELLIS_STATES; to++) begin
           path_cost_t [3:0] cost;
           logic [3:0][KEY_W-1:0] key;
@@ -497,8 +504,9 @@ module bly_recon_trellis4
           end
           best = lowest(cost, key);
           back_cost_s13[from][to] <= cost[best];
-          back_path_s13[from][to] <= {quad_middle_s12[3][best][to], state_t'(best),
-                                      quad_middle_s12[2][from][best]};
+          back_path_s13[from][to] <= {
+            quad_middle_s12[3][best][to], state_t'(best), quad_middle_s12[2][from][best]
+          };
         end
       end
     end
@@ -520,8 +528,9 @@ module bly_recon_trellis4
         end
         best = lowest(cost, key);
         end_cost_s14[to] <= cost[best];
-        end_path_s14[to] <= {back_path_s13[best][to], state_t'(best), front_path_s13[best],
-                             state_t'(0)};
+        end_path_s14[to] <= {
+          back_path_s13[best][to], state_t'(best), front_path_s13[best], state_t'(0)
+        };
       end
     end
   end
@@ -549,14 +558,10 @@ module bly_recon_trellis4
         second_lane = STEP_LANE[step+1];
         first_parity = int'(step_parity(from, middle));
         second_parity = int'(step_parity(middle, after));
-        path_level[to][first_lane] =
-            pick_level[first_lane][state_group(from)][first_parity];
-        path_value[to][first_lane] =
-            pick_value[first_lane][state_group(from)][first_parity];
-        path_level[to][second_lane] =
-            pick_level[second_lane][state_group(middle)][second_parity];
-        path_value[to][second_lane] =
-            pick_value[second_lane][state_group(middle)][second_parity];
+        path_level[to][first_lane] = pick_level[first_lane][state_group(from)][first_parity];
+        path_value[to][first_lane] = pick_value[first_lane][state_group(from)][first_parity];
+        path_level[to][second_lane] = pick_level[second_lane][state_group(middle)][second_parity];
+        path_value[to][second_lane] = pick_value[second_lane][state_group(middle)][second_parity];
       end
     end
   end

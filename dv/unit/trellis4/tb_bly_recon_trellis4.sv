@@ -16,40 +16,40 @@ module tb_bly_recon_trellis4;
   always #5 clk = ~clk;
 
   // DEVICE UNDER TEST
-  logic                                            issue;
-  logic               [                QP_W-1:0]   qp;
-  bly_depth_e                                      depth;
-  bly_trellis_rates_t                              rates;
-  logic                                            coef_valid;
-  logic signed        [BLOCK4_SAMPLES-1:0][COEF_W-1:0] coef;
-  logic                                            result_valid;
+  logic                                                 issue;
+  logic               [          QP_W-1:0]              qp;
+  bly_depth_e                                           depth;
+  bly_trellis_rates_t                                   rates;
+  logic                                                 coef_valid;
+  logic signed        [BLOCK4_SAMPLES-1:0][ COEF_W-1:0] coef;
+  logic                                                 result_valid;
   logic signed        [BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] result_level;
-  logic signed        [BLOCK4_SAMPLES-1:0][COEF_W-1:0] result_coef;
+  logic signed        [BLOCK4_SAMPLES-1:0][ COEF_W-1:0] result_coef;
 
   bly_recon_trellis4 u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .loop_trellis_issue      (issue),
-      .loop_trellis_qp         (qp),
-      .loop_trellis_depth      (depth),
-      .loop_trellis_rates      (rates),
-      .loop_trellis_valid      (coef_valid),
-      .loop_trellis_coef       (coef),
-      .trellis_loop_valid      (result_valid),
-      .trellis_loop_level      (result_level),
-      .trellis_loop_coef       (result_coef)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_trellis_issue(issue),
+      .loop_trellis_qp   (qp),
+      .loop_trellis_depth(depth),
+      .loop_trellis_rates(rates),
+      .loop_trellis_valid(coef_valid),
+      .loop_trellis_coef (coef),
+      .trellis_loop_valid(result_valid),
+      .trellis_loop_level(result_level),
+      .trellis_loop_coef (result_coef)
   );
 
   // VECTORS
-  int                handle;
-  int                blocks;
-  int                errors;
-  int                cycle;
-  logic              loaded;
-  int                expect_level[BLOCK4_SAMPLES];
-  int                expect_coef [BLOCK4_SAMPLES];
-  int                next_coef   [BLOCK4_SAMPLES];
-  int                cycles_seen;
+  int   handle;
+  int   blocks;
+  int   errors;
+  int   cycle;
+  logic loaded;
+  int   expect_level[BLOCK4_SAMPLES];
+  int   expect_coef [BLOCK4_SAMPLES];
+  int   next_coef   [BLOCK4_SAMPLES];
+  int   cycles_seen;
 
   function automatic bly_depth_e depth_code(input int bits);
     return bits == 12 ? DEPTH_12 : bits == 10 ? DEPTH_10 : DEPTH_8;
@@ -62,7 +62,7 @@ module tb_bly_recon_trellis4;
     longint term;
     int value;
     int fields;
-    found = 1'b0;
+    found  = 1'b0;
     fields = $fscanf(handle, "%d %d %d", depth_bits_value, qp_value, unit);
     if (fields != 3) return;
     depth = depth_code(depth_bits_value);
@@ -96,7 +96,7 @@ module tb_bly_recon_trellis4;
   // STIMULUS
   initial begin
     string path;
-    logic found;
+    logic  found;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors file");
     handle = $fopen(path, "r");
     if (handle == 0) $fatal(1, "cannot open %s", path);
@@ -129,12 +129,15 @@ module tb_bly_recon_trellis4;
         if (result_valid) begin
           cycles_seen = cycle + 1;
           for (int lane = 0; lane < BLOCK4_SAMPLES; lane++) begin
-            if (int'($signed(result_level[lane])) != expect_level[lane] ||
-                int'($signed(result_coef[lane])) != expect_coef[lane]) begin
+            if (int'($signed(
+                    result_level[lane]
+                )) != expect_level[lane] || int'($signed(
+                    result_coef[lane]
+                )) != expect_coef[lane]) begin
               if (errors < 10) begin
                 $display("block %0d lane %0d: level %0d coef %0d, expected %0d and %0d", blocks,
-                         lane, $signed(result_level[lane]), $signed(result_coef[lane]), expect_level[lane],
-                         expect_coef[lane]);
+                         lane, $signed(result_level[lane]), $signed(result_coef[lane]),
+                         expect_level[lane], expect_coef[lane]);
               end
               errors++;
             end
