@@ -776,12 +776,11 @@ below. The make target runs three seeds with 16x16 and
    * - seeds 1 to 3, every partition
      - 72
      - 622
-     - 18 cycles
+     - 20 cycles
      - 708 (375)
      - pass
 
-The table gives the last run. The longest 4x4 loop of 18 cycles is from the scalar schedule before
-the trellis, and the table is updated when the 20-cycle schedule has run.
+The table gives the run of the 20-cycle schedule, with dependent quantization disabled.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,

@@ -81,7 +81,7 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every test | `make test` (every top-level test) |
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
-| 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
+| 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 622 blocks; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-trellis4` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%, 11 of 22 cover points hit | `make coverage` |
