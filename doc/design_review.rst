@@ -266,27 +266,27 @@ covers it, or says that it does not exist yet.
      - high
      - The error is formed at natural width: cycle 7 shifts the operands, and cycle 8 holds one
        multiply of at most 23 by 7 bits with one addend and a shift of at most 6.
-     - unit-trellis4, synthesis of bly_recon_trellis4
+     - unit-trellis4. Not yet: synthesis of bly_recon_trellis4, whose run did not finish
    * - L3
      - A 16-bit negate ahead of the 16 by 15 multiply of cycle 6 does not fit a cycle.
      - high
      - The one's complement of a negative coefficient is multiplied and the scale added as one more
        partial product.
-     - unit-trellis4 with coefficients -32768, -1, 0 and 1 at every QP, synthesis of
+     - unit-trellis4 with coefficients -32768, -1, 0 and 1 at every QP. Not yet: synthesis of
        bly_recon_trellis4
    * - L4
      - Cycle 10 compared the candidates of a parity and then added the two positions of a pair.
      - high
      - Cycle 9 decides between level 0 and the even candidate by a second sum on the same square,
        so cycle 10 only selects and adds.
-     - unit-trellis4, synthesis of bly_recon_trellis4
+     - unit-trellis4. Not yet: synthesis of bly_recon_trellis4, whose run did not finish
    * - L5
      - The tree nodes selected payloads of up to 8 positions of levels and values per entry, with
        no timing figure for the loop.
      - medium
      - Entries carry 2-bit states only. The picks are held, and cycle 14 selects the path's levels
        while it compares the end states.
-     - synthesis of bly_recon_trellis4 alone. Not yet: a buffered synthesis of the whole loop
+     - not yet: a synthesis of bly_recon_trellis4 alone did not finish, and the whole loop has none
    * - L6
      - At the largest E allowed by the window, a 16x16 CU's levels end near count 309 and its
        binarization near 470, past the commit.
