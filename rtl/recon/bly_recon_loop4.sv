@@ -56,6 +56,14 @@ module bly_recon_loop4
   logic                                dequant_left;  // QP / 6 at least the dequant shift
   logic          [        SHIFT_W-1:0] dequant_shift;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dependent <= 1'b0;
+    end else if (luma_loop_issue) begin
+      dependent <= luma_loop_dq_en;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (luma_loop_issue) begin
       logic [3:0] qp_exponent;
@@ -66,7 +74,6 @@ module bly_recon_loop4
       shift       = 6'd27 + 6'(qp_exponent) - 6'(depth_bits(luma_loop_depth));
       tu <= luma_loop_tu;
       depth <= luma_loop_depth;
-      dependent <= luma_loop_dq_en;
       quant_scale <= QUANT_SCALE[qp_mod6(luma_loop_token.qp)];
       quant_shift <= QUANT_SHIFT_W'(shift);
       quant_offset <= QUANT_PRODUCT_W'(QUANT_ROUND_NUM) << (shift - 6'(QUANT_ROUND_SHIFT));
