@@ -156,7 +156,12 @@ Buffers
      - flops, double-buffered records under 1,000 bits
      - decide, the context store
      - reconstruct, decide
-   * - slice buffer, row buffer, line store, MIP tables
+   * - MIP table copies
+     - one per stage: 80 rows of 64 bytes in byte order (decide, reconstruct) or 128 rows of 48
+       bytes by output (search), two macros each
+     - the registers, one word per APB write while the encoder is idle
+     - the stage's MIP reader, one row per cycle
+   * - slice buffer, row buffer, line store
      - as before, in macros
      - 
      - 
@@ -222,7 +227,8 @@ Units
    * - 2 neighbor store
      - ``bly_line_store``
    * - 3 predictor, 4 MIP engine
-     - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, instanced inside the stages
+     - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, ``bly_mip_search_table``, instanced
+       inside the stages
    * - 5 rough search
      - ``bly_search_stage``
    * - 6 transforms, 7 quantizer, 8 RD decision
@@ -379,11 +385,11 @@ counts of the named stage.
      - slot scheduler
      - logic
      - the slice is terminated and its payload length is final
-   * - ``ctrl_mip_wr_valid``, ``ctrl_mip_wr_addr``, ``ctrl_mip_wr_data``
+   * - ``ctrl_mip_wr_prepare``, ``ctrl_mip_wr_valid``, ``ctrl_mip_wr_addr``, ``ctrl_mip_wr_data``
      - registers
-     - MIP table copies
+     - MIP table copies in search, decide and reconstruct
      - 32-bit words
-     - MIP table write while the encoder is idle
+     - row read before a MIP table write, and the write in the cycle its access completes
    * - ``core_ctrl_busy``
      - sequencer
      - registers

@@ -23,8 +23,12 @@ beats of two rows and a 16x16 block sixteen beats of one row.
      - one block per beat count of the block, longer after a MIP block
      - first row 7 cycles after the request, 9, 10 and 16 for MIP at 4x4, 8x8 and 16x16
    * - ``bly_mip_table``
-     - one copy of the 5,120-byte MIP table
+     - one copy of the 5,120-byte MIP table in byte order, for decide and reconstruct
      - one 64-byte row per cycle
+     - 1 cycle
+   * - ``bly_mip_search_table``
+     - one copy of the MIP table arranged by output, for search
+     - one 48-byte row per cycle
      - 1 cycle
    * - ``bly_fwd_xform``
      - 2-D forward transform, any kernel pair, 4 to 16 points
@@ -113,10 +117,111 @@ A MIP block reaches the output one cycle per table row later than the other mode
 after a MIP request waits that many cycles longer. Two MIP descriptors can be in flight, which a
 two-entry queue covers.
 
-``bly_mip_table`` holds one copy of the table in 80 rows of 64 bytes behind ``bly_sram_sp``. The
-macros have no write mask, so an APB word write reads its row and writes the merged row in the
-next cycle. Its checker asserts that a read never meets a write, which holds because software
-writes the table only while the encoder is idle.
+
+MIP table copies
+^^^^^^^^^^^^^^^^
+
+Search, decide and reconstruct each hold their own copy of the 5,120-byte table in one
+``bly_sram_sp``, with a read port of the shape that its reader uses in one cycle. All three copies
+take the same APB word writes, so they always hold the same table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - module
+     - instanced in
+     - one read
+     - array
+   * - search
+     - ``bly_mip_search_table``
+     - ``bly_search_stage``
+     - 48 bytes, one reduced sample of up to six matrices of one size
+     - 128 x 384 bits, 2 macros of 256 x 256
+   * - decide
+     - ``bly_mip_table``
+     - ``bly_decide_predict``
+     - 64 bytes of the table in byte order
+     - 80 x 512 bits, 2 macros of 256 x 256
+   * - reconstruct
+     - ``bly_mip_table``
+     - ``bly_recon_stage``
+     - 64 bytes of the table in byte order
+     - 80 x 512 bits, 2 macros of 256 x 256
+
+Row ``r`` of a byte-order copy holds table bytes ``64 r`` to ``64 r + 63``, so a 4x4 matrix is one
+read, an 8x8 matrix two and a 16x16 matrix eight. Decide's predictor reads one row per cycle through
+``bly_mip``, so the 6,144 weights of 63 MIP candidates take 96 reads. Reconstruct's 4x4 loop reads
+the matrix of a MIP block in one access at a fixed cycle of the block. The luma TU engine reads its
+8x8 and 16x16 matrices in the cycles that the loop leaves free, because the loop has priority on the
+port as it has on the CTU copy.
+
+The search copy is arranged by output. One read gives the eight or four weights of reduced sample
+``o`` for several matrices of one size, which the MIP lane applies to every block of that size in
+both transposes. With ``w[m][o][i]`` the weight of input ``i`` for output ``o`` of matrix ``m``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - size
+     - row of ``w[m][o][i]``
+     - byte lane
+   * - 0 to 63
+     - 16x16, matrices 0 to 5
+     - ``o``
+     - ``8 m + i``
+   * - 64 to 95
+     - 8x8, four matrices a row
+     - ``64 + 16 (m div 4) + o``
+     - ``8 (m mod 4) + i``, lanes 32 to 47 zero
+   * - 96 to 127
+     - 4x4, eight matrices a row
+     - ``96 + 16 (m div 8) + o``
+     - ``4 (m mod 8) + i``, lanes 32 to 47 zero
+
+The row and lane of every byte are bit fields of its table address, so the write path needs no
+divider. The padding costs no macro, because 128 rows of 384 bits take the same two macros as 80
+rows of 512 bits.
+
+At 48 weights per read the 16x16 matrices keep 96 of the lane's 128 multipliers busy (six
+matrices, two transposes, eight inputs). The lane finishes its 47,104 products in 368 cycles only
+if it overlaps the 16x16 reads with 4x4 work, which needs one read every 32 cycles. Run one size
+after the other, it takes 384 cycles and its last product moves from count 391 to count 407.
+
+Table writes
+""""""""""""
+
+The macros have no write mask, so a copy merges an APB word into its row by a read and a write. The
+read is made before the access completes and the merged row is written in the cycle the access
+completes, so no part of a write is left for the cycle after its answer. A write answered without an
+error in the cycle before a core reset warning therefore reaches every copy, and a refused write
+neither reads nor writes any copy. The registers drive four signals to all three copies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``ctrl_mip_wr_prepare``
+     - a MIP table write in any cycle of its transfer before the completing one, when it would be
+       accepted if it completed in the next cycle and the register domain is out of reset
+   * - ``ctrl_mip_wr_valid``
+     - the write completes without ``pslverr``
+   * - ``ctrl_mip_wr_addr``
+     - word address ``(paddr - 0x1000) / 4``, valid with either strobe
+   * - ``ctrl_mip_wr_data``
+     - ``pwdata``, valid with either strobe
+
+APB holds the address and data from the setup phase to the end of the access, so a copy reads the
+row in every prepare cycle and merges the word into the data of the last read. A write is accepted
+only if the cycle before its completion was not refused, so the last prepare always falls in the
+cycle before the write. The copies have no flop in the write path and nothing to reset.
+
+Prepare and write happen only while ``ENABLE`` is clear, no frame context entry is in use and the
+core is out of reset. An entry is released only after the last slot of its frame has ended, so no
+stage reads a copy in those cycles. Each copy's checker asserts that a stage read never meets a
+prepare or a write and that every write follows a prepare of the same word.
 
 Transforms
 ^^^^^^^^^^
@@ -345,7 +450,7 @@ substitutes sample by sample, not run by run.
 Known limits:
 
 - ``bly_mip`` reads 64 weights per cycle, so a 16x16 MIP block occupies the table for 8 cycles.
-  The search stage's plan of 48 weights per cycle is not supported.
+  It serves decide and reconstruct. The search copy's MIP lane is a separate engine.
 - The transforms are built for 16 lanes only.
 - The slack figures above come from netlists without buffering. They do not show whether the
   logic of every stage fits 2.083 ns, which needs a run with fanout repair (``make pnr``) or
