@@ -1,4 +1,4 @@
-// One copy of the MIP weight table, written by word over APB and read 64 bytes at a time.
+// One byte-order copy of the MIP weight table, written by word over APB and read 64 bytes at a time.
 module bly_mip_table
   import bly_pkg::*;
   import bly_xform_pkg::*;
@@ -7,7 +7,8 @@ module bly_mip_table
     input logic rst_n,
     input logic rst_warn,
 
-    // word writes while the encoder is idle
+    // APB word writes while the encoder is idle
+    input logic                  ctrl_mip_wr_prepare,
     input logic                  ctrl_mip_wr_valid,
     input logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
     input logic [          31:0] ctrl_mip_wr_data,
@@ -21,32 +22,23 @@ module bly_mip_table
   localparam int ROW_W = MIP_ROW_BYTES * MIP_WEIGHT_W;
   localparam int WORD_INDEX_W = $clog2(MIP_ROW_BYTES / 4);
 
+  // ADDRESS SPLIT
+  logic [MIP_ROW_ADDR_W-1:0] write_row;
+  logic [  WORD_INDEX_W-1:0] write_word;
+
+  assign write_row  = ctrl_mip_wr_addr[WORD_INDEX_W+:MIP_ROW_ADDR_W];
+  assign write_word = ctrl_mip_wr_addr[WORD_INDEX_W-1:0];
+
   // WRITE MERGE
-  // The macros have no write mask, so a word write reads its row first and writes the merged
-  // row in the next cycle. APB needs two cycles per transfer, so writes never overlap.
-  logic                      merge_pending;
-  logic [MIP_ROW_ADDR_W-1:0] merge_row;
-  logic [  WORD_INDEX_W-1:0] merge_word;
-  logic [              31:0] merge_data;
-  logic [         ROW_W-1:0] read_row;
-  logic [         ROW_W-1:0] merged_row;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) merge_pending <= 1'b0;
-    else merge_pending <= ctrl_mip_wr_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ctrl_mip_wr_valid) begin
-      merge_row  <= ctrl_mip_wr_addr[WORD_INDEX_W+:MIP_ROW_ADDR_W];
-      merge_word <= ctrl_mip_wr_addr[WORD_INDEX_W-1:0];
-      merge_data <= ctrl_mip_wr_data;
-    end
-  end
+  // The macros have no write mask. The row is read in the prepare cycles of the APB transfer and
+  // the merged row is written in the cycle the access completes, so an answered write never
+  // depends on a later cycle that a reset warning could block.
+  logic [ROW_W-1:0] read_row;
+  logic [ROW_W-1:0] merged_row;
 
   always_comb begin
     merged_row = read_row;
-    merged_row[int'(merge_word)*32+:32] = merge_data;
+    merged_row[int'(write_word)*32+:32] = ctrl_mip_wr_data;
   end
 
   // STORAGE
@@ -54,13 +46,9 @@ module bly_mip_table
   logic                      ram_write;
   logic [MIP_ROW_ADDR_W-1:0] ram_address;
 
-  always_comb begin
-    ram_enable = ctrl_mip_wr_valid || merge_pending || pred_table_read;
-    ram_write  = merge_pending;
-    if (merge_pending) ram_address = merge_row;
-    else if (ctrl_mip_wr_valid) ram_address = ctrl_mip_wr_addr[WORD_INDEX_W+:MIP_ROW_ADDR_W];
-    else ram_address = pred_table_row;
-  end
+  assign ram_enable  = ctrl_mip_wr_prepare || ctrl_mip_wr_valid || pred_table_read;
+  assign ram_write   = ctrl_mip_wr_valid;
+  assign ram_address = (ctrl_mip_wr_prepare || ctrl_mip_wr_valid) ? write_row : pred_table_row;
 
   bly_sram_sp #(
       .DEPTH(MIP_ROWS),

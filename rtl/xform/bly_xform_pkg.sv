@@ -13,6 +13,9 @@ package bly_xform_pkg;
   localparam int MIP_ROW_BYTES = 64;  // one table read
   localparam int MIP_ROWS = 80;
   localparam int MIP_ROW_ADDR_W = 7;
+  localparam int MIP_SEARCH_ROW_BYTES = 48;  // one read of the search copy
+  localparam int MIP_SEARCH_ROWS = 128;
+  localparam int MIP_SEARCH_ROW_ADDR_W = 7;
 
   // TU SIZE CODES
   localparam logic [1:0] SIZE_4 = 2'd0;

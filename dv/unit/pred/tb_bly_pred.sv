@@ -122,6 +122,7 @@ module tb_bly_pred;
     $fclose(fd);
   endtask
 
+  logic                  table_prepare;
   logic                  table_write;
   logic [MIP_ADDR_W-1:0] table_write_word;
   logic [          31:0] table_write_data;
@@ -130,6 +131,7 @@ module tb_bly_pred;
       .clk               (clk),
       .rst_n             (rst_n),
       .rst_warn          (1'b0),
+      .ctrl_mip_wr_prepare(table_prepare),
       .ctrl_mip_wr_valid (table_write),
       .ctrl_mip_wr_addr  (table_write_word),
       .ctrl_mip_wr_data  (table_write_data),
@@ -138,18 +140,23 @@ module tb_bly_pred;
       .table_pred_weights(table_weights)
   );
 
-  // Words go in every other cycle, as APB delivers them, with byte 4k in bits 7:0 of word k.
+  // Words go in every other cycle, as APB delivers them, with byte 4k in bits 7:0 of word k. The
+  // setup phase prepares the write and the access phase completes it.
   task automatic write_table();
     for (int word = 0; word < MIP_TABLE_BYTES / 4; word++) begin
       @(negedge clk);
-      table_write = 1'b1;
+      table_write = 1'b0;
+      table_prepare = 1'b1;
       table_write_word = MIP_ADDR_W'(word);
       table_write_data = {
         table_bytes[4*word+3], table_bytes[4*word+2], table_bytes[4*word+1], table_bytes[4*word]
       };
       @(negedge clk);
-      table_write = 1'b0;
+      table_prepare = 1'b0;
+      table_write = 1'b1;
     end
+    @(negedge clk);
+    table_write = 1'b0;
   endtask
 
   // MONITOR
@@ -223,6 +230,7 @@ module tb_bly_pred;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "missing +vectors=");
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
     load_vectors(path);
+    table_prepare = 1'b0;
     table_write = 1'b0;
     table_write_word = '0;
     table_write_data = '0;

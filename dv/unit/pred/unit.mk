@@ -1,10 +1,14 @@
-# Intra predictor with MIP at 16 and 64 samples per cycle against the Python reference.
+# Intra predictor with MIP at 16 and 64 samples per cycle against the Python reference, and the
+# MIP table copies against their layouts.
 PRED_UNIT_DIR := $(BUILD)/unit/pred
 PRED_UNIT_RTL := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/mem/bly_mem_pkg.sv \
                  $(wildcard rtl/mem/bly_sram*.sv) $(wildcard rtl/mem/model/*.sv) \
                  rtl/pred/bly_ref_gather.sv rtl/pred/bly_mip.sv rtl/pred/bly_pred.sv \
                  rtl/pred/bly_pred_checker.sv rtl/pred/bly_mip_table.sv \
-                 rtl/pred/bly_mip_table_checker.sv
+                 rtl/pred/bly_mip_search_table.sv rtl/pred/bly_mip_table_checker.sv
+mip_tables_flags = --binary --timing --assert -j $(JOBS) --top-module tb_bly_mip_tables \
+                   -Mdir $(PRED_UNIT_DIR)/obj_tables -o Vtb_bly_mip_tables -Wno-fatal \
+                   --x-assign unique --x-initial unique
 pred_unit_flags = --binary --timing --assert -j $(JOBS) --top-module tb_bly_pred \
                   -GSAMPLES_PER_CYCLE=$(1) -Mdir $(PRED_UNIT_DIR)/obj$(1) -o Vtb_bly_pred \
                   -Wno-fatal --x-assign unique --x-initial unique
@@ -25,3 +29,5 @@ unit-pred:
 	  +gap=40
 	$(PRED_UNIT_DIR)/obj64/Vtb_bly_pred +verilator+rand+reset+2 +vectors=$(PRED_UNIT_DIR)/modes.txt \
 	  +table=$(PRED_UNIT_DIR)/mip_table.txt +gap=30
+	$(VERILATOR) $(mip_tables_flags) $(PRED_UNIT_RTL) dv/unit/pred/tb_bly_mip_tables.sv
+	$(PRED_UNIT_DIR)/obj_tables/Vtb_bly_mip_tables +verilator+rand+reset+2 +verilator+seed+1
