@@ -185,6 +185,8 @@ pnr:
 
 images:
 	$(PYTHON) dv/tools/bly_gen_images.py --manifest dv/tests/cases/images.txt --out dv/tests/cases
+	$(PYTHON) dv/tools/bly_fit_mip.py --manifest dv/tests/cases/images.txt --images dv/tests/cases \
+	  --out dv/tests/cases/mip_weights.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -223,13 +223,26 @@ static int decode_into(encoding_t *encoding, const uint8_t *slice, size_t bytes,
 }
 
 /* MIP TABLE */
-/* Any table codes bit-exactly, so the testbench loads a seeded one into the encoder and the model. */
-void bly_tb_mip_table_init(int seed) {
-  uint32_t state = 0x2545f491u ^ (uint32_t)seed;
-  for (int i = 0; i < BLY_MODEL_MIP_TABLE_BYTES; i++) {
-    state = state * 1664525u + 1013904223u;
-    mip_table[i] = (uint8_t)(state >> 24);
+/* The weight file holds one hexadecimal word per line after its comment lines. It returns the
+   number of words read, which is short of the table if the file is. */
+int bly_tb_mip_table_load(const char *path) {
+  FILE *file = fopen(path, "r");
+  if (!file) return -1;
+  char line[256];
+  int words = 0;
+  while (fgets(line, sizeof(line), file) && words * 4 < BLY_MODEL_MIP_TABLE_BYTES) {
+    if (line[0] == '#' || line[0] == '\n') continue;
+    char *end;
+    unsigned long word = strtoul(line, &end, 16);
+    if (end == line || (*end != '\n' && *end != '\0')) {
+      fclose(file);
+      return -1;
+    }
+    for (int byte = 0; byte < 4; byte++) mip_table[words * 4 + byte] = (uint8_t)(word >> (8 * byte));
+    words++;
   }
+  fclose(file);
+  return words;
 }
 
 int bly_tb_mip_table_word(int index) {

@@ -156,7 +156,7 @@ package bly_tb_pkg;
     input int y,
     input int length
   );
-  import "DPI-C" function void bly_tb_mip_table_init(input int seed);
+  import "DPI-C" function int bly_tb_mip_table_load(input string path);
   import "DPI-C" function int bly_tb_mip_table_word(input int index);
 
   // ERRORS

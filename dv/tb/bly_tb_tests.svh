@@ -50,8 +50,12 @@ task automatic reset_both();
   next_frame_number = 0;
 endtask
 
+// The fitted test weights go to the encoder over APB and to the model and decoder directly.
 task automatic load_mip_table();
-  bly_tb_mip_table_init(seed);
+  string path = {cases, "/mip_weights.txt"};
+  int words = bly_tb_mip_table_load(path);
+  if (words != MIP_TABLE_WORDS_TB)
+    report_error($sformatf("%s gave %0d of %0d table words", path, words, MIP_TABLE_WORDS_TB));
   for (int i = 0; i < MIP_TABLE_WORDS_TB; i++)
     apb.write(REG_MIP_TABLE + 16'(4 * i), bly_tb_mip_table_word(i));
 endtask
