@@ -59,6 +59,7 @@ rtl/nbr/bly_line_store.sv
 rtl/pred/bly_mip.sv
 rtl/pred/bly_mip_search_table.sv
 rtl/pred/bly_mip_table.sv
+rtl/pred/bly_search_mip.sv
 rtl/pred/bly_pred.sv
 rtl/pred/bly_ref_gather.sv
 rtl/quant/bly_dequant.sv
