@@ -156,11 +156,10 @@ Buffers
      - flops, double-buffered records under 1,000 bits
      - decide, the context store
      - reconstruct, decide
-   * - MIP table copies
-     - one per stage: 80 rows of 64 bytes in byte order (decide, reconstruct) or 128 rows of 48
-       bytes by output (search), two macros each
+   * - MIP table copies in search, decide and reconstruct
+     - 80 rows of 64 bytes in the byte order of the table, two macros each
      - the registers, one word per APB write while the encoder is idle
-     - the stage's MIP reader, one row per cycle
+     - the stage's MIP readers, one row per cycle
    * - slice buffer, row buffer, line store
      - as before, in macros
      - 
@@ -227,8 +226,8 @@ Units
    * - 2 neighbor store
      - ``bly_line_store``
    * - 3 predictor, 4 MIP engine
-     - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, ``bly_mip_search_table``, instanced
-       inside the stages
+     - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, ``bly_search_mip``, instanced inside
+       the stages
    * - 5 rough search
      - ``bly_search_stage``
    * - 6 transforms, 7 quantizer, 8 RD decision
@@ -389,7 +388,8 @@ counts of the named stage.
      - registers
      - MIP table copies in search, decide and reconstruct
      - 32-bit words
-     - row read before a MIP table write, and the write in the cycle its access completes
+     - from flops: row read in the first access cycle of a MIP table write, and the write in the
+       second, in which the access completes
    * - ``core_ctrl_busy``
      - sequencer
      - registers

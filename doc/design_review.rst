@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 requirements and the plan. They worked concrete cases through it and reported faults they could
 show. A second reading of the plan against the requirements added cases D1 to D5. The move of
 the CTU-sized arrays into RAM was read the same way, against the requirements and the
-microarchitecture only, before its RTL was written, and gave cases S1 to S14. Each finding
+microarchitecture only, before its RTL was written, and gave cases S1 to S14. The MIP table copies
+and their write path were read the same way and gave cases W1 to W9. Each finding
 below was fixed in the plan or the specification. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -39,7 +40,8 @@ covers it, or says that it does not exist yet.
        reconstruction drifts.
      - high
      - Reconstruct has its own MIP instance and table copy inside the 20-cycle 4x4 loop.
-     - not yet: MIP is not built
+     - not yet: the copy is instanced and loaded (mip_refused, mip_sof, mip_preset), but the loop
+       does not read it
    * - A4
      - Rate terms for a row's first CTU came from whatever state reconstruct held, so they depended
        on input timing and the model could not follow.
@@ -71,13 +73,14 @@ covers it, or says that it does not exist yet.
    * - A8
      - Search's MIP work of 47,104 MACs at 105 per cycle needs 449 cycles.
      - high
-     - MIP in search runs at 128 MACs per cycle fed 48 weights per cycle.
-     - not yet: MIP is not built
+     - MIP in search runs at 128 MACs per cycle, fed first 48 weights per cycle and after W1 one
+       64-byte row held for up to 16 cycles.
+     - unit-pred runs the search MIP lane alone. It is not yet instanced in search.
    * - A9
      - Decide's 63 MIP candidates need 6,144 weight reads, 512 cycles at 12 per cycle.
      - high
      - Decide's table copy reads 64 weights per cycle.
-     - not yet: MIP is not built
+     - unit-pred runs ``bly_mip`` on a ``bly_mip_table``. Decide has its copy but predicts DC only.
    * - A10
      - A start of frame between two APB writes runs the frame at the new width with the old offset.
      - medium
@@ -251,3 +254,76 @@ covers it, or says that it does not exist yet.
      - Stated in the microarchitecture. The read multiplexers are one bank deep instead of a whole CTU
        wide.
      - not measured on the whole design, because make synth has not completed
+   * - W1
+     - A search copy arranged by output (48 weights a read, one output of several matrices) ends
+       256 4x4 predictions together, so about 49 kbit of reduced samples must wait for the
+       Hadamard unit, and at 16x16 only 96 of the 128 multipliers work.
+     - high
+     - Search has a byte-order copy like decide and reconstruct. One 64-byte row held for up to 16
+       cycles keeps all 128 multipliers busy at every size in 368 cycles with 80 reads, and every
+       read group ends at most 32 predictions (512 samples). This replaces the 48 weights a cycle
+       of A8.
+     - unit-pred, the search MIP lane against its Python reference, every reduced sample of six
+       passes exactly once
+   * - W2
+     - The search MIP schedule was open. One size after the other it ends at 407, and with 16x16
+       last the twelve 16x16 predictions are upsampled and measured after the lists are final.
+     - high
+     - The lane reads 16x16 at counts 24 to 71, 8x8 at 72 to 135 and 4x4 from 136 to 391.
+     - unit-pred checks the order, the 368 reads and the latency of the lane. The search checker
+       does not yet assert it, because the lane is not instanced in search.
+   * - W3
+     - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
+       16x16 predictions end at 95 and the trellis runs pass the cost deadline.
+     - high
+     - Stated in the decide schedule. The schedule must be restated, or ``bly_mip`` must read the
+       next block's rows while the current one streams, before decide predicts MIP.
+     - not yet: decide predicts DC only
+   * - W4
+     - The write path ran from the APB pins through decode to six macros in three stages in one
+       cycle, with no timing budget.
+     - medium
+     - Every MIP window write has one wait state, and prepare, address, data and write leave flops
+       of the registers. The write still lands in the cycle the access completes.
+     - unit-ctrl (wait state, refusal in either decode cycle), unit-pred (copies), the top-level
+       tests mip_refused, mip_sof and mip_preset
+   * - W5
+     - The access rules of the window looked incomplete: partial strobes, reads and addresses
+       outside the table.
+     - low
+     - None needed. The Interface specification refuses a write without all strobes, refuses every
+       read of the window with ``pslverr`` and treats addresses past the window as unmapped. The
+       copies only see accepted words.
+     - unit-ctrl, registers and registers_full
+   * - W6
+     - With ``ENABLE`` cleared and the ISP stopped in mid-frame, it was not stated whether the frame
+       closes, so software might wait forever for the table window.
+     - medium
+     - The Interface specification states that a refused start of frame still closes a short frame
+       and that the acceptance condition is ``CTRL.ENABLE``, ``STATUS.BUSY`` and
+       ``STATUS.CORE_RESET`` all clear.
+     - mip_refused (write refused while busy after ``ENABLE`` is cleared, accepted after release),
+       registers_full (writes in and just after a core reset)
+   * - W7
+     - A partial load leaves the three copies with different contents for words never written, and
+       the padding lanes of the by-output search rows were never written.
+     - low
+     - Software must load all 1,280 words before it sets ``MIP_EN`` (Interface specification). The
+       padding is gone with W1.
+     - every top-level test loads the whole table before its first frame
+   * - W8
+     - Reconstruct shares one copy between the 4x4 loop and the luma TU engine by priority, but
+       ``bly_pred`` cannot wait for the table, and the chroma case was not stated.
+     - low
+     - The two readers never work in the same quadrant window, so they never meet, and the copy's
+       checker asserts that no stage read meets a write. Chroma DM of a MIP CU is planar, so chroma
+       never reads the table.
+     - not yet: reconstruct does not read its copy
+   * - W9
+     - The search address map depended on a size order that the microarchitecture did not give,
+       and the memory table lacked the new macros.
+     - low
+     - The copies follow the byte order of the Decoding process, which is stated, and the memory
+       table lists the six macros.
+     - unit-pred, every row of each copy against a plain array after random-order loads
+

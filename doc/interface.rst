@@ -370,13 +370,17 @@ Release of an entry raises ``IRQ_STATUS.FRAME_DONE`` and counts in ``CNT_FRAME_D
 released in the cycle of a start of frame is not yet free for that start of frame.
 
 Clearing ``CTRL.ENABLE`` refuses further starts of frame without numbering or counting them. The
-frame in progress is finished with the configuration it latched.
+frame in progress is finished with the configuration it latched. A start of frame refused this way
+still closes a frame that was left short, as in Errors, so its entry is released and
+``STATUS.BUSY`` falls. A frame that stops short with no later start of frame stays open until a
+core reset.
 
 Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. The slave has no wait states outside
-reset, so ``pready`` is high in the access phase. A write changes only the bytes whose ``pstrb`` bit is
+reset, except one on every write to the MIP table window, so ``pready`` is otherwise high in the
+access phase. A write changes only the bytes whose ``pstrb`` bit is
 set. Reserved bits read as zero and ignore writes. The following accesses complete with ``pslverr``
 high and change nothing: an address that is not in the map, an address with bits 1:0 not zero, a
 write to a read-only register, a read of the MIP table window and a refused MIP table write. A read
@@ -570,9 +574,13 @@ MIP table window
 
 Word ``a`` of the window (byte address ``0x1000 + 4a``) holds table bytes ``4a`` to ``4a + 3``, byte
 ``4a`` in bits 7:0. The table layout is that of the Decoding process. A write must have ``pstrb`` =
-4'hF. It is refused while ``CTRL.ENABLE`` is set, ``STATUS.BUSY`` is set or ``STATUS.CORE_RESET`` is
-set, or when ``pstrb`` is not 4'hF. The window cannot be read. The table keeps its contents through
-both resets.
+4'hF. Every write to the window has one wait state, so its access phase lasts two cycles whether it
+is accepted or refused. It is refused if ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set in its setup
+cycle or in the first cycle of its access phase, if ``STATUS.CORE_RESET`` is set in either cycle of
+its access phase, or when ``pstrb`` is not 4'hF. Software can therefore poll ``CTRL.ENABLE``,
+``STATUS.BUSY`` and ``STATUS.CORE_RESET`` to know that a load will be taken. The window cannot be
+read. The table keeps its contents through both resets. It has no reset value, so software must
+write all 1,280 words before it sets ``MIP_EN``.
 
 Resets
 ------

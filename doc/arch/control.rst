@@ -53,9 +53,11 @@ register reset wait one extra cycle, so its read data is never captured while th
 in reset. The decode error is captured with the read data, and ``pslverr`` also rises when a MIP
 table access meets the core reset.
 
-A MIP table write that would be accepted raises ``ctrl_mip_wr_prepare`` in every cycle of its
-transfer before the completing one, and the write itself leaves in the completing cycle. The copies
-read the row on the first and write the merged row on the second (see MIP table copies).
+A write to the MIP table window has one wait state. Two flops follow it through its access phase:
+the first raises ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, the second raises
+``ctrl_mip_wr_valid`` and ``pready`` together. ``pready`` is high for a MIP window write only in
+the second access cycle, so an access held by the register reset starts the two flops again after
+release (see MIP table copies).
 
 Shadow writes merge by byte lane. A commit copies the whole shadow bank into the pending bank
 and loads a settle counter with ``COMMIT_SETTLE - 1``. A ``bly_cfg_check`` instance checks the

@@ -246,6 +246,10 @@ The register files are used with both clocks tied to ``clk`` and the write mask 
      - 16 banks of 96 x 12, and 96 x 24 for the left columns
      - flops
      - flops
+   * - MIP table copy in search, decide and reconstruct, each
+     - 80 x 512
+     - 2 x fakeram7_256x256
+     - 2 x fakeram7_256x256
 
 The row buffer address strides are powers of two (256 words per line at 3840, 128 at 1280), so a
 frame wider than ``MAX_WIDTH`` would overwrite other lines. The configuration check must refuse

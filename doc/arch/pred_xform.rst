@@ -23,13 +23,13 @@ beats of two rows and a 16x16 block sixteen beats of one row.
      - one block per beat count of the block, longer after a MIP block
      - first row 7 cycles after the request, 9, 10 and 16 for MIP at 4x4, 8x8 and 16x16
    * - ``bly_mip_table``
-     - one copy of the 5,120-byte MIP table in byte order, for decide and reconstruct
+     - one copy of the 5,120-byte MIP table
      - one 64-byte row per cycle
      - 1 cycle
-   * - ``bly_mip_search_table``
-     - one copy of the MIP table arranged by output, for search
-     - one 48-byte row per cycle
-     - 1 cycle
+   * - ``bly_search_mip``
+     - reduced blocks of every MIP matrix for the 21 blocks of a CTU, 128 multipliers
+     - one pass after the 21 boundaries
+     - 5 cycles after each read, 368 reads in a pass
    * - ``bly_fwd_xform``
      - 2-D forward transform, any kernel pair, 4 to 16 points
      - one beat per cycle, subject to ``fwd_stage_ready``
@@ -121,102 +121,108 @@ two-entry queue covers.
 MIP table copies
 ^^^^^^^^^^^^^^^^
 
-Search, decide and reconstruct each hold their own copy of the 5,120-byte table in one
-``bly_sram_sp``, with a read port of the shape that its reader uses in one cycle. All three copies
-take the same APB word writes, so they always hold the same table.
+Search, decide and reconstruct each hold their own copy of the 5,120-byte table, a ``bly_mip_table``
+of 80 rows of 64 bytes in one ``bly_sram_sp`` (two fakeram7_256x256 macros). Row ``r`` holds table
+bytes ``64 r`` to ``64 r + 63`` in the order of the Decoding process (4x4 matrices from byte 0,
+8x8 from 1,024, 16x16 from 2,048), so a 4x4 matrix is one read, an 8x8 matrix two and a 16x16
+matrix eight. All three copies take the same APB word writes. Software must load the whole table
+before it enables MIP, because the copies have no reset value and a word that was never written
+may differ between them.
 
 .. list-table::
    :header-rows: 1
 
    * - copy
-     - module
      - instanced in
-     - one read
-     - array
+     - reader
+     - reads per CTU
    * - search
-     - ``bly_mip_search_table``
      - ``bly_search_stage``
-     - 48 bytes, one reduced sample of up to six matrices of one size
-     - 128 x 384 bits, 2 macros of 256 x 256
+     - the MIP lane (``bly_search_mip``), one row held for up to 16 cycles
+     - 80
    * - decide
-     - ``bly_mip_table``
      - ``bly_decide_predict``
-     - 64 bytes of the table in byte order
-     - 80 x 512 bits, 2 macros of 256 x 256
+     - ``bly_mip`` inside decide's predictor, one row a cycle
+     - at most 96
    * - reconstruct
-     - ``bly_mip_table``
      - ``bly_recon_stage``
-     - 64 bytes of the table in byte order
-     - 80 x 512 bits, 2 macros of 256 x 256
+     - the 4x4 loop and the luma TU engine
+     - at most 16 + 64
 
-Row ``r`` of a byte-order copy holds table bytes ``64 r`` to ``64 r + 63``, so a 4x4 matrix is one
-read, an 8x8 matrix two and a 16x16 matrix eight. Decide's predictor reads one row per cycle through
-``bly_mip``, so the 6,144 weights of 63 MIP candidates take 96 reads. Reconstruct's 4x4 loop reads
-the matrix of a MIP block in one access at a fixed cycle of the block. The luma TU engine reads its
-8x8 and 16x16 matrices in the cycles that the loop leaves free, because the loop has priority on the
-port as it has on the CTU copy.
+Reconstruct has two readers on one port. The 4x4 loop and the luma TU engine never work in the same
+quadrant window, so their reads never meet, and the copy's checker asserts one reader per cycle.
+Chroma never reads the table, because the Bitstream specification resolves DM of a MIP CU to a
+regular mode.
 
-The search copy is arranged by output. One read gives the eight or four weights of reduced sample
-``o`` for several matrices of one size, which the MIP lane applies to every block of that size in
-both transposes. With ``w[m][o][i]`` the weight of input ``i`` for output ``o`` of matrix ``m``:
+Search MIP lane
+"""""""""""""""
+
+``bly_search_mip`` computes the reduced block of every matrix in both transposes for all 21 blocks
+of a CTU with 128 multipliers, grouped in 16 units of eight (two halves of four at 4x4). Search
+loads the averaged boundary of each block before the pass, and the lane forms both input vectors.
+The pass reads the byte-order copy in this order:
 
 .. list-table::
    :header-rows: 1
 
-   * - rows
-     - size
-     - row of ``w[m][o][i]``
-     - byte lane
-   * - 0 to 63
-     - 16x16, matrices 0 to 5
-     - ``o``
-     - ``8 m + i``
-   * - 64 to 95
-     - 8x8, four matrices a row
-     - ``64 + 16 (m div 4) + o``
-     - ``8 (m mod 4) + i``, lanes 32 to 47 zero
-   * - 96 to 127
-     - 4x4, eight matrices a row
-     - ``96 + 16 (m div 8) + o``
-     - ``4 (m mod 8) + i``, lanes 32 to 47 zero
+   * - size
+     - one row
+     - cycles per row
+     - units at work
+     - cycles
+   * - 16x16
+     - eight outputs of one matrix
+     - 1
+     - unit ``k``: output ``k / 2``, transpose ``k mod 2``
+     - 48
+   * - 8x8
+     - eight outputs of one matrix
+     - 4
+     - two outputs a cycle, unit ``k``: block ``(k mod 8) / 2``, transpose ``k mod 2``
+     - 64
+   * - 4x4
+     - all 16 outputs of one matrix
+     - 16
+     - one output a cycle, half ``h`` of unit ``k``: block ``k``, transpose ``h``
+     - 256
 
-The row and lane of every byte are bit fields of its table address, so the write path needs no
-divider. The padding costs no macro, because 128 rows of 384 bits take the same two macros as 80
-rows of 512 bits.
-
-At 48 weights per read the 16x16 matrices keep 96 of the lane's 128 multipliers busy (six
-matrices, two transposes, eight inputs). The lane finishes its 47,104 products in 368 cycles only
-if it overlaps the 16x16 reads with 4x4 work, which needs one read every 32 cycles. Run one size
-after the other, it takes 384 cycles and its last product moves from count 391 to count 407.
+The 368 cycles keep all 128 multipliers busy (47,104 products). A row is read in the cycle before
+its first use and held in a register, so the copy sees 80 reads. The 16x16 matrices go first, so
+that their predictions, which are the most samples to upsample and measure, are not the last to
+finish. Every read group ends whole predictions: two every 8 cycles at 16x16, eight every 8 cycles
+at 8x8 and 32 every 16 cycles at 4x4, which is 512 samples after upsampling each time, or 64
+samples a cycle for the lane's Hadamard unit. The pipeline has five register stages after the read
+(row select, products, half sums, sums with the rounding offset, and the clipped sample), so the
+last reduced sample of a pass leaves 373 cycles after the start.
 
 Table writes
 """"""""""""
 
-The macros have no write mask, so a copy merges an APB word into its row by a read and a write. The
-read is made before the access completes and the merged row is written in the cycle the access
-completes, so no part of a write is left for the cycle after its answer. A write answered without an
-error in the cycle before a core reset warning therefore reaches every copy, and a refused write
-neither reads nor writes any copy. The registers drive four signals to all three copies:
+The macros have no write mask, so a copy merges an APB word into its row by a read and a write.
+The registers give every MIP table write one wait state and drive the copies from flops:
 
 .. list-table::
    :header-rows: 1
 
-   * - signal
-     - meaning
-   * - ``ctrl_mip_wr_prepare``
-     - a MIP table write in any cycle of its transfer before the completing one, when it would be
-       accepted if it completed in the next cycle and the register domain is out of reset
-   * - ``ctrl_mip_wr_valid``
-     - the write completes without ``pslverr``
-   * - ``ctrl_mip_wr_addr``
-     - word address ``(paddr - 0x1000) / 4``, valid with either strobe
-   * - ``ctrl_mip_wr_data``
-     - ``pwdata``, valid with either strobe
+   * - cycle
+     - registers
+     - copies
+   * - setup
+     - decode, with the refusal rules of the Interface specification
+     - idle
+   * - first access cycle
+     - ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, decode again
+     - read the row
+   * - second access cycle, ``pready`` high
+     - ``ctrl_mip_wr_valid`` if neither cycle was refused, ``pslverr`` otherwise
+     - write the merged row
 
-APB holds the address and data from the setup phase to the end of the access, so a copy reads the
-row in every prepare cycle and merges the word into the data of the last read. A write is accepted
-only if the cycle before its completion was not refused, so the last prepare always falls in the
-cycle before the write. The copies have no flop in the write path and nothing to reset.
+``ctrl_mip_wr_addr`` (word address) and ``ctrl_mip_wr_data`` are registered in the setup cycle.
+A write is accepted only if its row was read in the cycle before, so a frame context entry
+released between the two decodes cannot let a write through without its read. The write lands in
+the cycle the access completes, so a write answered without an error in the cycle before a core
+reset warning still reaches every copy, and a refused write writes no copy. An access held by the
+register reset starts the sequence again after release.
 
 Prepare and write happen only while ``ENABLE`` is clear, no frame context entry is in use and the
 core is out of reset. An entry is released only after the last slot of its frame has ended, so no
@@ -450,7 +456,7 @@ substitutes sample by sample, not run by run.
 Known limits:
 
 - ``bly_mip`` reads 64 weights per cycle, so a 16x16 MIP block occupies the table for 8 cycles.
-  It serves decide and reconstruct. The search copy's MIP lane is a separate engine.
+  It serves decide and reconstruct. Search has its own lane, ``bly_search_mip``.
 - The transforms are built for 16 lanes only.
 - The slack figures above come from netlists without buffering. They do not show whether the
   logic of every stage fits 2.083 ns, which needs a run with fanout repair (``make pnr``) or

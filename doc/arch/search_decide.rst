@@ -111,7 +111,8 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      - complexity from the original samples
    * - 24 to 155
      - step 1 (planar, DC, nine coarse angles) at 4x4, then 8x8, then 16x16
-     - MIP modes at 4x4, then 8x8, then 16x16
+     - MIP reads of the 16x16 matrices at 24 to 71, the 8x8 matrices at 72 to 135, then the 4x4
+       matrices from 136
      -
    * - 156 to 179
      - step 2 (two angles) at each level
@@ -127,7 +128,11 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      -
    * - 391
      -
-     - last MIP product (47,104 MACs from count 24)
+     - last MIP table read (368 reads of the lane, 47,104 MACs from count 24)
+     -
+   * - 396
+     -
+     - last reduced sample, the Hadamard cost of the last 32 4x4 predictions by 410
      -
    * - 420
      - every candidate list final
@@ -176,6 +181,13 @@ trellis runs. The table is the worst case, with MIP, MTS and dependent quantizat
      - partition and chroma choice
    * - 447
      - decision to the decision buffer
+
+The table does not yet count the MIP table reads of decide's predictor. ``bly_pred`` holds the
+request after a MIP block for one cycle per table row, so a CTU whose 63 luma candidates are all
+MIP adds 96 cycles. The three 16x16 predictions then end at 95 and the others near 287, which moves
+the 16x16 trellis runs past the cost deadline of 360. Either the schedule is restated or
+``bly_mip`` reads the rows of the next block while the current one streams out, before decide
+predicts MIP.
 
 The current RTL implements the DC, DCT-II and scalar subset that the Encoder algorithm lists.
 Both stages request the 21 DC predictions from count 24 in the work order 20, 16 to 19, 0 to 15.
