@@ -57,7 +57,6 @@ rtl/mem/model/fakeregfile_32x46.sv
 rtl/mem/model/fakeregfile_64x64.sv
 rtl/nbr/bly_line_store.sv
 rtl/pred/bly_mip.sv
-rtl/pred/bly_mip_search_table.sv
 rtl/pred/bly_mip_table.sv
 rtl/pred/bly_search_mip.sv
 rtl/pred/bly_pred.sv

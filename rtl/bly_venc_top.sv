@@ -90,6 +90,7 @@ module bly_venc_top
   logic                                 ctrl_input_sof_grant;
   logic                                 ctrl_input_sof_ctx;
 
+  logic                                 ctrl_mip_wr_prepare;
   logic                                 ctrl_mip_wr_valid;
   logic           [     MIP_ADDR_W-1:0] ctrl_mip_wr_addr;
   logic           [     APB_DATA_W-1:0] ctrl_mip_wr_data;
@@ -130,6 +131,7 @@ module bly_venc_top
       .sched_reg_payload_bytes(sched_reg_payload_bytes),
       .sched_reg_budget_bytes (sched_reg_budget_bytes),
       .sched_reg_row          (sched_reg_row),
+      .ctrl_mip_wr_prepare    (ctrl_mip_wr_prepare),
       .ctrl_mip_wr_valid      (ctrl_mip_wr_valid),
       .ctrl_mip_wr_addr       (ctrl_mip_wr_addr),
       .ctrl_mip_wr_data       (ctrl_mip_wr_data),
@@ -373,6 +375,10 @@ module bly_venc_top
       .nbr_search_above          (nbr_search_above),
       .fetch_search_row_valid    (fetch_stage_row_valid),
       .fetch_search_row          (fetch_stage_row),
+      .ctrl_mip_wr_prepare       (ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid         (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr          (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data          (ctrl_mip_wr_data),
       .search_decide_cand_valid  (search_decide_cand_valid),
       .search_decide_cand_block  (search_decide_cand_block),
       .search_decide_cand_list   (search_decide_cand_list),
@@ -391,6 +397,10 @@ module bly_venc_top
       .ec_decide_ctx_states     (ec_decide_ctx_states),
       .fetch_decide_row_valid   (fetch_stage_row_valid),
       .fetch_decide_row         (fetch_stage_row),
+      .ctrl_mip_wr_prepare      (ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid        (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr         (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data         (ctrl_mip_wr_data),
       .search_decide_cand_valid (search_decide_cand_valid),
       .search_decide_cand_block (search_decide_cand_block),
       .search_decide_cand_list  (search_decide_cand_list),
@@ -416,6 +426,10 @@ module bly_venc_top
       .fetch_recon_row        (fetch_stage_row),
       .nbr_recon_above        (nbr_recon_above),
       .decide_recon_decision  (decide_recon_decision),
+      .ctrl_mip_wr_prepare    (ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid      (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr       (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data       (ctrl_mip_wr_data),
       .ec_recon_commit_valid  (ec_recon_commit_valid),
       .ec_recon_commit        (ec_recon_commit),
       .recon_ec_level_valid   (recon_ec_level_valid),
@@ -525,14 +539,10 @@ module bly_venc_top
 
   assign unit_ctrl_events = input_ctrl_events | ec_ctrl_events | control_ctrl_events;
 
-  // UNUSED UNTIL MIP
-  // The MIP table copies join the stages with the MIP engine, so the write port and the busy flag
-  // have no load yet.
+  // UNUSED
+  // The busy flag has no load yet.
   logic unused_top;
   assign unused_top = ^{
-          ctrl_mip_wr_valid,
-          ctrl_mip_wr_addr,
-          ctrl_mip_wr_data,
           core_ctrl_busy,
           apb_rst_warn,
           apb_rst_gate_next

@@ -182,6 +182,7 @@ module bly_formal_tb;
   bly_cfg_bank_t                      reg_bank;
   logic                               reg_bank_valid;
   logic          [FRAME_NUMBER_W-1:0] reg_frame_number;
+  logic                               ctrl_mip_wr_prepare;
   logic                               ctrl_mip_wr_valid;
   logic          [    MIP_ADDR_W-1:0] ctrl_mip_wr_addr;
   logic          [    APB_DATA_W-1:0] ctrl_mip_wr_data;
@@ -226,6 +227,7 @@ module bly_formal_tb;
       .sched_reg_payload_bytes(sched_reg_payload_bytes),
       .sched_reg_budget_bytes (sched_reg_budget_bytes),
       .sched_reg_row          (sched_reg_row),
+      .ctrl_mip_wr_prepare    (ctrl_mip_wr_prepare),
       .ctrl_mip_wr_valid      (ctrl_mip_wr_valid),
       .ctrl_mip_wr_addr       (ctrl_mip_wr_addr),
       .ctrl_mip_wr_data       (ctrl_mip_wr_data),

@@ -58,6 +58,7 @@ module bly_reg_file_formal
   bly_cfg_bank_t                      reg_ctx_bank;
   logic                               reg_ctx_bank_valid;
   logic          [FRAME_NUMBER_W-1:0] reg_ctx_frame_number;
+  logic                               ctrl_mip_wr_prepare;
   logic                               ctrl_mip_wr_valid;
   logic          [    MIP_ADDR_W-1:0] ctrl_mip_wr_addr;
   logic          [    APB_DATA_W-1:0] ctrl_mip_wr_data;
@@ -93,6 +94,7 @@ module bly_reg_file_formal
       .sched_reg_payload_bytes(sched_reg_payload_bytes),
       .sched_reg_budget_bytes (sched_reg_budget_bytes),
       .sched_reg_row          (sched_reg_row),
+      .ctrl_mip_wr_prepare    (ctrl_mip_wr_prepare),
       .ctrl_mip_wr_valid      (ctrl_mip_wr_valid),
       .ctrl_mip_wr_addr       (ctrl_mip_wr_addr),
       .ctrl_mip_wr_data       (ctrl_mip_wr_data),
@@ -142,6 +144,7 @@ module bly_reg_file_formal
   logic refused;
   logic expect_error;
   logic expect_error_q;
+  logic expect_error_prev_q;
   logic model_enable_q;
   logic model_enable_prev_q;
   logic access_done;
@@ -160,8 +163,10 @@ module bly_reg_file_formal
     if (!apb_rst_n) begin
       model_enable_q <= 1'b0;
       expect_error_q <= 1'b0;
+      expect_error_prev_q <= 1'b0;
     end else begin
       if (psel) expect_error_q <= expect_error;
+      if (psel) expect_error_prev_q <= expect_error_q;
       if (access_done && pwrite && !pslverr && (paddr == 16'h0004) && pstrb[0]) begin
         model_enable_q <= pwdata[0];
       end
@@ -174,9 +179,11 @@ module bly_reg_file_formal
   always_comb begin
     if (apb_rst_n) begin
       assert (!pready || apb_rst_gate);
-      assert (!(psel && penable && apb_rst_gate && gate_q) || pready);
+      assert (!(psel && penable && apb_rst_gate && gate_q && !(pwrite && mip)) || pready);
+      assert (!(psel && penable && pwrite && mip && psel_q && !penable_q) || !pready);
       assert (!(access_done && pslverr && !pwrite) || (prdata == '0));
-      assert (!access_done || (pslverr == (expect_error_q || (mip && !core_rst_gate))));
+      assert (!access_done || (pslverr == (expect_error_q || (mip && !core_rst_gate)
+          || (pwrite && mip && expect_error_prev_q))));
       assert (ctrl_core_enable == (model_enable_q && apb_rst_gate));
       assert (ctrl_mip_wr_valid == (access_done && pwrite && mip && !pslverr));
       assert (!(access_done && !pwrite && (paddr == 16'h0000)) || (prdata == ID_VALUE));

@@ -38,6 +38,7 @@ module bly_reg_file_sva
   logic refused;
   logic expect_error;
   logic expect_error_q;
+  logic expect_error_prev_q;  // decode of the cycle before, the setup of a MIP window write
   logic model_enable_q;
   logic access_done;
 
@@ -55,8 +56,10 @@ module bly_reg_file_sva
     if (!apb_rst_n) begin
       model_enable_q <= 1'b0;
       expect_error_q <= 1'b0;
+      expect_error_prev_q <= 1'b0;
     end else begin
       if (psel) expect_error_q <= expect_error;
+      if (psel) expect_error_prev_q <= expect_error_q;
       if (access_done && pwrite && !pslverr && (paddr == 16'h0004) && pstrb[0]) begin
         model_enable_q <= pwdata[0];
       end
@@ -71,8 +74,14 @@ module bly_reg_file_sva
   a_no_wait_state :
   assert property (@(posedge clk) disable iff (!checking) psel && penable && apb_rst_gate && $past(
       apb_rst_gate
-  ) |-> pready)
+  ) && !(pwrite && mip) |-> pready)
   else $error("wait state outside reset");
+
+  a_mip_wait_state :
+  assert property (@(posedge clk) disable iff (!checking)
+      psel && !penable && pwrite && mip && apb_rst_gate && $past(apb_rst_gate)
+      |=> !pready ##1 (pready || !apb_rst_gate))
+  else $error("MIP table write without exactly one wait state");
 
   a_error_reads_zero :
   assert property (@(posedge clk) disable iff (!checking)
@@ -81,7 +90,8 @@ module bly_reg_file_sva
 
   a_error :
   assert property (@(posedge clk) disable iff (!checking)
-      access_done |-> pslverr == (expect_error_q || (mip && !core_rst_gate)))
+      access_done |-> pslverr == (expect_error_q || (mip && !core_rst_gate)
+      || (pwrite && mip && expect_error_prev_q)))
   else $error("pslverr differs from the register map");
 
   // REGISTERS

@@ -29,20 +29,25 @@ function automatic void readable_registers(ref logic [15:0] addresses[$]);
 endfunction
 
 // An access whose access phase is placed on a given edge. The caller must be at a falling edge
-// before that edge, and the slave must not insert a wait state.
+// before that edge. A write to the MIP table window completes one edge later, because it has one
+// wait state, and no other access may wait.
 task automatic apb_at(longint unsigned edge_cycle, bit write, logic [15:0] address,
                       logic [31:0] data, output logic [31:0] read_data, output bit slave_error,
                       input logic [3:0] strobe = 4'hF);
+  longint unsigned expected_edge;
+  expected_edge = edge_cycle;
+  if (write && address >= REG_MIP_TABLE && address < REG_MIP_TABLE + 16'(4 * MIP_TABLE_WORDS_TB))
+    expected_edge++;
   if (cycle + 1 > edge_cycle)
     report_error($sformatf("APB access for edge %0d placed at cycle %0d", edge_cycle, cycle));
   while (cycle + 1 < edge_cycle) @(negedge clk);
   apb.access(write, address, data, strobe, read_data, slave_error);
-  if (apb.completed_at != edge_cycle)
+  if (apb.completed_at != expected_edge)
     report_error($sformatf(
                  "APB access to 0x%04h completed at edge %0d, expected %0d",
                  address,
                  apb.completed_at,
-                 edge_cycle
+                 expected_edge
                  ));
 endtask
 

@@ -36,6 +36,7 @@ module bly_reg_file
     input logic        [PAYLOAD_BYTES_W-1:0] sched_reg_budget_bytes,
     input logic        [      CTU_ROW_W-1:0] sched_reg_row,
 
+    output logic                  ctrl_mip_wr_prepare,
     output logic                  ctrl_mip_wr_valid,
     output logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
     output logic [APB_DATA_W-1:0] ctrl_mip_wr_data,
@@ -64,6 +65,7 @@ module bly_reg_file
   logic       hit_read_only;
   logic       hit_register;
   logic       mip_refused;
+  logic       mip_unprepared;
   logic       decode_error;
   logic [4:0] counter_index;
 
@@ -89,8 +91,17 @@ module bly_reg_file
   logic [APB_DATA_W-1:0] read_data;
   logic                  access_done;
   logic                  write_done;
+  logic                  mip_write_access;
+  logic                  mip_start;
+  logic                  mip_read_q;
+  logic                  mip_first_q;
+  logic                  mip_second_q;
+  logic                  mip_write_q;
 
+  // A window write whose row was not read in the cycle before is refused as well, so a refusal
+  // that ends between the two decodes cannot let a write through without its merge data.
   assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || !core_rst_gate_next || (pstrb != '1);
+  assign mip_unprepared = pwrite && hit_mip && !mip_read_q;
   assign decode_error = !aligned || (!hit_register && !hit_mip) || (pwrite && hit_read_only)
       || (!pwrite && hit_mip) || (pwrite && hit_mip && mip_refused);
 
@@ -103,14 +114,14 @@ module bly_reg_file
     end else begin
       ready_q <= apb_gate;
       if (psel) begin
-        error_q      <= decode_error;
+        error_q      <= decode_error || mip_unprepared;
         mip_access_q <= hit_mip;
         read_data_q  <= decode_error ? '0 : read_data;
       end
     end
   end
 
-  assign pready = apb_gate & ready_q;
+  assign pready = apb_gate & ready_q & ~(mip_write_access & ~mip_second_q);
   assign pslverr = error_q | (mip_access_q & ~core_gate);
   assign prdata = read_data_q;
   assign access_done = psel & penable & pready;
@@ -417,10 +428,34 @@ module bly_reg_file
   end
 
   // MIP TABLE WRITE
-  // The write leaves in the cycle of the access, so a reset warning that follows it cannot
-  // swallow a write that was already answered without an error.
-  assign ctrl_mip_wr_valid = write_done & hit_mip;
-  assign ctrl_mip_wr_addr  = MIP_ADDR_W'((paddr - ADDR_MIP_BASE) >> 2);
-  assign ctrl_mip_wr_data  = pwdata;
+  // Every window write has one wait state. The copies read the row in the first access cycle and
+  // write the merged row in the second, both from flops, so a reset warning after the answer
+  // cannot swallow a write that was answered without an error.
+  assign mip_write_access = psel & pwrite & hit_mip;
+  assign mip_start = mip_write_access & apb_gate & ~mip_first_q & ~mip_second_q;
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      mip_first_q  <= 1'b0;
+      mip_second_q <= 1'b0;
+      mip_read_q   <= 1'b0;
+      mip_write_q  <= 1'b0;
+    end else begin
+      mip_first_q  <= mip_start;
+      mip_second_q <= mip_first_q & apb_gate;
+      mip_read_q   <= mip_start & ~decode_error;
+      mip_write_q  <= mip_first_q & apb_gate & ~decode_error & ~mip_unprepared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mip_start) begin
+      ctrl_mip_wr_addr <= MIP_ADDR_W'((paddr - ADDR_MIP_BASE) >> 2);
+      ctrl_mip_wr_data <= pwdata;
+    end
+  end
+
+  assign ctrl_mip_wr_prepare = mip_read_q;
+  assign ctrl_mip_wr_valid   = mip_write_q & apb_gate & ready_q;
 
 endmodule

@@ -14,6 +14,11 @@ module bly_decide_predict
     input bly_slot_t       seq_decide_slot,
     input bly_depth_e      frame_depth,
     input bly_above_t      nbr_decide_above,
+
+    input logic                  ctrl_mip_wr_prepare,
+    input logic                  ctrl_mip_wr_valid,
+    input logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
+    input logic [          31:0] ctrl_mip_wr_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // reference run reads of the CTU copy
@@ -163,13 +168,26 @@ module bly_decide_predict
   logic pred_valid;
   bly_sample_t [LANES-1:0] pred_samples;
 
-  // The decide stage runs DC only, so the predictor gets no MIP table copy yet.
   /* verilator lint_off UNUSEDSIGNAL */
   logic pred_first;
   logic pred_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pred_table_read;
   logic [MIP_ROW_ADDR_W-1:0] pred_table_row;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] table_pred_weights;
+
+  bly_mip_table u_mip_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_warn           (rst_warn),
+      .ctrl_mip_wr_prepare(ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data   (ctrl_mip_wr_data),
+      .pred_table_read    (pred_table_read),
+      .pred_table_row     (pred_table_row),
+      .table_pred_weights (table_pred_weights)
+  );
 
   bly_pred #(
       .SAMPLES_PER_CYCLE(LANES)
@@ -185,7 +203,7 @@ module bly_decide_predict
       .pred_stage_ready  (pred_ready),
       .pred_table_read   (pred_table_read),
       .pred_table_row    (pred_table_row),
-      .table_pred_weights('0),
+      .table_pred_weights(table_pred_weights),
       .pred_stage_valid  (pred_valid),
       .pred_stage_first  (pred_first),
       .pred_stage_last   (pred_last),

@@ -21,6 +21,11 @@ module bly_decide_stage
     input logic         fetch_decide_row_valid,
     input bly_ctu_row_t fetch_decide_row,
 
+    input logic                  ctrl_mip_wr_prepare,
+    input logic                  ctrl_mip_wr_valid,
+    input logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
+    input logic [          31:0] ctrl_mip_wr_data,
+
     // candidate lists from search, block b at search count CAND_WRITE_COUNT + b
     input logic                                      search_decide_cand_valid,
     input logic             [      BLOCK_ID_W-1:0]   search_decide_cand_block,
@@ -114,6 +119,10 @@ module bly_decide_stage
       .seq_decide_slot       (seq_decide_slot),
       .frame_depth           (frame_depth),
       .nbr_decide_above      (nbr_decide_above),
+      .ctrl_mip_wr_prepare   (ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid     (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr      (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data      (ctrl_mip_wr_data),
       .predict_copy_read     (predict_copy_read),
       .predict_copy_addr     (predict_copy_addr),
       .copy_predict_samples  (copy_samples),

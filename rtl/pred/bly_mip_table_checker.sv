@@ -36,12 +36,3 @@ bind bly_mip_table bly_mip_table_checker u_checker (
     .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
     .stage_table_read   (pred_table_read)
 );
-
-bind bly_mip_search_table bly_mip_table_checker u_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ctrl_mip_wr_prepare(ctrl_mip_wr_prepare),
-    .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
-    .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
-    .stage_table_read   (lane_table_read)
-);

@@ -16,14 +16,14 @@ module bly_search_mip
     input logic                         search_mip_start,
 
     output logic                                                     mip_table_read,
-    output logic [MIP_SEARCH_ROW_ADDR_W-1:0]                         mip_table_row,
-    input  logic [ MIP_SEARCH_ROW_BYTES-1:0][      MIP_WEIGHT_W-1:0] table_mip_weights,
+    output logic [MIP_ROW_ADDR_W-1:0]                   mip_table_row,
+    input  logic [ MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] table_mip_weights,
 
     output logic                                busy,
     output logic                                mip_search_valid,
     output logic        [                  1:0] mip_search_size,
-    output logic        [                  5:0] mip_search_output,   // reduced sample index
-    output logic        [                  3:0] mip_search_matrix,   // matrix of lane 0
+    output logic        [                  5:0] mip_search_output,   // reduced sample of lane 0
+    output logic        [                  3:0] mip_search_matrix,
     output bly_sample_t [MIP_SEARCH_LANES-1:0] mip_search_samples
 );
 
@@ -33,9 +33,9 @@ module bly_search_mip
   localparam int PRODUCT_W = INPUT_W + MIP_WEIGHT_W;
   localparam int HALF_W = PRODUCT_W + 2;
   localparam int DOT_W = PRODUCT_W + 3;
-  localparam int PASS_CYCLES = 384;
+  localparam int PASS_CYCLES = 368;
   localparam int COUNT_W = $clog2(PASS_CYCLES);
-  localparam int CYCLES_4X4 = 256;
+  localparam int CYCLES_16X16 = 48;
   localparam int CYCLES_8X8 = 64;
   localparam int BLOCKS_4X4 = 16;
   localparam int BLOCKS_8X8 = 4;
@@ -50,7 +50,7 @@ module bly_search_mip
     logic [1:0] size;
     logic [5:0] output_index;
     logic [3:0] matrix;
-    logic [2:0] slot;  // matrix within a 4x4 row, matrix pair within an 8x8 row
+    logic       first_use;  // the row was read for this cycle, later cycles reuse it
   } tag_t;
 
   // INPUT VECTORS
@@ -134,8 +134,9 @@ module bly_search_mip
   end
 
   // SEQUENCER
-  // 4x4: one row of eight matrices per output, one matrix a cycle. 8x8: one row of four
-  // matrices, two a cycle. 16x16: one row of all six matrices a cycle, 96 multipliers busy.
+  // The table is read in its byte order, 16x16 first. A 16x16 row gives eight outputs of one
+  // matrix and is used once, an 8x8 row eight outputs over four cycles, a 4x4 row a whole matrix
+  // over sixteen cycles.
   logic [COUNT_W-1:0] count;
   tag_t               read_tag;
 
@@ -156,38 +157,41 @@ module bly_search_mip
     logic [COUNT_W-1:0] offset;
     read_tag = '0;
     offset = '0;
-    if (count < COUNT_W'(CYCLES_4X4)) begin
-      read_tag.size = SIZE_4;
-      read_tag.output_index = 6'(count[6:3]);
-      read_tag.matrix = {count[7], count[2:0]};
-      read_tag.slot = count[2:0];
-      mip_table_row = {2'b11, count[7:3]};
-    end else if (count < COUNT_W'(CYCLES_4X4 + CYCLES_8X8)) begin
-      offset = count - COUNT_W'(CYCLES_4X4);
-      read_tag.size = SIZE_8;
-      read_tag.output_index = 6'(offset[4:1]);
-      read_tag.matrix = {1'b0, offset[5], offset[0], 1'b0};
-      read_tag.slot = {2'b00, offset[0]};
-      mip_table_row = {2'b10, offset[5:1]};
-    end else begin
-      offset = count - COUNT_W'(CYCLES_4X4 + CYCLES_8X8);
+    if (count < COUNT_W'(CYCLES_16X16)) begin
       read_tag.size = SIZE_16;
-      read_tag.output_index = offset[5:0];
-      read_tag.matrix = '0;
-      mip_table_row = {1'b0, offset[5:0]};
+      read_tag.matrix = 4'(count[5:3]);
+      read_tag.output_index = {count[2:0], 3'b000};
+      read_tag.first_use = 1'b1;
+      mip_table_row = MIP_ROW_ADDR_W'(7'd32 + 7'(count));
+    end else if (count < COUNT_W'(CYCLES_16X16 + CYCLES_8X8)) begin
+      offset = count - COUNT_W'(CYCLES_16X16);
+      read_tag.size = SIZE_8;
+      read_tag.matrix = {1'b0, offset[5:3]};
+      read_tag.output_index = {2'b00, offset[2], offset[1:0], 1'b0};
+      read_tag.first_use = offset[1:0] == 2'd0;
+      mip_table_row = MIP_ROW_ADDR_W'(7'd16 + 7'(offset[5:2]));
+    end else begin
+      offset = count - COUNT_W'(CYCLES_16X16 + CYCLES_8X8);
+      read_tag.size = SIZE_4;
+      read_tag.matrix = offset[7:4];
+      read_tag.output_index = {2'b00, offset[3:0]};
+      read_tag.first_use = offset[3:0] == 4'd0;
+      mip_table_row = MIP_ROW_ADDR_W'(offset[7:4]);
     end
   end
 
-  assign mip_table_read = busy;
+  assign mip_table_read = busy && read_tag.first_use;
 
   // OPERANDS
-  // The row read in the cycle before is split among the units by the tag of that read.
-  logic                      operands_valid;
-  tag_t                      operands_tag;
-  tag_t                      select_tag;
-  logic                      select_valid;
-  weight_t                   weights     [UNITS][TERMS];
-  input_t                    operands    [UNITS][TERMS];
+  // A row is used in the cycle after its read and held for the cycles that reuse it.
+  logic                                        operands_valid;
+  tag_t                                        operands_tag;
+  tag_t                                        select_tag;
+  logic                                        select_valid;
+  logic        [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] held_row;
+  logic        [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] row;
+  weight_t                                     weights        [UNITS][TERMS];
+  input_t                                      operands       [UNITS][TERMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,6 +207,12 @@ module bly_search_mip
     if (busy) select_tag <= read_tag;
   end
 
+  assign row = select_tag.first_use ? table_mip_weights : held_row;
+
+  always_ff @(posedge clk) begin
+    if (select_valid && select_tag.first_use) held_row <= table_mip_weights;
+  end
+
   always_ff @(posedge clk) begin
     if (select_valid) begin
       operands_tag <= select_tag;
@@ -210,17 +220,16 @@ module bly_search_mip
         for (int term = 0; term < TERMS; term++) begin
           case (select_tag.size)
             SIZE_4: begin
-              weights[unit][term] <= weight_t'(table_mip_weights[4*int'(select_tag.slot)+term%4]);
+              weights[unit][term] <= weight_t'(row[4*int'(select_tag.output_index[3:0])+term%4]);
               operands[unit][term] <= vector_4x4[unit][term/4][term%4];
             end
             SIZE_8: begin
               weights[unit][term] <= weight_t'(
-                  table_mip_weights[8*(2*int'(select_tag.slot[0])+unit/8)+term]);
+                  row[8*(int'(select_tag.output_index[2:0])+unit/8)+term]);
               operands[unit][term] <= vector_8x8[(unit%8)/2][unit%2][term];
             end
             default: begin
-              weights[unit][term] <= (unit < 12) ? weight_t'(table_mip_weights[8*(unit/2)+term]) :
-                  '0;
+              weights[unit][term] <= weight_t'(row[8*(unit/2)+term]);
               operands[unit][term] <= vector_16x16[unit%2][term];
             end
           endcase

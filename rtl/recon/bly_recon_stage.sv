@@ -12,6 +12,10 @@ module bly_recon_stage
     input  bly_ctu_row_t                   fetch_recon_row,
     input  bly_above_t                     nbr_recon_above,
     input  bly_decision_t                  decide_recon_decision,
+    input  logic                           ctrl_mip_wr_prepare,
+    input  logic                           ctrl_mip_wr_valid,
+    input  logic           [ MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
+    input  logic           [           31:0] ctrl_mip_wr_data,
     input  logic                           ec_recon_commit_valid,
     input  bly_commit_t                    ec_recon_commit,
     output logic                           recon_ec_level_valid,
@@ -311,5 +315,24 @@ module bly_recon_stage
                     chroma_check_issue, chroma_check_engine_busy, chroma_check_rows_pending,
                     chroma_check_stall, chroma_check_overflow, notice_overflow,
                     ec_recon_commit_valid};
+
+  // MIP TABLE COPY
+  // The 4x4 loop and the luma TU engine will read it, neither does yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [bly_xform_pkg::MIP_ROW_BYTES-1:0][bly_xform_pkg::MIP_WEIGHT_W-1:0] mip_weights;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bly_mip_table u_mip_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_warn           (rst_warn),
+      .ctrl_mip_wr_prepare(ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data   (ctrl_mip_wr_data),
+      .pred_table_read    (1'b0),
+      .pred_table_row     ('0),
+      .table_pred_weights (mip_weights)
+  );
 
 endmodule

@@ -17,6 +17,11 @@ module bly_search_stage
     input logic                 fetch_search_row_valid,
     input bly_ctu_row_t         fetch_search_row,
 
+    input logic                  ctrl_mip_wr_prepare,
+    input logic                  ctrl_mip_wr_valid,
+    input logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
+    input logic [          31:0] ctrl_mip_wr_data,
+
     output logic                                   search_decide_cand_valid,
     output logic             [     BLOCK_ID_W-1:0] search_decide_cand_block,
     output bly_cand_list_t                         search_decide_cand_list,
@@ -594,5 +599,24 @@ module bly_search_stage
   // COMPLEXITY TO RATE CONTROL
   assign search_rc_complexity_valid = at_count(SEARCH_COMPLEXITY_COUNT);
   assign search_rc_complexity = complexity_total;
+
+  // MIP TABLE COPY
+  // The MIP lane is its only reader and is not instanced yet, so the copy is loaded but not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] mip_lane_weights;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bly_mip_table u_mip_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_warn           (rst_warn),
+      .ctrl_mip_wr_prepare(ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data   (ctrl_mip_wr_data),
+      .pred_table_read    (1'b0),
+      .pred_table_row     ('0),
+      .table_pred_weights (mip_lane_weights)
+  );
 
 endmodule

@@ -69,6 +69,7 @@ module bly_ctrl_tb;
   logic [15:0] fill_payload;
   logic [15:0] fill_budget;
   logic [7:0] fill_row;
+  logic mip_prepare;
   logic mip_valid;
   logic [MIP_ADDR_W-1:0] mip_addr;
   logic [31:0] mip_data;
@@ -136,6 +137,7 @@ module bly_ctrl_tb;
       .sched_reg_payload_bytes(fill_payload),
       .sched_reg_budget_bytes (fill_budget),
       .sched_reg_row          (fill_row),
+      .ctrl_mip_wr_prepare    (mip_prepare),
       .ctrl_mip_wr_valid      (mip_valid),
       .ctrl_mip_wr_addr       (mip_addr),
       .ctrl_mip_wr_data       (mip_data),
@@ -181,6 +183,7 @@ module bly_ctrl_tb;
   // Signals change at the falling edge, so every access has a known completion edge.
   logic   sof_in_access;
   longint done_edge;
+  int     last_waits;
 
   task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
                      input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
@@ -203,6 +206,7 @@ module bly_ctrl_tb;
       @(negedge clk);
     end
     if (sof_in_access) pulse_sof_now();
+    last_waits = waited;
     read_data = prdata;
     error = pslverr;
     done_edge = cycle + 1;
@@ -596,17 +600,53 @@ module bly_ctrl_tb;
     write_reg(A_MIP, 32'h1122_3344, 4'hF, 1'b1);
     release used;
     write_reg(A_MIP + 16'h4, 32'h1122_3344, 4'h7, 1'b1);
+    expect_equal("wait states of a refused MIP write", last_waits, 1);
     fork
       apb(1'b1, A_MIP + 16'h13FC, 32'hA5A5_5A5A, 4'hF, unused_data, error);
       begin
-        wait (psel && penable && pready);
+        wait (psel && penable);
         #0.1;
+        expect_equal("MIP prepare in the first access cycle", mip_prepare, 1);
+        expect_equal("MIP write valid in the first access cycle", mip_valid, 0);
+        expect_equal("pready in the first access cycle of a MIP write", pready, 0);
+        expect_equal("MIP prepare address", mip_addr, 1279);
+        @(negedge clk);
+        #0.1;
+        expect_equal("pready in the second access cycle", pready, 1);
         expect_equal("MIP write valid", mip_valid, 1);
+        expect_equal("MIP prepare in the second access cycle", mip_prepare, 0);
         expect_equal("MIP write address", mip_addr, 1279);
         expect_equal("MIP write data", mip_data, 32'hA5A5_5A5A);
       end
     join
     expect_equal("pslverr of an idle MIP write", error, 0);
+    expect_equal("wait states of an accepted MIP write", last_waits, 1);
+
+    // A refusal in either decode cycle refuses the write, and no row is written.
+    for (int refused_cycle = 0; refused_cycle < 2; refused_cycle++) begin
+      int valid_seen = 0;
+      fork
+        apb(1'b1, A_MIP + 16'h8, 32'h5555_AAAA, 4'hF, unused_data, error);
+        begin
+          wait (psel);
+          if (refused_cycle == 1) begin
+            @(negedge clk);
+          end
+          force used = 2'b10;
+          @(negedge clk);
+          release used;
+        end
+        begin
+          wait (psel);
+          while (psel) begin
+            @(posedge clk);
+            valid_seen += int'(mip_valid);
+          end
+        end
+      join
+      expect_equal($sformatf("pslverr of a MIP write busy in decode %0d", refused_cycle), error, 1);
+      expect_equal($sformatf("MIP write busy in decode %0d", refused_cycle), valid_seen, 0);
+    end
     write_reg(16'h2400, 32'h0, 4'hF, 1'b1);
     rst_n_raw = 1'b0;
     idle(4);
@@ -615,6 +655,7 @@ module bly_ctrl_tb;
     rst_n_raw = 1'b1;
     idle(5);
     write_reg(A_MIP, 32'h1, 4'hF, 1'b0);
+    expect_equal("wait states of a MIP write after the core reset", last_waits, 1);
   endtask
 
   // Reset assertion and release land on fixed edges, with a warning cycle before assertion.

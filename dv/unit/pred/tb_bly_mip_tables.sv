@@ -1,4 +1,4 @@
-// Unit testbench of the two MIP table copies against the layouts of the microarchitecture.
+// Unit testbench of a MIP table copy against the byte order of the table.
 module tb_bly_mip_tables;
 
   import bly_pkg::*;
@@ -20,10 +20,6 @@ module tb_bly_mip_tables;
   logic                                                      order_read;
   logic [        MIP_ROW_ADDR_W-1:0]                         order_row;
   logic [         MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0]       order_weights;
-  logic                                                      search_read;
-  logic [ MIP_SEARCH_ROW_ADDR_W-1:0]                         search_row;
-  logic [  MIP_SEARCH_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0]       search_weights;
-
   bly_mip_table u_order (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -37,52 +33,14 @@ module tb_bly_mip_tables;
       .table_pred_weights (order_weights)
   );
 
-  bly_mip_search_table u_search (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rst_warn           (rst_warn),
-      .ctrl_mip_wr_prepare(prepare),
-      .ctrl_mip_wr_valid  (write),
-      .ctrl_mip_wr_addr   (word_address),
-      .ctrl_mip_wr_data   (word_data),
-      .lane_table_read    (search_read),
-      .lane_table_row     (search_row),
-      .table_lane_weights (search_weights)
-  );
-
-  // EXPECTED LAYOUTS
-  // Both are built from the matrix, output and input of every byte, not from word addresses.
+  // EXPECTED ROWS
   logic [7:0] table_bytes[MIP_TABLE_BYTES];
   int expected_order[MIP_ROWS][MIP_ROW_BYTES];
-  int expected_search[MIP_SEARCH_ROWS][MIP_SEARCH_ROW_BYTES];
 
   task automatic build_expected();
     for (int row = 0; row < MIP_ROWS; row++)
       for (int lane = 0; lane < MIP_ROW_BYTES; lane++)
         expected_order[row][lane] = int'(table_bytes[row*MIP_ROW_BYTES+lane]);
-    for (int row = 0; row < MIP_SEARCH_ROWS; row++)
-      for (int lane = 0; lane < MIP_SEARCH_ROW_BYTES; lane++) expected_search[row][lane] = -1;
-    for (int matrix = 0; matrix < 16; matrix++)
-      for (int output_index = 0; output_index < 16; output_index++)
-        for (int input_index = 0; input_index < 4; input_index++)
-          expected_search[96+16*(matrix/8)+output_index][4*(matrix%8)+input_index] =
-              int'(table_bytes[64*matrix+4*output_index+input_index]);
-    for (int matrix = 0; matrix < 8; matrix++)
-      for (int output_index = 0; output_index < 16; output_index++)
-        for (int input_index = 0; input_index < 8; input_index++)
-          expected_search[64+16*(matrix/4)+output_index][8*(matrix%4)+input_index] =
-              int'(table_bytes[1024+128*matrix+8*output_index+input_index]);
-    for (int matrix = 0; matrix < 6; matrix++)
-      for (int output_index = 0; output_index < 64; output_index++)
-        for (int input_index = 0; input_index < 8; input_index++)
-          expected_search[output_index][8*matrix+input_index] =
-              int'(table_bytes[2048+512*matrix+8*output_index+input_index]);
-    // padding lanes of the 4x4 and 8x8 rows read as zero
-    for (int row = 64; row < MIP_SEARCH_ROWS; row++)
-      for (int lane = 32; lane < MIP_SEARCH_ROW_BYTES; lane++) expected_search[row][lane] = 0;
-    for (int row = 0; row < MIP_SEARCH_ROWS; row++)
-      for (int lane = 0; lane < MIP_SEARCH_ROW_BYTES; lane++)
-        if (expected_search[row][lane] < 0) $fatal(1, "search row %0d lane %0d has no byte", row, lane);
   endtask
 
   // APB-LIKE WRITES
@@ -120,37 +78,23 @@ module tb_bly_mip_tables;
 
   task automatic check_copies(string phase);
     int order_errors = 0;
-    int search_errors = 0;
-    for (int row = 0; row < MIP_SEARCH_ROWS; row++) begin
+    for (int row = 0; row < MIP_ROWS; row++) begin
       @(negedge clk);
-      order_read  = (row < MIP_ROWS);
-      order_row   = MIP_ROW_ADDR_W'(row);
-      search_read = 1'b1;
-      search_row  = MIP_SEARCH_ROW_ADDR_W'(row);
+      order_read = 1'b1;
+      order_row  = MIP_ROW_ADDR_W'(row);
       @(negedge clk);
-      order_read  = 1'b0;
-      search_read = 1'b0;
-      if (row < MIP_ROWS) begin
-        for (int lane = 0; lane < MIP_ROW_BYTES; lane++) begin
-          if (order_weights[lane] !== 8'(expected_order[row][lane])) begin
-            if (order_errors < 10)
-              $display("MISMATCH %s byte-order row %0d lane %0d: %h, expected %h", phase, row,
-                       lane, order_weights[lane], 8'(expected_order[row][lane]));
-            order_errors++;
-          end
-        end
-      end
-      for (int lane = 0; lane < MIP_SEARCH_ROW_BYTES; lane++) begin
-        if (search_weights[lane] !== 8'(expected_search[row][lane])) begin
-          if (search_errors < 10)
-            $display("MISMATCH %s search row %0d lane %0d: %h, expected %h", phase, row, lane,
-                     search_weights[lane], 8'(expected_search[row][lane]));
-          search_errors++;
+      order_read = 1'b0;
+      for (int lane = 0; lane < MIP_ROW_BYTES; lane++) begin
+        if (order_weights[lane] !== 8'(expected_order[row][lane])) begin
+          if (order_errors < 10)
+            $display("MISMATCH %s row %0d lane %0d: %h, expected %h", phase, row, lane,
+                     order_weights[lane], 8'(expected_order[row][lane]));
+          order_errors++;
         end
       end
     end
-    errors += order_errors + search_errors;
-    $display("%s: %0d byte-order and %0d search mismatches", phase, order_errors, search_errors);
+    errors += order_errors;
+    $display("%s: %0d mismatches", phase, order_errors);
   endtask
 
   // SEQUENCE
@@ -163,8 +107,6 @@ module tb_bly_mip_tables;
     word_data = '0;
     order_read = 1'b0;
     order_row = '0;
-    search_read = 1'b0;
-    search_row = '0;
     errors = 0;
     warnings_after_write = 0;
     repeat (4) @(negedge clk);
@@ -201,8 +143,8 @@ module tb_bly_mip_tables;
     check_copies("rewrite");
 
     if (warnings_after_write == 0) $fatal(1, "no reset warning followed a write");
-    if (errors != 0) $fatal(1, "FAIL MIP table copies: %0d mismatches", errors);
-    $display("PASS MIP table copies: %0d words, %0d writes followed by a reset warning", WORDS,
+    if (errors != 0) $fatal(1, "FAIL MIP table copy: %0d mismatches", errors);
+    $display("PASS MIP table copy: %0d words, %0d writes followed by a reset warning", WORDS,
              warnings_after_write);
     $finish;
   end

@@ -4,7 +4,8 @@ module tb_bly_search_mip;
   import bly_pkg::*;
   import bly_xform_pkg::*;
 
-  localparam int PASS_CYCLES = 384;
+  localparam int PASS_CYCLES = 368;
+  localparam int PASS_READS = 80;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic clk = 1'b0;
@@ -24,8 +25,8 @@ module tb_bly_search_mip;
   bly_sample_t [                       3:0]                     boundary_left;
   logic                                                         start;
   logic                                                         table_read;
-  logic        [ MIP_SEARCH_ROW_ADDR_W-1:0]                     table_row;
-  logic        [  MIP_SEARCH_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0]   table_weights;
+  logic        [        MIP_ROW_ADDR_W-1:0]                     table_row;
+  logic        [         MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0]   table_weights;
   logic                                                         busy;
   logic                                                         out_valid;
   logic        [                       1:0]                     out_size;
@@ -33,7 +34,7 @@ module tb_bly_search_mip;
   logic        [                       3:0]                     out_matrix;
   bly_sample_t [      MIP_SEARCH_LANES-1:0]                     out_samples;
 
-  bly_mip_search_table u_table (
+  bly_mip_table u_table (
       .clk                (clk),
       .rst_n              (rst_n),
       .rst_warn           (1'b0),
@@ -41,9 +42,9 @@ module tb_bly_search_mip;
       .ctrl_mip_wr_valid  (write),
       .ctrl_mip_wr_addr   (word_address),
       .ctrl_mip_wr_data   (word_data),
-      .lane_table_read    (table_read),
-      .lane_table_row     (table_row),
-      .table_lane_weights (table_weights)
+      .pred_table_read    (table_read),
+      .pred_table_row     (table_row),
+      .table_pred_weights (table_weights)
   );
 
   bly_search_mip u_mip (
@@ -111,15 +112,17 @@ module tb_bly_search_mip;
   int cycles;
   int start_cycle;
   int first_valid;
+  int reads;
 
   always @(posedge clk) begin
     cycles++;
     if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog");
+    if (rst_n && table_read) reads++;
     if (rst_n && out_valid) begin
       int lanes;
       if (valid_cycles == 0) first_valid = cycles;
       valid_cycles++;
-      lanes = (out_size == SIZE_4) ? 32 : (out_size == SIZE_8) ? 16 : 12;
+      lanes = (out_size == SIZE_4) ? 32 : 16;
       for (int lane = 0; lane < lanes; lane++) begin
         int want;
         int block;
@@ -135,12 +138,14 @@ module tb_bly_search_mip;
           seen_4x4[block][matrix][transpose][output_index]++;
         end else if (out_size == SIZE_8) begin
           block = (lane % 8) / 2;
-          matrix = int'(out_matrix) + lane / 8;
+          matrix = int'(out_matrix);
+          output_index += lane / 8;
           want = expected_8x8[block][matrix][transpose][output_index];
           seen_8x8[block][matrix][transpose][output_index]++;
         end else begin
           block = 20;
-          matrix = lane / 2;
+          matrix = int'(out_matrix);
+          output_index += lane / 2;
           want = expected_16x16[matrix][transpose][output_index];
           seen_16x16[matrix][transpose][output_index]++;
         end
@@ -186,6 +191,10 @@ module tb_bly_search_mip;
       if (seen_16x16[matrix][transpose][output_index] != 1) missing++;
     if (missing != 0) begin
       $display("ERROR pass %0d: %0d reduced samples not produced exactly once", pass, missing);
+      errors++;
+    end
+    if (reads != PASS_READS) begin
+      $display("ERROR pass %0d: %0d table reads, expected %0d", pass, reads, PASS_READS);
       errors++;
     end
     if (valid_cycles != PASS_CYCLES) begin
@@ -238,6 +247,7 @@ module tb_bly_search_mip;
       foreach (seen_16x16[matrix, transpose, output_index])
         seen_16x16[matrix][transpose][output_index] = 0;
       valid_cycles = 0;
+      reads = 0;
       @(negedge clk);
       boundary_valid = 1'b0;
       start = 1'b1;
@@ -248,8 +258,8 @@ module tb_bly_search_mip;
       repeat (10) @(negedge clk);
       latency = first_valid - start_cycle;
       check_seen(pass);
-      $display("pass %0d depth %0d: %0d output cycles from %0d cycles after the start", pass,
-               depth_value, valid_cycles, latency);
+      $display("pass %0d depth %0d: %0d table reads, %0d output cycles from %0d cycles after the start",
+               pass, depth_value, reads, valid_cycles, latency);
     end
     if (errors != 0) $fatal(1, "FAIL search MIP lane: %0d errors in %0d samples", errors, compared);
     $display("PASS search MIP lane: %0d passes, %0d reduced samples, %0d cycles a pass", passes,

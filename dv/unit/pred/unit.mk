@@ -1,11 +1,11 @@
-# Intra predictor with MIP at 16 and 64 samples per cycle against the Python reference, and the
-# MIP table copies against their layouts, and the search MIP lane against its Python reference.
+# Intra predictor with MIP at 16 and 64 samples per cycle against the Python reference, the MIP
+# table copy against a plain array and the search MIP lane against its own Python reference.
 PRED_UNIT_DIR := $(BUILD)/unit/pred
 PRED_UNIT_RTL := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/mem/bly_mem_pkg.sv \
                  $(wildcard rtl/mem/bly_sram*.sv) $(wildcard rtl/mem/model/*.sv) \
                  rtl/pred/bly_ref_gather.sv rtl/pred/bly_mip.sv rtl/pred/bly_pred.sv \
                  rtl/pred/bly_pred_checker.sv rtl/pred/bly_mip_table.sv \
-                 rtl/pred/bly_mip_search_table.sv rtl/pred/bly_search_mip.sv \
+                 rtl/pred/bly_search_mip.sv \
                  rtl/pred/bly_mip_table_checker.sv
 mip_tables_flags = --binary --timing --assert -j $(JOBS) --top-module tb_bly_mip_tables \
                    -Mdir $(PRED_UNIT_DIR)/obj_tables -o Vtb_bly_mip_tables -Wno-fatal \

@@ -49,9 +49,10 @@ The RTL runs end to end with the first-release tool set:
   pending banks, counters and interrupt.
 
 The transforms multiply only by kernel constants at the operands' own widths, with DCT-II in
-even-odd form and one product set for DST-VII and DCT-VIII. The predictor (planar, 33 angles, MIP),
-the DST-VII and DCT-VIII kernels and the dependent dequantizer are built and unit-tested, but the
-stages do not use them yet. The C encoder model and the C decoder cover the whole format, every
+even-odd form and one product set for DST-VII and DCT-VIII. Each of search, decide and reconstruct
+holds a copy of the MIP table, which every APB table write reaches with one wait state. The
+predictor (planar, 33 angles, MIP), the search MIP lane, the DST-VII and DCT-VIII kernels and the
+dependent dequantizer are built and unit-tested, but the stages do not use them yet. The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
@@ -130,7 +131,9 @@ failing CI while they are still counted as failed.
   model (`make run-top-tools` fails).
 - The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
   its 20-cycle window.
-- The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
+- The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
+  its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
+  instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units meet it
   before placement. The input unit, the entropy front end, the three stages and the transforms
   miss by 2 to 190 ns, and every worst path read so far starts at a valid, count or read-address
