@@ -97,8 +97,13 @@ drives every port from a model:
 - A cycle watchdog ends every test after ``+max_cycles`` (2,000,000 unless the test list says
   otherwise).
 
-Every test starts with both resets, then loads a seeded MIP table through the APB window. The C
-side of the testbench hands the same table to the model.
+Every test starts with both resets, then loads the test MIP weights through the APB window. The
+weights are fitted by least squares on the luma of the synthetic images with
+``dv/tools/bly_fit_mip.py``, which writes ``dv/tests/cases/mip_weights.txt`` (``make images``
+regenerates both). The C side of the testbench reads the same file and hands the table to the
+model and the decoder. A monitor on each of the three MIP table copies mirrors every row that the
+copy's RAM takes, with the reset warning that blocks the wrapper, and the MIP tests compare the
+three mirrors with the table the host has written.
 
 Reference timing
 ~~~~~~~~~~~~~~~~
@@ -209,6 +214,22 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - MIP frames before and after ``rst_n`` alone and ``preset_n`` alone in mid-frame, a MIP table
        write while the core is in reset
      - the write refused, the table written at the start still used bit-exactly after both resets
+   * - ``mip_refused``
+     - MIP table writes while a frame runs with ``ENABLE`` set, after ``ENABLE`` is cleared with the
+       frame still in flight, and in core reset, then two whole loads while idle
+     - ``pslverr`` on every refused write, ``STATUS.BUSY`` while the frame is in flight, every copy
+       unchanged by refused writes and equal to each idle load, the frames coded
+   * - ``mip_sof``
+     - a MIP table write completing from two edges before to two edges after the edge that
+       accepts a start of frame, five times with ``ENABLE`` set and five times with it clear
+     - enabled, the write refused, the table unchanged and the frame coded. Disabled, the start of
+       frame not taken and the write in every copy. At least one write on the start-of-frame edge
+       in each case
+   * - ``mip_preset``
+     - ``preset_n`` for 4 to 12 cycles in the middle of a table load, three times, with the next
+       words issued during the reset
+     - every word completed before the reset kept, the access held by the reset completing
+       without ``pslverr``, every copy equal to the whole load, a frame coded afterwards
    * - ``shadow_commit``
      - configuration A committed, B written from before to after the start of frame, no commit; a
        later commit in the start-of-frame cycle
@@ -358,8 +379,8 @@ Known limits
   many events do not fit in a simulation.
 - The model refuses MIP, MTS and the dependent quantizer in its current-RTL tool set, so
   ``tools`` fails, and ``reset_mip_table`` passes without any CU using the table.
-- MIP loading uses a seeded table, not fitted weights. Any table codes bit-exactly, which is all
-  the comparison needs.
+- No stage reads its MIP table copy yet, so the tests check the copies through the write monitors
+  and not through MIP predictions.
 - The ISP model holds a stalled beat, as AXI4-Stream requires, rather than dropping it.
 - Tests run at reduced picture sizes, except ``latency_4k``. No test runs a full 3840 x 2160 frame.
 - The row start rule and the context release are predicted by the testbench from the Interface

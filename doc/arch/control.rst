@@ -260,7 +260,8 @@ Two unit tests run under ``make test``.
      - reset values, access errors, strobes, commit of a whole bank, commit in the start-of-frame
        cycle and in the settle window, range checks at both offset bounds, QP and bit depth
        limits, frame context exhaustion and release in the start-of-frame cycle, counters with
-       saturation and clear, W1C against an event, the fill counters, the MIP window, reset
+       saturation and clear, W1C against an event, the fill counters, the MIP window with its wait
+       state, prepare and write cycles and a refusal in either decode cycle, reset
        timing, each reset alone with a start of frame in its warning cycle and an access held
        across the register reset
    * - ``unit-sched``

@@ -28,8 +28,8 @@ beats of two rows and a 16x16 block sixteen beats of one row.
      - 1 cycle
    * - ``bly_search_mip``
      - reduced blocks of every MIP matrix for the 21 blocks of a CTU, 128 multipliers
-     - one pass after the 21 boundaries
-     - 5 cycles after each read, 368 reads in a pass
+     - one pass of 368 cycles after the 21 boundaries
+     - reduced samples 5 cycles after each cycle of the pass
    * - ``bly_fwd_xform``
      - 2-D forward transform, any kernel pair, 4 to 16 points
      - one beat per cycle, subject to ``fwd_stage_ready``
@@ -450,8 +450,14 @@ substitutes sample by sample, not run by run.
    * - ``unit-pred``
      - 1,500 blocks of every mode, MIP included, every size and bit depth, with random, edge and
        empty availability, at 16 and 64 lanes and with 30% request gaps, the MIP table loaded
-       through ``bly_mip_table`` from a random table; 400 DC blocks with 40% request gaps
-     - pass, latency 7 to 16 cycles
+       through ``bly_mip_table`` from a random table; 400 DC blocks with 40% request gaps. A
+       ``bly_mip_table`` loaded with stray words and then every word in random order with random
+       wait cycles, a reset warning after one write in 16 and a core reset, every row read back
+       against a plain array after the load, the reset and a rewrite of one word in ten. Six
+       passes of ``bly_search_mip`` at 8, 10 and 12 bits with random tables, saturated weights
+       and full-scale boundaries against ``gen_search_mip.py``, written from the Decoding process
+     - pass, latency 7 to 16 cycles. The search lane gives every one of 9,984 reduced samples
+       exactly once a pass, in 368 output cycles from 80 table reads
 
 Known limits:
 
