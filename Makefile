@@ -77,7 +77,7 @@ TB_DIR     := $(BUILD)/tb
 TB_BIN     := $(TB_DIR)/Vbly_tb_top
 TB_SV      := dv/tb/bly_tb_pkg.sv dv/tb/bly_tb_time_base.sv dv/tb/bly_tb_apb_host.sv \
               dv/tb/bly_tb_isp.sv dv/tb/bly_tb_serializer.sv dv/tb/bly_tb_recon_monitor.sv \
-              dv/tb/bly_tb_stage_probe.sv dv/tb/bly_tb_top.sv
+              dv/tb/bly_tb_stage_probe.sv dv/tb/bly_tb_mip_monitor.sv dv/tb/bly_tb_top.sv
 MODEL_C    ?= $(filter-out %_main.c,$(wildcard dv/model/*.c))
 DECODER_C  ?= $(filter-out %_main.c,$(wildcard dv/decoder/*.c))
 MODEL_INC  ?= $(abspath dv/model) $(abspath dv/decoder)

@@ -905,7 +905,10 @@ initial begin
       "reset_mip_table",
       "registers",
       "registers_full",
-      "overrun"
+      "overrun",
+      "mip_refused",
+      "mip_sof",
+      "mip_preset"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin

@@ -221,6 +221,45 @@ module bly_tb_top;
       .slot (dut.seq_code_slot)
   );
 
+  // MIP TABLE COPIES
+  // Each monitor mirrors the rows that one copy's RAM takes, with the reset warning that blocks
+  // the wrapper.
+  bly_tb_mip_monitor #(
+      .ROWS     (bly_xform_pkg::MIP_ROWS),
+      .ROW_BYTES(bly_xform_pkg::MIP_ROW_BYTES)
+  ) search_mip_monitor (
+      .clk        (clk),
+      .write_taken(dut.u_search_stage.u_mip_table.ram_enable
+                   && dut.u_search_stage.u_mip_table.ram_write
+                   && !dut.u_search_stage.u_mip_table.rst_warn),
+      .address    (dut.u_search_stage.u_mip_table.ram_address),
+      .write_data (dut.u_search_stage.u_mip_table.merged_row)
+  );
+
+  bly_tb_mip_monitor #(
+      .ROWS     (bly_xform_pkg::MIP_ROWS),
+      .ROW_BYTES(bly_xform_pkg::MIP_ROW_BYTES)
+  ) decide_mip_monitor (
+      .clk        (clk),
+      .write_taken(dut.u_decide_stage.u_predict.u_mip_table.ram_enable
+                   && dut.u_decide_stage.u_predict.u_mip_table.ram_write
+                   && !dut.u_decide_stage.u_predict.u_mip_table.rst_warn),
+      .address    (dut.u_decide_stage.u_predict.u_mip_table.ram_address),
+      .write_data (dut.u_decide_stage.u_predict.u_mip_table.merged_row)
+  );
+
+  bly_tb_mip_monitor #(
+      .ROWS     (bly_xform_pkg::MIP_ROWS),
+      .ROW_BYTES(bly_xform_pkg::MIP_ROW_BYTES)
+  ) recon_mip_monitor (
+      .clk        (clk),
+      .write_taken(dut.u_recon_stage.u_mip_table.ram_enable
+                   && dut.u_recon_stage.u_mip_table.ram_write
+                   && !dut.u_recon_stage.u_mip_table.rst_warn),
+      .address    (dut.u_recon_stage.u_mip_table.ram_address),
+      .write_data (dut.u_recon_stage.u_mip_table.merged_row)
+  );
+
   // Frames are given their context entry in the cycle the start of frame is granted.
   bly_tb_frame ctx_frame[2];
 
@@ -237,5 +276,6 @@ module bly_tb_top;
   `include "bly_tb_scoreboard.svh"
   `include "bly_tb_tests.svh"
   `include "bly_tb_register_tests.svh"
+  `include "bly_tb_mip_tests.svh"
 
 endmodule
