@@ -2,7 +2,9 @@
 module bly_search_mip
   import bly_pkg::*;
   import bly_xform_pkg::*;
-(
+#(
+    localparam int OUTPUT_LANES = 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,15 +26,15 @@ module bly_search_mip
     output logic        [                  1:0] mip_search_size,
     output logic        [                  5:0] mip_search_output,   // reduced sample of lane 0
     output logic        [                  3:0] mip_search_matrix,
-    output bly_sample_t [MIP_SEARCH_LANES-1:0] mip_search_samples
+    output bly_sample_t [OUTPUT_LANES-1:0] mip_search_samples
 );
 
   localparam int UNITS = 16;
   localparam int TERMS = 8;  // multipliers per unit, two halves of four at 4x4
   localparam int INPUT_W = SAMPLE_W + 1;
-  localparam int PRODUCT_W = INPUT_W + MIP_WEIGHT_W;
-  localparam int HALF_W = PRODUCT_W + 2;
-  localparam int DOT_W = PRODUCT_W + 3;
+  localparam int MAC_PRODUCT_W = INPUT_W + MIP_WEIGHT_W;
+  localparam int HALF_W = MAC_PRODUCT_W + 2;
+  localparam int DOT_W = MAC_PRODUCT_W + 3;
   localparam int PASS_CYCLES = 368;
   localparam int COUNT_W = $clog2(PASS_CYCLES);
   localparam int CYCLES_16X16 = 48;
@@ -42,7 +44,7 @@ module bly_search_mip
 
   typedef logic signed [INPUT_W-1:0] input_t;
   typedef logic signed [MIP_WEIGHT_W-1:0] weight_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [MAC_PRODUCT_W-1:0] product_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [DOT_W-1:0] dot_t;
 
@@ -154,7 +156,7 @@ module bly_search_mip
   end
 
   always_comb begin
-    logic [COUNT_W-1:0] offset;
+    logic [COUNT_W-2:0] offset;
     read_tag = '0;
     offset = '0;
     if (count < COUNT_W'(CYCLES_16X16)) begin
@@ -164,14 +166,14 @@ module bly_search_mip
       read_tag.first_use = 1'b1;
       mip_table_row = MIP_ROW_ADDR_W'(7'd32 + 7'(count));
     end else if (count < COUNT_W'(CYCLES_16X16 + CYCLES_8X8)) begin
-      offset = count - COUNT_W'(CYCLES_16X16);
+      offset = (COUNT_W - 1)'(count - COUNT_W'(CYCLES_16X16));
       read_tag.size = SIZE_8;
       read_tag.matrix = {1'b0, offset[5:3]};
       read_tag.output_index = {2'b00, offset[2], offset[1:0], 1'b0};
       read_tag.first_use = offset[1:0] == 2'd0;
       mip_table_row = MIP_ROW_ADDR_W'(7'd16 + 7'(offset[5:2]));
     end else begin
-      offset = count - COUNT_W'(CYCLES_16X16 + CYCLES_8X8);
+      offset = (COUNT_W - 1)'(count - COUNT_W'(CYCLES_16X16 + CYCLES_8X8));
       read_tag.size = SIZE_4;
       read_tag.matrix = offset[7:4];
       read_tag.output_index = {2'b00, offset[3:0]};
@@ -285,7 +287,7 @@ module bly_search_mip
 
   logic dots_valid;
   tag_t dots_tag;
-  dot_t dots       [MIP_SEARCH_LANES];
+  dot_t dots       [OUTPUT_LANES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dots_valid <= 1'b0;
@@ -295,7 +297,7 @@ module bly_search_mip
   always_ff @(posedge clk) begin
     if (halves_valid) begin
       dots_tag <= halves_tag;
-      for (int lane = 0; lane < MIP_SEARCH_LANES; lane++) begin
+      for (int lane = 0; lane < OUTPUT_LANES; lane++) begin
         if (halves_tag.size == SIZE_4) begin
           dots[lane] <= dot_t'(halves[lane/2][lane%2]) + ROUNDING;
         end else if (lane < UNITS) begin
@@ -308,13 +310,13 @@ module bly_search_mip
   end
 
   // REDUCED SAMPLES
-  bly_sample_t anchors[MIP_SEARCH_LANES];
+  bly_sample_t anchors[OUTPUT_LANES];
   bly_sample_t top_value;
 
   assign top_value = (bly_sample_t'(1) << depth_bits(search_mip_depth)) - 1'b1;
 
   always_comb begin
-    for (int lane = 0; lane < MIP_SEARCH_LANES; lane++) begin
+    for (int lane = 0; lane < OUTPUT_LANES; lane++) begin
       case (dots_tag.size)
         SIZE_4: anchors[lane] = anchor_4x4[lane/2][lane%2];
         SIZE_8: anchors[lane] = (lane < UNITS) ? anchor_8x8[(lane%8)/2][lane%2] : '0;
@@ -333,7 +335,7 @@ module bly_search_mip
       mip_search_size   <= dots_tag.size;
       mip_search_output <= dots_tag.output_index;
       mip_search_matrix <= dots_tag.matrix;
-      for (int lane = 0; lane < MIP_SEARCH_LANES; lane++) begin
+      for (int lane = 0; lane < OUTPUT_LANES; lane++) begin
         logic signed [DOT_W:0] value;
         value = (DOT_W + 1)'(dots[lane] >>> 6) + (DOT_W + 1)'({1'b0, anchors[lane]});
         if (value < 0) mip_search_samples[lane] <= '0;

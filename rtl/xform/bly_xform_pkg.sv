@@ -13,7 +13,6 @@ package bly_xform_pkg;
   localparam int MIP_ROW_BYTES = 64;  // one table read
   localparam int MIP_ROWS = 80;
   localparam int MIP_ROW_ADDR_W = 7;
-  localparam int MIP_SEARCH_LANES = 32;  // reduced samples of the search MIP lane per cycle
 
   // TU SIZE CODES
   localparam logic [1:0] SIZE_4 = 2'd0;

@@ -6,6 +6,7 @@ module tb_bly_search_mip;
 
   localparam int PASS_CYCLES = 368;
   localparam int PASS_READS = 80;
+  localparam int OUTPUT_LANES = 32;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic clk = 1'b0;
@@ -32,7 +33,7 @@ module tb_bly_search_mip;
   logic        [                       1:0]                     out_size;
   logic        [                       5:0]                     out_output;
   logic        [                       3:0]                     out_matrix;
-  bly_sample_t [      MIP_SEARCH_LANES-1:0]                     out_samples;
+  bly_sample_t [      OUTPUT_LANES-1:0]                     out_samples;
 
   bly_mip_table u_table (
       .clk                (clk),
