@@ -128,7 +128,7 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      -
    * - 391
      -
-     - last MIP table read (368 reads of the lane, 47,104 MACs from count 24)
+     - last cycle of the MIP pass (80 table reads, 47,104 MACs from count 24)
      -
    * - 396
      -
