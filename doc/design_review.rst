@@ -270,8 +270,8 @@ covers it, or says that it does not exist yet.
        last the twelve 16x16 predictions are upsampled and measured after the lists are final.
      - high
      - The lane reads 16x16 at counts 24 to 71, 8x8 at 72 to 135 and 4x4 from 136 to 391.
-     - unit-pred checks the order, the 80 reads, the 368 output cycles and the latency of the lane. The search checker
-       does not yet assert it, because the lane is not instanced in search.
+     - unit-pred checks the order, the 80 reads, the 368 output cycles and the latency of the
+       lane. The search checker does not yet assert it, because the lane is not in search.
    * - W3
      - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
        16x16 predictions end at 95 and the trellis runs pass the cost deadline.
