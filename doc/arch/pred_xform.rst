@@ -378,7 +378,7 @@ multipliers.
 Synthesis
 """""""""
 
-Each transform was synthesized alone with the flow of ``make synth`` (``syn/synth.tcl`` with
+Each transform and the MIP table copy were synthesized alone with the flow of ``make synth`` (``syn/synth.tcl`` with
 ``BLY_TOP`` set to the module) and timed with ``syn/sta.tcl`` at 480 MHz and the slow corner.
 
 .. list-table::
@@ -404,6 +404,10 @@ Each transform was synthesized alone with the flow of ``make synth`` (``syn/synt
      - 9,233
      - 1,177 um2
      - -0.78 ns
+   * - ``bly_mip_table``
+     - 1,323, two of them macros
+     - 5,627 um2, 5,586 um2 in the macros
+     - +1.14 ns
 
 The flow inserts no buffers, so the slack is set by fanout, not by logic depth. The worst paths of
 the transforms start at the valid and readout flops that enable whole register banks, with up to

@@ -100,7 +100,7 @@ boxes.
 | unit | cells | area | worst setup slack |
 | --- | --- | --- | --- |
 | bly_reset_sync | 6 | 1.4 | +1,269 ps |
-| bly_reg_file | 7,373 | 1,056 | +427 ps |
+| bly_reg_file | 7,500 | 1,077 | +391 ps |
 | bly_frame_ctx | 1,544 | 227 | +572 ps |
 | bly_seq | 3,544 | 489 | +709 ps |
 | bly_rate_ctrl | 2,176 | 262 | +38 ps |
