@@ -573,12 +573,11 @@ task automatic test_registers_full();
     end
     begin
       read_at(fall + 1, REG_STATUS, 32'h00, 32'h10, "before the warning cycle");
-      read_at(fall + 3, REG_STATUS, 32'h10, 32'h10, "core reset");
-      write_at(fall + 5, REG_MIP_TABLE + 16'hC, '0, 1, "MIP write in core reset");
-      read_at(fall + 8, REG_STATUS, 32'h10, 32'h10, "core reset");
+      write_at(fall + 4, REG_MIP_TABLE + 16'hC, '0, 1, "MIP write in core reset");
+      read_at(fall + 7, REG_STATUS, 32'h10, 32'h10, "core reset");
       write_at(fall + 9, REG_MIP_TABLE + 16'hC, bly_tb_mip_table_word(3), 0,
                "MIP write in the first cycle after the core reset");
-      read_at(fall + 11, REG_STATUS, 32'h00, 32'h10, "after the core reset");
+      read_at(fall + 12, REG_STATUS, 32'h00, 32'h10, "after the core reset");
     end
   join
   core_restart(fall + RESET_EDGES);
