@@ -53,6 +53,12 @@ register reset wait one extra cycle, so its read data is never captured while th
 in reset. The decode error is captured with the read data, and ``pslverr`` also rises when a MIP
 table access meets the core reset.
 
+A write to the MIP table window has one wait state. Two flops follow it through its access phase:
+the first raises ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, the second raises
+``ctrl_mip_wr_valid`` and ``pready`` together. ``pready`` is high for a MIP window write only in
+the second access cycle, so an access held by the register reset starts the two flops again after
+release (see MIP table copies).
+
 Shadow writes merge by byte lane. A commit copies the whole shadow bank into the pending bank
 and loads a settle counter with ``COMMIT_SETTLE - 1``. A ``bly_cfg_check`` instance checks the
 pending bank in four pipeline stages:
@@ -254,7 +260,8 @@ Two unit tests run under ``make test``.
      - reset values, access errors, strobes, commit of a whole bank, commit in the start-of-frame
        cycle and in the settle window, range checks at both offset bounds, QP and bit depth
        limits, frame context exhaustion and release in the start-of-frame cycle, counters with
-       saturation and clear, W1C against an event, the fill counters, the MIP window, reset
+       saturation and clear, W1C against an event, the fill counters, the MIP window with its wait
+       state, prepare and write cycles and a refusal in either decode cycle, reset
        timing, each reset alone with a start of frame in its warning cycle and an access held
        across the register reset
    * - ``unit-sched``

@@ -26,6 +26,10 @@ beats of two rows and a 16x16 block sixteen beats of one row.
      - one copy of the 5,120-byte MIP table
      - one 64-byte row per cycle
      - 1 cycle
+   * - ``bly_search_mip``
+     - reduced blocks of every MIP matrix for the 21 blocks of a CTU, 128 multipliers
+     - one pass of 368 cycles after the 21 boundaries
+     - reduced samples 5 cycles after each cycle of the pass
    * - ``bly_fwd_xform``
      - 2-D forward transform, any kernel pair, 4 to 16 points
      - one beat per cycle, subject to ``fwd_stage_ready``
@@ -133,10 +137,117 @@ A MIP block reaches the output one cycle per table row later than the other mode
 after a MIP request waits that many cycles longer. Two MIP descriptors can be in flight, which a
 two-entry queue covers.
 
-``bly_mip_table`` holds one copy of the table in 80 rows of 64 bytes behind ``bly_sram_sp``. The
-macros have no write mask, so an APB word write reads its row and writes the merged row in the
-next cycle. Its checker asserts that a read never meets a write, which holds because software
-writes the table only while the encoder is idle.
+
+MIP table copies
+^^^^^^^^^^^^^^^^
+
+Search, decide and reconstruct each hold their own copy of the 5,120-byte table, a ``bly_mip_table``
+of 80 rows of 64 bytes in one ``bly_sram_sp`` (two fakeram7_256x256 macros). Row ``r`` holds table
+bytes ``64 r`` to ``64 r + 63`` in the order of the Decoding process (4x4 matrices from byte 0,
+8x8 from 1,024, 16x16 from 2,048), so a 4x4 matrix is one read, an 8x8 matrix two and a 16x16
+matrix eight. All three copies take the same APB word writes. Software must load the whole table
+before it enables MIP, because the copies have no reset value and a word that was never written
+may differ between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - instanced in
+     - reader
+     - reads per CTU
+   * - search
+     - ``bly_search_stage``
+     - the MIP lane (``bly_search_mip``), one row held for up to 16 cycles
+     - 80
+   * - decide
+     - ``bly_decide_predict``
+     - ``bly_mip`` inside decide's predictor, one row a cycle
+     - at most 96
+   * - reconstruct
+     - ``bly_recon_stage``
+     - the 4x4 loop and the luma TU engine
+     - at most 16 + 64
+
+Reconstruct has two readers on one port. The 4x4 loop and the luma TU engine never work in the same
+quadrant window, so their reads never meet, and the copy's checker asserts one reader per cycle.
+Chroma never reads the table, because the Bitstream specification resolves DM of a MIP CU to a
+regular mode.
+
+Search MIP lane
+"""""""""""""""
+
+``bly_search_mip`` computes the reduced block of every matrix in both transposes for all 21 blocks
+of a CTU with 128 multipliers, grouped in 16 units of eight (two halves of four at 4x4). Search
+loads the averaged boundary of each block before the pass, and the lane forms both input vectors.
+The pass reads the byte-order copy in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - one row
+     - cycles per row
+     - units at work
+     - cycles
+   * - 16x16
+     - eight outputs of one matrix
+     - 1
+     - unit ``k``: output ``k / 2``, transpose ``k mod 2``
+     - 48
+   * - 8x8
+     - eight outputs of one matrix
+     - 4
+     - two outputs a cycle, unit ``k``: block ``(k mod 8) / 2``, transpose ``k mod 2``
+     - 64
+   * - 4x4
+     - all 16 outputs of one matrix
+     - 16
+     - one output a cycle, half ``h`` of unit ``k``: block ``k``, transpose ``h``
+     - 256
+
+The 368 cycles keep all 128 multipliers busy (47,104 products). A row is read in the cycle before
+its first use and held in a register, so the copy sees 80 reads. The 16x16 matrices go first, so
+that their predictions, which are the most samples to upsample and measure, are not the last to
+finish. Every read group ends whole predictions: two every 8 cycles at 16x16, eight every 8 cycles
+at 8x8 and 32 every 16 cycles at 4x4, which is 512 samples after upsampling each time, or 64
+samples a cycle for the lane's Hadamard unit. The pipeline has five register stages after the read
+(row select, products, half sums, sums with the rounding offset, and the clipped sample), so the
+last reduced sample of a pass leaves 373 cycles after the start.
+
+Table writes
+""""""""""""
+
+The macros have no write mask, so a copy merges an APB word into its row by a read and a write.
+The registers give every MIP table write one wait state and drive the copies from flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - registers
+     - copies
+   * - setup
+     - decode, with the refusal rules of the Interface specification
+     - idle
+   * - first access cycle
+     - ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, decode again
+     - read the row
+   * - second access cycle, ``pready`` high
+     - ``ctrl_mip_wr_valid`` if neither cycle was refused, ``pslverr`` otherwise
+     - write the merged row
+
+``ctrl_mip_wr_addr`` (word address) and ``ctrl_mip_wr_data`` are registered in the setup cycle.
+A write is accepted only if its row was read in the cycle before, so a frame context entry
+released between the two decodes cannot let a write through without its read. The write lands in
+the cycle the access completes, so a write answered without an error in the cycle before a core
+reset warning still reaches every copy, and a refused write writes no copy. An access held by the
+register reset starts the sequence again after release.
+
+Prepare and write happen only while ``ENABLE`` is clear, no frame context entry is in use and the
+core is out of reset. An entry is released only after the last slot of its frame has ended, so no
+stage reads a copy in those cycles. Each copy's checker asserts that a stage read never meets a
+prepare or a write and that every write follows a prepare of the same word.
 
 Transforms
 ^^^^^^^^^^
@@ -309,6 +420,7 @@ stages. The timing of a transform links the lane netlists, so every path through
 whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>`` at
 480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
 instances.
+The MIP table copy was synthesized alone with the same scripts.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +450,11 @@ instances.
      - 68,963 um2
      - +432 ps
      - 2,347 s, 1,527 MB
+   * - ``bly_mip_table``
+     - 1,323, two of them macros
+     - 5,627 um2, 5,586 um2 in the macros
+     - +1.14 ns
+     - not recorded
 
 A lane module alone is timed with the port delays of a unit, 30% of the period at each side, which
 its paths through the shift and clip do not need inside a transform. In both transforms the worst
@@ -787,16 +904,19 @@ substitutes sample by sample, not run by run.
    * - ``unit-pred``
      - 1,500 blocks of every mode, MIP included, every size and bit depth, with random, edge and
        empty availability, at 16 and 64 lanes and with 30% request gaps, the MIP table loaded
-       through ``bly_mip_table`` from a random table; 400 DC blocks with 40% request gaps
-     - pass, latency 7 to 16 cycles
+       through ``bly_mip_table`` from a random table; 400 DC blocks with 40% request gaps. A
+       ``bly_mip_table`` loaded with stray words and then every word in random order with random
+       wait cycles, a reset warning after one write in 16 and a core reset, every row read back
+       against a plain array after the load, the reset and a rewrite of one word in ten. Six
+       passes of ``bly_search_mip`` at 8, 10 and 12 bits with random tables, saturated weights
+       and full-scale boundaries against ``gen_search_mip.py``, written from the Decoding process
+     - pass, latency 7 to 16 cycles. The search lane gives every one of 9,984 reduced samples
+       exactly once a pass, in 368 output cycles from 80 table reads
 
 Known limits:
 
 - Every TU starts the trellis in state 0, as the Encoder algorithm defines, so no other start
   state is tested. Chroma is tested at 8x8 only, the one chroma TU size of a 4:2:0 CTU.
 - ``bly_mip`` reads 64 weights per cycle, so a 16x16 MIP block occupies the table for 8 cycles.
-  The search stage's plan of 48 weights per cycle is not supported.
+  It serves decide and reconstruct. Search has its own lane, ``bly_search_mip``.
 - The transforms are built for 16 lanes only.
-- The slack figures above come from netlists without buffering. They do not show whether the
-  logic of every stage fits 2.083 ns, which needs a run with fanout repair (``make pnr``) or
-  duplicated enable flops in the RTL.

@@ -49,9 +49,12 @@ The RTL runs end to end with the first-release tool set:
   pending banks, counters and interrupt.
 
 The transforms multiply only by kernel constants at the operands' own widths, with DCT-II in
-even-odd form and one product set for DST-VII and DCT-VIII. The predictor (planar, 33 angles, MIP),
-the DST-VII and DCT-VIII kernels, the dependent dequantizer and the trellis engines are built and
-unit-tested, but the stages do not use them yet. The C encoder model and the C decoder cover the whole format, every
+even-odd form and one product set for DST-VII and DCT-VIII. Each of search, decide and reconstruct
+holds a copy of the MIP table, which every APB table write reaches with one wait state. The
+predictor (planar, 33 angles, MIP), the search MIP lane, the DST-VII and DCT-VIII kernels, the
+dependent dequantizer and the trellis engines are built and unit-tested, but the stages do not use
+them yet, except the 4x4 loop of reconstruct, which runs its own trellis when dependent
+quantization is on. The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
@@ -104,7 +107,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | unit | cells | area | worst setup slack |
 | --- | --- | --- | --- |
 | bly_reset_sync | 6 | 1.4 | +1,269 ps |
-| bly_reg_file | 7,373 | 1,056 | +427 ps |
+| bly_reg_file | 7,500 | 1,077 | +391 ps |
 | bly_frame_ctx | 1,544 | 227 | +572 ps |
 | bly_seq | 3,544 | 489 | +709 ps |
 | bly_rate_ctrl | 2,176 | 262 | +38 ps |
@@ -183,7 +186,9 @@ failing CI while they are still counted as failed.
   stage uses them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
   trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
   cases T2 and T4).
-- The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
+- The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
+  its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
+  instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
   unit, the search stage and both transforms meet it before placement. The decide stage misses by
   38 ps on the read address of its CTU copy, which comes from the slot count in the same cycle as
