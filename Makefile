@@ -94,7 +94,7 @@ test_args   = $(shell awk -v n=$(1) '$$1 == n { $$1 = ""; print }' dv/tests/top_
 
 # The C model, decoder and DPI link are built by gcc as C, not by Verilator's C++ compiler.
 tb-build:
-	@$(CHECK) top-build 1800 sh -c 'set -e; rm -rf $(TB_DIR)/c; mkdir -p $(TB_DIR)/c; \
+	@$(CHECK) top-build 3600 sh -c 'set -e; rm -rf $(TB_DIR)/c; mkdir -p $(TB_DIR)/c; \
 	  for source in $(TB_C); do \
 	    gcc $(TB_CFLAGS) -c $$source -o $(TB_DIR)/c/$$(basename $$source .c).o; \
 	  done; \
