@@ -17,3 +17,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bly_pkg.sv" -match "*MIP_TABLE_BYTES*"
 // Decide reads its own CTU copy, so the input unit's whole-entry output for decide is left open
 // until fetch drives only the stage copies.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bly_venc_top.sv" -match "*ctubuf_decide_entry*"
+
+// The trellis engine and its steps use these widths and latencies. Only the 4x4 loop of
+// reconstruct is in the design so far, and it takes the rate table and state rules alone.
+lint_off -rule UNUSEDPARAM -file "*rtl/quant/bly_trellis_pkg.sv"

@@ -26,7 +26,6 @@ module bly_recon_loop4
     output logic loop_luma_done
 );
 
-  localparam int REF_COUNT = LOOP4_REFS;
   localparam int DC_SUM_W = SAMPLE_W + 4;
   localparam int PRED_SUM_W = SAMPLE_W + 3;
   localparam int QUANT_SCALE_W = 15;
