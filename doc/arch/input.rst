@@ -51,6 +51,15 @@ counted as above. Beats inside the lead window are clipped to 12 bits and clippe
 frame's bit depth when the pairing is made. While the last granted frame is 4:0:0, every chroma
 beat is accepted and discarded without a count.
 
+A chroma line can end inside the lead window when it is short. The chroma sink then holds the line
+(one word, its length and its last pair) instead of writing it, and the frame unit keeps waiting.
+When the luma marker pairs, the held line is written as chroma line 0 of the frame and checked
+against the frame's width, so a short line counts as ``LINE_SHORT``. When the window runs out, or
+another chroma marker arrives, the held line is dropped and counts as ``NO_SOF_LINE`` unless the
+last granted frame is 4:0:0. A 4:0:0 grant discards it without a count.
+The sink holds one line only. A second line that ends before the pairing drops both lines, which
+count once as ``NO_SOF_LINE``.
+
 A row is ready when both its luma lines and its chroma lines of the same frame are complete. The
 luma part ends with the ``tlast`` of line ``16n + 15`` or of the frame's last line, and the chroma
 part with line ``8n + 7`` or line ``ceil(h / 2) - 1``. Because the chroma of a row arrives alongside

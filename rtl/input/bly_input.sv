@@ -78,6 +78,9 @@ module bly_input
   logic       [      PIXEL_W-1:0] chroma_width_s2;
   bly_depth_e                     chroma_depth_s2;
   logic                           chroma_reclip_s2;
+  logic                           chroma_hold_s2;
+  logic                           chroma_release_s2;
+  logic                           chroma_release_half_s2;
 
   logic                           luma_rowbuf_write_valid;
   logic                           luma_rowbuf_write_half;
@@ -128,6 +131,9 @@ module bly_input
       .line_width_s2               (luma_width_s2),
       .line_depth_s2               (luma_depth_s2),
       .line_reclip_s2              (1'b0),
+      .line_hold_s2                (1'b0),
+      .line_release_s2             (1'b0),
+      .line_release_half_s2        (1'b0),
       .sink_rowbuf_write_valid_s3  (luma_rowbuf_write_valid),
       .sink_rowbuf_write_half_s3   (luma_rowbuf_write_half),
       .sink_rowbuf_write_address_s3(luma_rowbuf_write_address),
@@ -164,6 +170,9 @@ module bly_input
       .line_width_s2               (chroma_width_s2),
       .line_depth_s2               (chroma_depth_s2),
       .line_reclip_s2              (chroma_reclip_s2),
+      .line_hold_s2                (chroma_hold_s2),
+      .line_release_s2             (chroma_release_s2),
+      .line_release_half_s2        (chroma_release_half_s2),
       .sink_rowbuf_write_valid_s3  (chroma_rowbuf_write_valid),
       .sink_rowbuf_write_half_s3   (chroma_rowbuf_write_half),
       .sink_rowbuf_write_address_s3(chroma_rowbuf_write_address),
@@ -214,6 +223,9 @@ module bly_input
       .chroma_width_s2         (chroma_width_s2),
       .chroma_depth_s2         (chroma_depth_s2),
       .chroma_reclip_s2        (chroma_reclip_s2),
+      .chroma_hold_s2          (chroma_hold_s2),
+      .chroma_release_s2       (chroma_release_s2),
+      .chroma_release_half_s2  (chroma_release_half_s2),
       .fetch_input_release     (fetch_input_release),
       .fetch_input_release_half(fetch_input_release_half),
       .input_fetch_base_half   (input_fetch_base_half),

@@ -35,6 +35,9 @@ module bly_input_frame
     output logic       [PIXEL_W-1:0] chroma_width_s2,
     output bly_depth_e               chroma_depth_s2,
     output logic                     chroma_reclip_s2,
+    output logic                     chroma_hold_s2,
+    output logic                     chroma_release_s2,
+    output logic                     chroma_release_half_s2,
 
     // FETCH
     input  logic       fetch_input_release,
@@ -111,6 +114,7 @@ module bly_input_frame
   logic           [CTU_ROW_W-1:0] rows_ready_q;
   logic                           chroma_want_q;
   logic           [   LEAD_W-1:0] lead_timer_q;
+  logic                           chroma_held_q;  // a whole line waits in the lead window
   half_t          [          1:0] half_q;
   logic           [          1:0] base_half_ctx_q;
   logic                           mono_q;  // last granted frame is 4:0:0
@@ -127,6 +131,7 @@ module bly_input_frame
   logic           [CTU_ROW_W-1:0] rows_ready_n;
   logic                           chroma_want_n;
   logic           [   LEAD_W-1:0] lead_timer_n;
+  logic                           chroma_held_n;
   half_t          [          1:0] half_n;
   logic           [          1:0] base_half_ctx_n;
   logic                           mono_n;
@@ -175,6 +180,9 @@ module bly_input_frame
   logic       [PIXEL_W-1:0] chroma_width_s1;
   bly_depth_e               chroma_depth_s1;
   logic                     chroma_reclip_s1;
+  logic                     chroma_hold_s1;
+  logic                     chroma_release_s1;
+  logic                     chroma_release_half_s1;
 
   half_t                    claimed_half;
   logic                     claim_ok;
@@ -192,6 +200,7 @@ module bly_input_frame
     rows_ready_n     = rows_ready_q;
     chroma_want_n    = chroma_want_q;
     lead_timer_n     = lead_timer_q;
+    chroma_held_n    = chroma_held_q;
     half_n           = half_q;
     base_half_ctx_n  = base_half_ctx_q;
     mono_n           = mono_q;
@@ -202,6 +211,9 @@ module bly_input_frame
     luma_accept_s1   = 1'b0;
     chroma_accept_s1 = 1'b0;
     chroma_reclip_s1 = 1'b0;
+    chroma_hold_s1   = 1'b0;
+    chroma_release_s1      = 1'b0;
+    chroma_release_half_s1 = 1'b0;
     row_ready        = 1'b0;
     row_ready_ctx    = frame_ctx_q;
     row_ready_index  = '0;
@@ -210,9 +222,17 @@ module bly_input_frame
     if (fetch_input_release) half_n[fetch_input_release_half].state = HALF_FREE;
 
     // CHROMA LEAD WINDOW
+    chroma_discard = mono_n;
     if (chroma_state_n == STREAM_PENDING) begin
-      if (lead_timer_n == '0) chroma_state_n = STREAM_IDLE;
-      else lead_timer_n = lead_timer_n - LEAD_W'(1);
+      if (lead_timer_n == '0) begin
+        chroma_state_n = STREAM_IDLE;
+        if (chroma_held_n) begin
+          chroma_events.beat_without_sof = ~chroma_discard;
+        end
+        chroma_held_n = 1'b0;
+      end else begin
+        lead_timer_n = lead_timer_n - LEAD_W'(1);
+      end
     end
 
     // LUMA START OF FRAME
@@ -242,9 +262,32 @@ module bly_input_frame
         mono_n                      = ~ctrl_all_frame_ctx[sof_ctx_s1].chroma_420;
         if (!ctrl_all_frame_ctx[sof_ctx_s1].chroma_420) begin
           chroma_state_n = STREAM_IDLE;
+          chroma_held_n  = 1'b0;
         end else if (chroma_state_n == STREAM_PENDING) begin
           chroma_state_n   = STREAM_ACTIVE;
           chroma_reclip_s1 = 1'b1;
+
+          // Held first line
+          // It is written as line 0 of the frame now, ahead of the chroma beat of this cycle.
+          // A second line ending in this cycle would meet it at the sink, so both are dropped.
+          // If its half cannot be claimed, the luma beat of this cycle overruns on the same half.
+          if (chroma_held_n) begin
+            chroma_held_n = 1'b0;
+            if (chroma_valid_s1 && chroma_last_s1 && !chroma_first_s1) begin
+              chroma_state_n = STREAM_IDLE;
+            end else if (claim_half(half_n[base_half_n], frame_tag_n, '0, 1'b1, claimed_half)) begin
+              half_n[base_half_n]    = claimed_half;
+              chroma_release_s1      = 1'b1;
+              chroma_release_half_s1 = base_half_n;
+              if ((ctrl_all_frame_ctx[sof_ctx_s1].height - PIXEL_W'(1)) >> 1 == chroma_line_n) begin
+                half_n[base_half_n].chroma_done = 1'b1;
+                chroma_state_n = STREAM_TAIL;
+              end
+              chroma_line_n = PIXEL_W'(1);
+            end else begin
+              chroma_state_n = STREAM_IDLE;
+            end
+          end
         end else begin
           chroma_want_n = 1'b1;
         end
@@ -308,20 +351,31 @@ module bly_input_frame
       end else begin
         chroma_state_n = STREAM_PENDING;
         lead_timer_n   = LEAD_W'(CHROMA_LEAD);
+        chroma_events.beat_without_sof = chroma_held_n & ~mono_n;
+        chroma_held_n  = 1'b0;
       end
     end
 
     // CHROMA BEAT
     // Beats inside the lead window are packed but never end a word, so the half they belong
-    // to is only claimed once the pairing is known.
+    // to is only claimed once the pairing is known. A line that ends in the window is held by
+    // the sink until then.
     chroma_row     = chroma_line_n[CTU_ROW_W+2:3];
     chroma_half_s1 = base_half_n ^ chroma_row[0];
     chroma_line_s1 = chroma_line_n[2:0];
     chroma_discard = mono_n;
     if (chroma_valid_s1 && chroma_state_n == STREAM_PENDING) begin
       if (chroma_last_s1) begin
-        chroma_state_n = STREAM_IDLE;
-        chroma_events.beat_without_sof = ~chroma_discard;
+        if (!chroma_held_n) begin
+          chroma_accept_s1 = 1'b1;
+          chroma_hold_s1   = 1'b1;
+          chroma_held_n    = 1'b1;
+        end else begin
+          // The sink holds one line only, so a second line that ends in the window drops both.
+          chroma_state_n = STREAM_IDLE;
+          chroma_held_n  = 1'b0;
+          chroma_events.beat_without_sof = ~chroma_discard;
+        end
       end else begin
         chroma_accept_s1 = 1'b1;
       end
@@ -401,6 +455,7 @@ module bly_input_frame
       rows_ready_q    <= '0;
       chroma_want_q   <= 1'b0;
       lead_timer_q    <= '0;
+      chroma_held_q   <= 1'b0;
       half_q          <= '0;
       base_half_ctx_q <= '0;
       mono_q          <= 1'b0;
@@ -417,6 +472,7 @@ module bly_input_frame
       rows_ready_q    <= rows_ready_n;
       chroma_want_q   <= chroma_want_n;
       lead_timer_q    <= lead_timer_n;
+      chroma_held_q   <= chroma_held_n;
       half_q          <= half_n;
       base_half_ctx_q <= base_half_ctx_n;
       mono_q          <= mono_n;
@@ -437,10 +493,14 @@ module bly_input_frame
       luma_accept_s2   <= 1'b0;
       chroma_accept_s2 <= 1'b0;
       chroma_reclip_s2 <= 1'b0;
+      chroma_hold_s2   <= 1'b0;
+      chroma_release_s2 <= 1'b0;
     end else begin
       luma_accept_s2   <= luma_accept_s1;
       chroma_accept_s2 <= chroma_accept_s1;
       chroma_reclip_s2 <= chroma_reclip_s1;
+      chroma_hold_s2   <= chroma_hold_s1;
+      chroma_release_s2 <= chroma_release_s1;
     end
   end
 
@@ -450,6 +510,7 @@ module bly_input_frame
     luma_width_s2   <= frame_width_s1;
     luma_depth_s2   <= frame_depth_s1;
     chroma_half_s2  <= chroma_half_s1;
+    chroma_release_half_s2 <= chroma_release_half_s1;
     chroma_line_s2  <= chroma_line_s1;
     chroma_width_s2 <= chroma_width_s1;
     chroma_depth_s2 <= chroma_depth_s1;

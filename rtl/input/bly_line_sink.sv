@@ -34,7 +34,10 @@ module bly_line_sink
     input logic       [ LINE_W-1:0] line_index_s2,
     input logic       [PIXEL_W-1:0] line_width_s2,
     input bly_depth_e               line_depth_s2,
-    input logic                     line_reclip_s2,  // clip the held beats to the new depth
+    input logic                     line_reclip_s2,       // clip the held beats to the new depth
+    input logic                     line_hold_s2,         // keep the line ending in s2 unwritten
+    input logic                     line_release_s2,      // write the held line as line 0
+    input logic                     line_release_half_s2,
 
     // ROW BUFFER WRITE
     output logic              sink_rowbuf_write_valid_s3,
@@ -164,8 +167,9 @@ module bly_line_sink
   logic                                  word_write;
 
   // A long line ends its last word on the last beat the width needs, not on tlast.
-  assign word_write = beat_index_stored & ((beat_index[2:0] == 3'(WORD_BEATS - 1)) | beat_last_s2 |
-                                           (index_stored_beats == beats_needed));
+  assign word_write = beat_index_stored & ~line_hold_s2 &
+                      ((beat_index[2:0] == 3'(WORD_BEATS - 1)) | beat_last_s2 |
+                       (index_stored_beats == beats_needed));
 
   always_comb begin
     word_held = word_q;
@@ -206,6 +210,37 @@ module bly_line_sink
     end
   end
 
+  // HELD LINE
+  // A held line is shorter than one word, because it starts and ends inside the lead window.
+  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] held_word_q;
+  logic [2*SAMPLE_W-1:0]                 held_last_q;
+  logic [    BEAT_W-1:0]                 held_beats_q;
+  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] held_word;
+  logic [2*SAMPLE_W-1:0]                 held_last;
+
+  always_ff @(posedge clk) begin
+    if (beat_in_line && beat_last_s2 && line_hold_s2) begin
+      held_word_q  <= word_next;
+      held_last_q  <= last_stored_next;
+      held_beats_q <= index_stored_beats;
+    end
+  end
+
+  always_comb begin
+    held_word = held_word_q;
+    held_last = held_last_q;
+    for (int slot = 0; slot < 2 * WORD_BEATS; slot++) begin
+      if (held_word[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] > sample_max) begin
+        held_word[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] = sample_max;
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (held_last[lane*SAMPLE_W+:SAMPLE_W] > sample_max) begin
+        held_last[lane*SAMPLE_W+:SAMPLE_W] = sample_max;
+      end
+    end
+  end
+
   // WRITE AND LINE END
   logic [PIXEL_W-1:0] line_length;
   logic [PIXEL_W-1:0] luma_samples;
@@ -229,21 +264,36 @@ module bly_line_sink
       sink_ctrl_line_short_s3    <= 1'b0;
       sink_ctrl_line_long_s3     <= 1'b0;
     end else begin
-      sink_rowbuf_write_valid_s3 <= word_write;
-      sink_rowbuf_line_end_s3 <= beat_in_line & beat_last_s2;
-      sink_ctrl_line_short_s3 <= beat_in_line & beat_last_s2 & (index_stored_beats < beats_needed);
-      sink_ctrl_line_long_s3     <= beat_in_line & beat_last_s2 &
-                                    ((line_long_q & ~beat_first_s2) | ~beat_index_stored);
+      sink_rowbuf_write_valid_s3 <= word_write | line_release_s2;
+      sink_rowbuf_line_end_s3 <= (beat_in_line & beat_last_s2 & ~line_hold_s2) | line_release_s2;
+      if (line_release_s2) begin
+        sink_ctrl_line_short_s3 <= held_beats_q < beats_needed;
+        sink_ctrl_line_long_s3  <= held_beats_q > beats_needed;
+      end else begin
+        sink_ctrl_line_short_s3 <= beat_in_line & beat_last_s2 & ~line_hold_s2 &
+                                   (index_stored_beats < beats_needed);
+        sink_ctrl_line_long_s3  <= beat_in_line & beat_last_s2 & ~line_hold_s2 &
+                                   ((line_long_q & ~beat_first_s2) | ~beat_index_stored);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (word_write) begin
+    if (line_release_s2) begin
+      sink_rowbuf_write_half_s3    <= line_release_half_s2;
+      sink_rowbuf_write_address_s3 <= '0;
+      sink_rowbuf_write_data_s3    <= held_word;
+    end else if (word_write) begin
       sink_rowbuf_write_half_s3    <= line_half_s2;
       sink_rowbuf_write_address_s3 <= {line_index_s2, beat_index[WORD_ADDR_W+2:3]};
       sink_rowbuf_write_data_s3    <= word_next;
     end
-    if (beat_in_line && beat_last_s2) begin
+    if (line_release_s2) begin
+      sink_rowbuf_line_half_s3   <= line_release_half_s2;
+      sink_rowbuf_line_index_s3  <= '0;
+      sink_rowbuf_line_length_s3 <= CHROMA ? held_beats_q : {held_beats_q[PIXEL_W-2:0], 1'b0};
+      sink_rowbuf_line_last_s3   <= held_last;
+    end else if (beat_in_line && beat_last_s2) begin
       sink_rowbuf_line_half_s3   <= line_half_s2;
       sink_rowbuf_line_index_s3  <= line_index_s2;
       sink_rowbuf_line_length_s3 <= line_length;

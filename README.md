@@ -129,10 +129,6 @@ failing CI while they are still counted as failed.
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
   model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
   `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
-- A chroma line that ends while its marker waits in the `CHROMA_LEAD` window keeps the chroma
-  from pairing with the 4:2:0 frame that opens, so the frame's rows never become ready and the next
-  start of frame closes it short. In 4:0:0 the line counts as `NO_SOF_LINE`. A whole first line
-  with the same lead pairs correctly (`chroma_lead_pair` fails).
 - A 256-wide frame at its smallest offset after a one-row 1024-wide frame at its largest offset
   trips the slot scheduler's assertion that the slice buffer half holds the row of its slot, so
   the last-slot and slice buffer terms of the row start are not met (`row_start` fails).
