@@ -159,7 +159,10 @@ The sequencer pushes a slot descriptor at every row start. The scheduler stamps 
 ``now + OFFSET - 2`` on a free-running 24-bit counter, which is the cycle that loads beat 0 into the
 output register. Slots run back to back at the earliest, so one nominal slot counter serves all.
 It counts every slot to its end, whether the slice is sent, cut or dropped, and its end releases
-the read half and counts against the entry's outstanding rows.
+the read half and counts against the entry's outstanding rows. The end is flagged in the cycle after
+the last beat is loaded, which is the cycle in which a slot that follows back to back loads its
+first beat. That happens when the last-slot term starts a row, so the slice buffer switches its read
+half, slice record included, already in the cycle the end is flagged.
 
 Header beats come from the frame context and the slice record of the read half. Payload beats are
 read one cycle ahead from the half, and the last payload beat is masked to the payload length.

@@ -5,12 +5,12 @@ module bly_slice_buffer_checker (
     input logic code_slice_wr_valid,
     input logic code_slice_wr_half,
     input logic sched_sbuf_rd_valid,
-    input logic read_half_q
+    input logic read_half
 );
 
   a_halves_apart :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      code_slice_wr_valid && sched_sbuf_rd_valid |-> code_slice_wr_half != read_half_q)
+      code_slice_wr_valid && sched_sbuf_rd_valid |-> code_slice_wr_half != read_half)
   else $error("code wrote the half the slot scheduler is reading");
 
 endmodule
@@ -21,5 +21,5 @@ bind bly_slice_buffer bly_slice_buffer_checker u_slice_buffer_checker (
     .code_slice_wr_valid(code_slice_wr_valid),
     .code_slice_wr_half (code_slice_wr_half),
     .sched_sbuf_rd_valid(sched_sbuf_rd_valid),
-    .read_half_q        (read_half_q)
+    .read_half          (read_half)
 );

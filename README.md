@@ -84,7 +84,7 @@ pins only. `build/synth/summary.txt` lists cells, area, peak memory and worst se
 | 4x4 reconstruction loop | at most 20 cycles per block | 18 cycles | `make unit-recon` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
-| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the passing tests | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 3 survive (M10, M14, M24). M38 is killed by `chroma_lead` in a run by hand, not yet by `make mutants` | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The stages and transforms miss by nanoseconds on unbuffered nets of thousands of loads | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
@@ -129,9 +129,6 @@ failing CI while they are still counted as failed.
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
   model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
   `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
-- A 256-wide frame at its smallest offset after a one-row 1024-wide frame at its largest offset
-  trips the slot scheduler's assertion that the slice buffer half holds the row of its slot, so
-  the last-slot and slice buffer terms of the row start are not met (`row_start` fails).
 - The trellis engine is not built. With it, the 4x4 reconstruction loop needs 22 cycles against
   its 20-cycle window.
 - The MIP table copies are not instanced in the stages, so MIP window writes reach no RAM.
@@ -156,8 +153,8 @@ failing CI while they are still counted as failed.
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
-  passing top-level tests show 21 of the 22. A row started by each term of the row start is shown
-  only by `row_start`, which fails. `make coverage` itself has not been run since.
+  other passing top-level tests show 21 of the 22. The last one, a row started by each term of the
+  row start, is shown only by `row_start`. `make coverage` itself has not been run since.
 - Three mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
   has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
   configuration for M14 hits a partition conflict, so neither is committed. M38 now runs against
