@@ -88,7 +88,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 622 blocks; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-trellis4` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
-| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the passing tests | `make coverage` |
+| line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 3 survive (M10, M14, M24). M38 is killed by `chroma_lead` in a run by hand, not yet by `make mutants` | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage misses by 38 ps, the entropy front end by 119 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
@@ -175,13 +175,6 @@ failing CI while they are still counted as failed.
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
   model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
   `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
-- A chroma line that ends while its marker waits in the `CHROMA_LEAD` window keeps the chroma
-  from pairing with the 4:2:0 frame that opens, so the frame's rows never become ready and the next
-  start of frame closes it short. In 4:0:0 the line counts as `NO_SOF_LINE`. A whole first line
-  with the same lead pairs correctly (`chroma_lead_pair` fails).
-- A 256-wide frame at its smallest offset after a one-row 1024-wide frame at its largest offset
-  trips the slot scheduler's assertion that the slice buffer half holds the row of its slot, so
-  the last-slot and slice buffer terms of the row start are not met (`row_start` fails).
 - The trellis engines are built and match the C model's trellis (`make unit-trellis`), but no
   stage uses them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
   trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
@@ -213,8 +206,8 @@ failing CI while they are still counted as failed.
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
-  passing top-level tests show 21 of the 22. A row started by each term of the row start is shown
-  only by `row_start`, which fails. `make coverage` itself has not been run since.
+  other passing top-level tests show 21 of the 22. The last one, a row started by each term of the
+  row start, is shown only by `row_start`. `make coverage` itself has not been run since.
 - Three mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
   has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
   configuration for M14 hits a partition conflict, so neither is committed. A second attempt on
