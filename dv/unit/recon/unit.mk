@@ -4,7 +4,8 @@ RECON_UNIT_DIR   := $(BUILD)/unit/recon
 RECON_UNIT_SEEDS := 1 2 3
 RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
                     rtl/recon/bly_recon_pkg.sv rtl/ec/bly_ec_tables_pkg.sv rtl/quant/bly_trellis_pkg.sv \
-                    rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv \
+                    rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv rtl/mem/bly_sram_sp.sv \
+                    rtl/mem/bly_sram_sp_macro.sv \
                     rtl/mem/bly_plane_ram.sv rtl/mem/bly_ctu_copy.sv $(wildcard rtl/mem/model/*.sv) \
                     $(wildcard rtl/pred/*.sv) \
                     $(filter-out rtl/xform/bly_xform_pkg.sv,$(wildcard rtl/xform/*.sv)) \
