@@ -53,8 +53,8 @@ even-odd form and one product set for DST-VII and DCT-VIII. Each of search, deci
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
 predictor (planar, 33 angles, MIP), the search MIP lane, the DST-VII and DCT-VIII kernels, the
 dependent dequantizer and the trellis engines are built and unit-tested, but the stages do not use
-them yet, except the 4x4 loop of reconstruct, which runs its own trellis when dependent
-quantization is on. The C encoder model and the C decoder cover the whole format, every
+them yet. The 4x4 loop of reconstruct has its own trellis inside its 20-cycle schedule, but frames
+with dependent quantization on do not match the model yet (see the known issues). The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
@@ -66,7 +66,9 @@ make -k lint elab test
 ```
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
-whose own tests pass. It took 31.5 minutes on 8 cores. Other targets are `make formal`,
+whose own tests pass. In the last run before this version, `make -k lint elab test` took 25 minutes
+on 8 cores shared with a synthesis run, and `make mutants` had finished 11 of its 32 rows after
+20 minutes, so the whole run was not timed. It has not been timed on 2 cores. Other targets are `make formal`,
 `make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
 top level. Each check leaves a log and a result under `build/results/` and the run closes with a
 line `N passed, N failed`.
@@ -86,10 +88,10 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 622 blocks; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-trellis4` |
-| whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 443 s on 8 cores, peak memory not measured | `make elab` (`elab-top`) |
+| whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 308 s on 8 shared cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
-| mutants killed | 30, at most two waived | 32 rows: 25 killed, 1 proved equivalent by eqy (M09), 2 waived (M05, M11), 3 survive (M10, M14, M24). M38 is killed by `chroma_lead` in a run by hand, not yet by `make mutants` | `make mutants` |
+| mutants killed | 30, at most two waived | 32 rows. In the last complete run, 25 killed, M09 proved equivalent by eqy, M05 and M11 waived. Since then M10 and M24 were proved equivalent by eqy with the committed configurations and M38 was killed by `chroma_lead`, each in a run by hand, and M14 still survives. The run before this version had finished 11 rows at the landing | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage misses by 38 ps, the entropy front end by 119 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
@@ -175,10 +177,15 @@ failing CI while they are still counted as failed.
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
   model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
   `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
-- The trellis engines are built and match the C model's trellis (`make unit-trellis`), but no
-  stage uses them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
+- The trellis engines are built and match the C model's trellis (`make unit-trellis`), but
+  decide does not use them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
   trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
-  cases T2 and T4).
+  cases T2 and T4). The 4x4 loop of reconstruct has its own 16-position trellis, which equals the
+  model's trellis on its own (`make unit-trellis4`), but it reads a zero rate table because the
+  context snapshot does not travel to reconstruct yet. With dependent quantization on, the 8x8 and
+  16x16 TUs of reconstruct are still quantized and dequantized as scalar while the header carries
+  the flag, so a decoder would drift on them. The 4x4 loop has no 20-cycle schedule yet for
+  planar, angular, MIP, DST-VII or DCT-VIII.
 - The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
@@ -199,8 +206,10 @@ failing CI while they are still counted as failed.
   170,000 to 480,000 cells outside the transforms, have not been run in one `make synth`.
 - `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
   coder alone at 1280 wide (not a make target) passed placement, clock tree and global route with
-  18,657 cells and +51 ps of setup slack, and detailed routing was killed out of memory at 10%
-  while other builds shared the machine. The earlier run on the line store stopped in detailed
+  18,657 cells and +51 ps of setup slack at the slow corner. Detailed routing was stopped twice
+  while other builds shared the machine: once killed out of memory at 10%, and once stopped at 80%
+  of its first pass, after 45 minutes at 6.0 GB with 3,688 open violations, to free memory for
+  synthesis. The earlier run on the line store stopped in detailed
   routing after one hour. The gate-level check from X in Icarus has not been run.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
@@ -208,19 +217,15 @@ failing CI while they are still counted as failed.
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
   other passing top-level tests show 21 of the 22. The last one, a row started by each term of the
   row start, is shown only by `row_start`. `make coverage` itself has not been run since.
-- Three mutants survive (`make mutants`). M10, M14 and M24 are equivalent by reasoning, but eqy
-  has not completed on them: on `bly_decide_rate` it needs 6.4 GB per run and was stopped, and the
-  configuration for M14 hits a partition conflict, so neither is committed. A second attempt on
-  M10 split `bly_decide_rate` into one partition per register and proved them with ABC's PDR. The
-  partition of the last-position registers holds the lane position logic with its divisions by
-  the TU width, and its X-propagation step passed 2.7 GB before it was stopped. Without
-  X-propagation eqy called partitions that the fault cannot reach not equivalent, so that run
-  proves nothing either. M38 now runs against
-  `chroma_lead`, which ends a chroma line while its marker waits in the lead window. Applied to a
-  copy as `dv/mutants/run.sh` applies it, it reads 3 `NO_SOF_LINE` where 4 are expected, so the
-  test fails. `make mutants` has not been rerun, and it builds the whole testbench for that row.
-  M05 and M11 are waived with their reasons in
-  `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run.
+- M14 survives (`make mutants`). It is equivalent by reasoning, but its eqy configuration stops
+  with a partition conflict, so none is committed. M10 and M24 are proved equivalent by eqy in
+  about two minutes each since the rate unit of decide no longer divides by the TU width. M38 runs
+  against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
+  `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
+  `make mutants` has not completed since these changes.
+- The time of `.ci/run` on a 2-core machine is not measured. Each mutant row rebuilds its unit
+  testbench (up to 6 minutes for decide on a shared machine) and M38 the top-level testbench, so
+  `make mutants` run one row at a time may come close to the 120-minute limit.
 - The slot fill target is missed on the C model: 48.7% against 95% at 2 bits per pixel. Smooth
   pictures (gradient 8%, flat 27%) stay far below their budget even at the lowest QP that the
   buffer term reaches, and 12-bit noise fills 11% because every CTU falls back. A fallback CTU is
