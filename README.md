@@ -202,8 +202,12 @@ failing CI while they are still counted as failed.
   drives only those registers. Reconstruct has not been timed whole since, because its run needs
   more memory than the shared machine had free. These figures are the second attempt.
 - `make synth` has not completed on the whole design, so the whole-design area is not measured.
-  The transforms took 19 and 39 minutes at 1.4 and 1.5 GB on a shared machine. The stages, at
-  170,000 to 480,000 cells outside the transforms, have not been run in one `make synth`.
+  The transforms took 19 and 39 minutes at 1.4 and 1.5 GB on a shared machine. A second attempt ran
+  the per-unit targets of `make synth` one after another on this version, with the transform
+  netlists of the same RTL. Every control, scheduling, line store and coder unit, the input unit
+  and the search stage completed with the figures of the table (the search stage in 20 minutes at
+  1.1 GB), while decide, reconstruct, the entropy front end and the glue of the top were still
+  running when this version was made.
 - `make pnr` has not been run on the whole design. The flow with `syn/config.mk` on the arithmetic
   coder alone at 1280 wide (not a make target) passed placement, clock tree and global route with
   18,657 cells and +51 ps of setup slack at the slow corner. Detailed routing was stopped twice
