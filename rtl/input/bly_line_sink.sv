@@ -156,6 +156,14 @@ module bly_line_sink
   end
 
   // WORD PACKING
+  function automatic logic [2*SAMPLE_W-1:0] clip_pair(logic [2*SAMPLE_W-1:0] pair,
+                                                      logic [SAMPLE_W-1:0] limit);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (pair[lane*SAMPLE_W+:SAMPLE_W] > limit) pair[lane*SAMPLE_W+:SAMPLE_W] = limit;
+    end
+    return pair;
+  endfunction
+
   // Beats taken before their frame is known are clipped to 12 bits, and clipped again once the
   // frame's bit depth is known. Clipping twice gives the same result as clipping once.
   logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_held;
@@ -175,16 +183,10 @@ module bly_line_sink
     word_held = word_q;
     last_held = last_stored_q;
     if (line_reclip_s2) begin
-      for (int slot = 0; slot < 2 * WORD_BEATS; slot++) begin
-        if (word_held[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] > sample_max) begin
-          word_held[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] = sample_max;
-        end
+      for (int beat = 0; beat < WORD_BEATS; beat++) begin
+        word_held[beat] = clip_pair(word_held[beat], sample_max);
       end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (last_held[lane*SAMPLE_W+:SAMPLE_W] > sample_max) begin
-          last_held[lane*SAMPLE_W+:SAMPLE_W] = sample_max;
-        end
-      end
+      last_held = clip_pair(last_held, sample_max);
     end
     word_next = word_held;
     word_next[beat_index[2:0]] = {beat_samples[1], beat_samples[0]};
@@ -227,18 +229,10 @@ module bly_line_sink
   end
 
   always_comb begin
-    held_word = held_word_q;
-    held_last = held_last_q;
-    for (int slot = 0; slot < 2 * WORD_BEATS; slot++) begin
-      if (held_word[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] > sample_max) begin
-        held_word[slot/2][(slot%2)*SAMPLE_W+:SAMPLE_W] = sample_max;
-      end
+    for (int beat = 0; beat < WORD_BEATS; beat++) begin
+      held_word[beat] = clip_pair(held_word_q[beat], sample_max);
     end
-    for (int lane = 0; lane < 2; lane++) begin
-      if (held_last[lane*SAMPLE_W+:SAMPLE_W] > sample_max) begin
-        held_last[lane*SAMPLE_W+:SAMPLE_W] = sample_max;
-      end
-    end
+    held_last = clip_pair(held_last_q, sample_max);
   end
 
   // WRITE AND LINE END
