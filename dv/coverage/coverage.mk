@@ -5,14 +5,15 @@ COV_LIB            = $(abspath $(COV_DIR)/libbly_tb_c.a)
 COV_JOBS          ?= 4
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# The testbench is built as by tb-build, in its own folder and with line, branch and user points.
+# The testbench is built as by tb-build, in its own folder and with line, branch and user points,
+# and has the same one-hour limit, because a build on a loaded machine can take that long.
 COV_FLAGS = $(subst -Mdir $(TB_DIR),-Mdir $(COV_DIR),$(TB_FLAGS)) --coverage-line --coverage-user
 
 .PHONY: coverage cov-build
 
 cov-build:
 	$(if $(findstring -Mdir $(COV_DIR),$(COV_FLAGS)),,$(error coverage.mk: TB_FLAGS no longer names -Mdir $(TB_DIR)))
-	@$(CHECK) cov-build 1800 sh -c 'set -e; rm -rf $(COV_DIR)/c $(COV_LIB); mkdir -p $(COV_DIR)/c; \
+	@$(CHECK) cov-build 3600 sh -c 'set -e; rm -rf $(COV_DIR)/c $(COV_LIB); mkdir -p $(COV_DIR)/c; \
 	  for source in $(TB_C); do \
 	    gcc $(TB_CFLAGS) -c $$source -o $(COV_DIR)/c/$$(basename $$source .c).o; \
 	  done; \
