@@ -118,13 +118,17 @@ static int frame_setup(bly_frame_t *frame, const bly_model_cfg_t *cfg, const uin
 }
 
 /* RATE CONTROL */
+#define RATE_ANCHOR 66      /* QP_BASE less the QP' of a CTU at the reference complexity */
+#define RATE_SLOPE 7        /* QP steps per octave of complexity */
+#define RATE_FALLBACK_STEP 6
+
 typedef struct {
-  long target;    /* T */
-  int shift;      /* s */
-  long average;   /* A(k) */
-  long *position; /* t(k) of the slice */
+  long target;        /* T */
+  int shift;          /* s */
+  long *position;     /* t(k) of the slice */
   uint32_t *bound;
   uint32_t *complexity;
+  uint8_t *fallback;
 } rate_t;
 
 static long floor_shift(long value, int shift) {
@@ -140,28 +144,33 @@ static int floor_log2(unsigned long value) {
   return result;
 }
 
+/* log2 in eighths of an octave: the leading one's position and the three bits below it */
+static int log2_eighths(unsigned long value) {
+  int whole = floor_log2(value);
+  unsigned long mantissa = whole >= 3 ? value >> (whole - 3) : value << (3 - whole);
+  return 8 * whole + (int)(mantissa & 7);
+}
+
 static long clamp_long(long value, long low, long high) {
   return value < low ? low : value > high ? high : value;
 }
 
-static int rate_qp(const bly_frame_t *frame, rate_t *rate, int k) {
+static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
   long buffer = 0;
+  long fallbacks = 0;
   if (k >= 2) {
     long spent = k >= 3 ? rate->position[k - 3] : 0;
     buffer = spent + rate->bound[k - 2] - (long)(k - 1) * rate->target;
+    for (int j = 0; j <= k - 2; j++) fallbacks += rate->fallback[j];
   }
   long buffer_qp = clamp_long(floor_shift(buffer, rate->shift), -12, 24);
 
-  long complexity_qp = 0;
-  if (k == 1) rate->average = rate->complexity[0];
-  if (k >= 1) {
-    if (k >= 2)
-      rate->average += floor_shift((long)rate->complexity[k - 1] - rate->average, 3);
-    long difference = floor_log2((unsigned long)rate->complexity[k] + 1) -
-                      floor_log2((unsigned long)rate->average + 1);
-    complexity_qp = clamp_long(difference, -3, 3);
-  }
-  return (int)clamp_long(frame->base_qp + buffer_qp + complexity_qp, 0, frame->qp_max);
+  long octaves = log2_eighths((unsigned long)rate->complexity[k] + 1) -
+                 log2_eighths((unsigned long)frame->bpp16) - 16L * frame->depth_code;
+  long estimate = frame->base_qp - RATE_ANCHOR + floor_shift(RATE_SLOPE * octaves, 3);
+
+  long qp = estimate + buffer_qp + RATE_FALLBACK_STEP * fallbacks;
+  return (int)clamp_long(qp, 0, frame->qp_max);
 }
 
 /* SLICE HEADER */
@@ -234,6 +243,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   rate.position = calloc((size_t)columns, sizeof(long));
   rate.bound = calloc((size_t)columns, sizeof(uint32_t));
   rate.complexity = calloc((size_t)columns, sizeof(uint32_t));
+  rate.fallback = calloc((size_t)columns, sizeof(uint8_t));
 
   bly_coder_t coder;
   bly_coder_init(&coder, frame->budget + 64);
@@ -317,6 +327,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
       bly_syntax_fallback(frame, &work->fallback_levels, &work->fallback);
       bly_coder_code(&coder, &states, &work->fallback);
       rate.bound[k] = (uint32_t)fallback_cost;
+      rate.fallback[k] = 1;
       memset(&left_map, 0, sizeof(left_map));
       for (int y = 0; y < 4; y++)
         for (int x = 0; x < 4; x++) left_map.mode[y][x] = MODE_DC;
@@ -353,6 +364,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   free(rate.position);
   free(rate.bound);
   free(rate.complexity);
+  free(rate.fallback);
   if (payload < 0) return BLY_MODEL_ERR_OVERRUN;
   write_header(slot, cfg, frame, row, payload, slice_qp);
   if (trace && trace->payload_bytes) trace->payload_bytes[row] = (uint32_t)payload;
