@@ -121,9 +121,13 @@ static int frame_setup(bly_frame_t *frame, const bly_model_cfg_t *cfg, const uin
 #define RATE_ANCHOR 66      /* QP_BASE less the QP' of a CTU at the reference complexity */
 #define RATE_SLOPE 7        /* QP steps per octave of complexity */
 #define RATE_FALLBACK_STEP 6
+#define RATE_PLAN_SIXTEENTHS 15 /* plan per CTU in sixteenths of T, below T for the bound margin */
+
+/* Search ranks its candidates with the lambda of QP_BASE, and the decisions drift away from the
+   exhaustive search's as the QP falls further below it, so the QP is held at most this far below. */
+#define RATE_BELOW_BASE 6
 
 typedef struct {
-  long target;        /* T */
   int shift;          /* s */
   long *position;     /* t(k) of the slice */
   uint32_t *bound;
@@ -160,7 +164,7 @@ static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
   long fallbacks = 0;
   if (k >= 2) {
     long spent = k >= 3 ? rate->position[k - 3] : 0;
-    buffer = spent + rate->bound[k - 2] - (long)(k - 1) * rate->target;
+    buffer = spent + rate->bound[k - 2] - (long)(k - 1) * RATE_PLAN_SIXTEENTHS * frame->bpp16;
     for (int j = 0; j <= k - 2; j++) fallbacks += rate->fallback[j];
   }
   long buffer_qp = clamp_long(floor_shift(buffer, rate->shift), -12, 24);
@@ -168,9 +172,11 @@ static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
   long octaves = log2_eighths((unsigned long)rate->complexity[k] + 1) -
                  log2_eighths((unsigned long)frame->bpp16) - 16L * frame->depth_code;
   long estimate = frame->base_qp - RATE_ANCHOR + floor_shift(RATE_SLOPE * octaves, 3);
+  estimate = clamp_long(estimate, 0, frame->qp_max);
 
   long qp = estimate + buffer_qp + RATE_FALLBACK_STEP * fallbacks;
-  return (int)clamp_long(qp, 0, frame->qp_max);
+  long floor_qp = frame->base_qp > RATE_BELOW_BASE ? frame->base_qp - RATE_BELOW_BASE : 0;
+  return (int)clamp_long(qp, floor_qp, frame->qp_max);
 }
 
 /* SLICE HEADER */
@@ -238,8 +244,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   int fallback_cost = bly_fallback_cost(frame);
   rate_t rate;
   memset(&rate, 0, sizeof(rate));
-  rate.target = 16L * frame->bpp16;
-  rate.shift = 4 + floor_log2((unsigned long)frame->bpp16);
+  rate.shift = 3 + floor_log2((unsigned long)frame->bpp16);
   rate.position = calloc((size_t)columns, sizeof(long));
   rate.bound = calloc((size_t)columns, sizeof(uint32_t));
   rate.complexity = calloc((size_t)columns, sizeof(uint32_t));
