@@ -16,6 +16,10 @@ BPP16 = 32
 RD_TARGET = 4.0
 FILL_TARGET = 95.0
 MIP_TABLE_BYTES = 5120
+TOOL_SETS = {
+    "every tool": ["-t", "15", "-M", "-T", "-D"],
+    "first release": ["-t", "0"],
+}
 
 
 def manifest(path):
@@ -41,17 +45,16 @@ def write_raw(path, planes):
             raw.write(plane.astype("<u2").tobytes())
 
 
-def encode(model, work, table, name, pattern, width, height, depth, seed, exhaustive):
+def encode(model, work, table, name, pattern, width, height, depth, seed, exhaustive, tools):
     stem = f"{name}_at_{depth}"
     raw = work / f"{stem}.raw"
     write_raw(raw, bly_gen_images.make(pattern, width, height, depth, seed))
     # QP' 32 at 8 bits and the same step size at the other depths
     command = [model, "-w", str(width), "-h", str(height), "-d", str(depth), "-b", str(BPP16),
-               "-q", str(32 + 6 * (depth - 8)), "-t", "15", "-M", "-T", "-D", "-I",
-               "-W", str(table)]
+               "-q", str(32 + 6 * (depth - 8)), *TOOL_SETS[tools], "-I", "-W", str(table)]
     if exhaustive:
         command.append("-x")
-    command += [str(raw), str(work / f"{stem}.slices")]
+    command += [str(raw), str(work / f"{stem}_{tools}.slices")]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         raise RuntimeError(f"{stem}: model failed: {result.stderr.strip()}")
@@ -91,11 +94,15 @@ def main():
             for depth in DEPTHS]
     if not jobs:
         sys.exit("no image in the manifest")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        results = list(pool.map(
-            lambda job: encode(arguments.model, arguments.work, table, *job, exhaustive), jobs))
+
+    def run(tools):
+        with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+            return list(pool.map(
+                lambda job: encode(arguments.model, arguments.work, table, *job, exhaustive,
+                                   tools), jobs))
 
     if exhaustive:
+        results = run("every tool")
         print(f"{'image':<28} {'decisions':>16} {'exhaustive':>16} {'above':>8}")
         for item in results:
             print(f"{item['name']:<28} {item['cost']:>16} {item['reference']:>16} "
@@ -107,23 +114,30 @@ def main():
         print(f"BLY_MEASURE mean RD cost {above:.2f}% above the exhaustive search over "
               f"{len(results)} pictures, target {RD_TARGET:.0f}%, {'met' if met else 'missed'}")
     else:
-        print(f"{'image':<28} {'fill':>8} {'largest slice':>20}")
-        fills = []
-        over = 0
-        worst = 0.0
-        for item in results:
-            slot_fill = item["payload"] / item["budget"]
-            fills += [slot_fill] * item["rows"]
-            worst = max(worst, item["largest"] / item["slice_budget"])
-            over += item["largest"] > item["slice_budget"]
-            print(f"{item['name']:<28} {100.0 * slot_fill:7.1f}% "
-                  f"{item['largest']:>8} of {item['slice_budget']:>6} bytes")
-        mean = 100.0 * np.mean(fills)
-        met = mean >= FILL_TARGET and over == 0
-        print(f"BLY_MEASURE mean slot fill {mean:.1f}% over {len(fills)} slots at {BPP16} "
-              f"sixteenths per pixel, largest slice {100.0 * worst:.1f}% of its budget, "
-              f"{over} pictures with a slice over budget, target {FILL_TARGET:.0f}% and none "
-              f"over, {'met' if met else 'missed'}")
+        # The stages run the first-release tools until every tool reaches them, so the fill is
+        # taken with both sets and the target must hold for each.
+        met = True
+        for tools in TOOL_SETS:
+            results = run(tools)
+            print(f"{'image, ' + tools:<28} {'fill':>8} {'largest slice':>20}")
+            fills = []
+            over = 0
+            worst = 0.0
+            for item in results:
+                slot_fill = item["payload"] / item["budget"]
+                fills += [slot_fill] * item["rows"]
+                worst = max(worst, item["largest"] / item["slice_budget"])
+                over += item["largest"] > item["slice_budget"]
+                print(f"{item['name']:<28} {100.0 * slot_fill:7.1f}% "
+                      f"{item['largest']:>8} of {item['slice_budget']:>6} bytes")
+            mean = 100.0 * np.mean(fills)
+            met_here = mean >= FILL_TARGET and over == 0
+            met = met and met_here
+            print(f"BLY_MEASURE {tools}: mean slot fill {mean:.1f}% over {len(fills)} slots at "
+                  f"{BPP16} sixteenths per pixel, largest slice {100.0 * worst:.1f}% of its budget, "
+                  f"{over} pictures with a slice over budget, target {FILL_TARGET:.0f}% and none "
+                  f"over, {'met' if met_here else 'missed'}")
+            print()
     return 0 if met else 1
 
 
