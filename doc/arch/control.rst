@@ -140,7 +140,9 @@ Rate control
 ^^^^^^^^^^^^
 
 Rate control keeps the last bit report of code, with a running sum that restarts at ``first_col``,
-the last bound of the commit and the last complexity of search, each with the token of its stage.
+the last bound of the commit with a count of fallback CTUs that also restarts at ``first_col``, and
+the last complexity of search, each with the token of its stage. The fallback count saturates at
+15, which already lifts every QP to ``QP_MAX``.
 
 .. list-table::
    :header-rows: 1
@@ -150,13 +152,13 @@ the last bound of the commit and the last complexity of search, each with the to
    * - 436
      - complexity ``X(k)`` arrives
    * - 437
-     - ``lg(X(k))`` and ``lg(A(k))`` registered
+     - ``L(X(k) + 1)`` and ``L(bpp16)`` registered
    * - 445
-     - spend ``SE(k - 3) + U(k - 2)``, plan ``(k - 1) x bpp16`` and the log difference registered
+     - spend ``SE(k - 3) + U(k - 2)``, plan ``(k - 1) x bpp16``, ``delta(k)`` and ``N(k)`` registered
    * - 446
-     - deviation ``D(k)`` and ``dqc(k)`` registered
+     - deviation ``D(k)`` and estimate ``QE(k)`` registered
    * - 447
-     - ``dqb(k)`` and ``QP(k)`` combinational on ``rc_seq_qp``, ``A(k + 1)`` registered
+     - ``dqb(k)`` and ``QP(k)`` combinational on ``rc_seq_qp``
 
 Slot scheduler and slice buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

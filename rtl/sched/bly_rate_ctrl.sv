@@ -1,4 +1,4 @@
-// Rate control: QP of the CTU leaving search, from its slice's spend and its complexity.
+// Rate control: QP of the CTU leaving search, from its complexity, its slice's spend and fallbacks.
 module bly_rate_ctrl
   import bly_pkg::*;
   import bly_ctrl_pkg::*;
@@ -29,34 +29,43 @@ module bly_rate_ctrl
 
   localparam logic [SLOT_COUNT_W-1:0] SAMPLE_COUNT = SLOT_COUNT_W'(SLOT_CYCLES - 3);
   localparam logic [SLOT_COUNT_W-1:0] DEVIATION_COUNT = SLOT_COUNT_W'(SLOT_CYCLES - 2);
-  localparam logic [SLOT_COUNT_W-1:0] LAST_COUNT = SLOT_COUNT_W'(SLOT_CYCLES - 1);
-  localparam int LOG_W = 5;
+  localparam int LOG_IN_W = COMPLEXITY_W + 1;
+  localparam int LOG_W = 8;  // eighths of an octave, up to 192
+  localparam int LOG_FRACTION = 3;
+  localparam int DELTA_W = LOG_W + 2;
+  localparam int SCALED_DELTA_W = DELTA_W + 3;
+  localparam int ESTIMATE_W = QP_W + 3;
   localparam int SPEND_W = BITS_W + 1;
   localparam int PLAN_W = BPP16_W + CTU_COL_W;
   localparam int DEVIATION_W = SPEND_W + 2;
+  localparam int FALLBACK_COUNT_W = 4;
+  localparam int FALLBACK_DQ_W = 7;
+  localparam int PARTIAL_W = QP_W + 1;
   localparam int DQ_W = 6;
-  localparam int SUM_W = QP_W + 2;
-  localparam int SHIFT_LOW = 8;  // 4 + floor(log2(bpp16)) below 32
-  localparam int SHIFT_HIGH = 9;  // from 32 up
-  localparam int AVERAGE_SHIFT = 3;
-  localparam int TARGET_SHIFT = 4;  // T = 16 x bpp16
+  localparam int SUM_W = QP_W + 3;
+  localparam int SHIFT_LOW = 7;  // 3 + floor(log2(bpp16)) below 32
+  localparam int SHIFT_HIGH = 8;  // from 32 up
+  localparam int SLOPE = 7;  // QP steps per octave of complexity
+  localparam int ANCHOR = 66;
+  localparam int DEPTH_EIGHTHS = 16;  // two octaves per depth code
+  localparam int FALLBACK_STEP = 6;
+  localparam int BELOW_BASE = 6;
   localparam int FIRST_BOUND_COL = 2;
   localparam int FIRST_SPENT_COL = 3;
+  localparam logic [FALLBACK_COUNT_W-1:0] FALLBACK_COUNT_MAX = '1;
   localparam logic signed [DQ_W-1:0] BUFFER_DQ_MIN = -DQ_W'(12);
   localparam logic signed [DQ_W-1:0] BUFFER_DQ_MAX = DQ_W'(24);
-  localparam logic signed [DQ_W-1:0] COMPLEXITY_DQ_MIN = -DQ_W'(3);
-  localparam logic signed [DQ_W-1:0] COMPLEXITY_DQ_MAX = DQ_W'(3);
 
-  // floor(log2(x + 1)) of a complexity value
-  function automatic logic [LOG_W-1:0] log_plus_one(input logic [COMPLEXITY_W-1:0] value);
-    logic [COMPLEXITY_W:0] incremented;
-    logic [LOG_W-1:0] position;
-    incremented = {1'b0, value} + (COMPLEXITY_W + 1)'(1);
+  // log2 in eighths: leading one position and the three bits below it
+  function automatic logic [LOG_W-1:0] log_eighths(input logic [LOG_IN_W-1:0] value);
+    logic [4:0] position;
+    logic [LOG_FRACTION-1:0] mantissa;
     position = '0;
-    for (int bit_index = 0; bit_index <= COMPLEXITY_W; bit_index++) begin
-      if (incremented[bit_index]) position = LOG_W'(bit_index);
+    for (int bit_index = 0; bit_index < LOG_IN_W; bit_index++) begin
+      if (value[bit_index]) position = 5'(bit_index);
     end
-    return position;
+    mantissa = LOG_FRACTION'({value, LOG_FRACTION'(0)} >> position);
+    return {position, mantissa};
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,27 +81,35 @@ module bly_rate_ctrl
   // to CTU k - 3 or k - 2 of the same row.
   logic [BITS_W-1:0] spent_q;
   logic [BITS_W-1:0] bound_q;
+  logic [FALLBACK_COUNT_W-1:0] fallback_count_q;
   logic [COMPLEXITY_W-1:0] complexity_q;
   // The report tokens are read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   bly_token_t spent_token_q;
   bly_token_t bound_token_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [FALLBACK_COUNT_W-1:0] fallback_count_next;
+
+  assign fallback_count_next = (fallback_count_q == FALLBACK_COUNT_MAX) ? fallback_count_q :
+      fallback_count_q + FALLBACK_COUNT_W'(ec_recon_commit.fallback);
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      spent_q       <= '0;
-      bound_q       <= '0;
-      complexity_q  <= '0;
-      spent_token_q <= '0;
-      bound_token_q <= '0;
+      spent_q          <= '0;
+      bound_q          <= '0;
+      fallback_count_q <= '0;
+      complexity_q     <= '0;
+      spent_token_q    <= '0;
+      bound_token_q    <= '0;
     end else begin
       if (code_rc_bits_valid) begin
         spent_q <= seq_code_slot.token.first_col ? code_rc_bits : spent_q + code_rc_bits;
         spent_token_q <= seq_code_slot.token;
       end
       if (ec_recon_commit_valid) begin
-        bound_q       <= ec_recon_commit.bound;
+        bound_q <= ec_recon_commit.bound;
+        fallback_count_q <= seq_recon_slot.token.first_col ?
+            FALLBACK_COUNT_W'(ec_recon_commit.fallback) : fallback_count_next;
         bound_token_q <= seq_recon_slot.token;
       end
       if (search_rc_complexity_valid) complexity_q <= search_rc_complexity;
@@ -100,110 +117,119 @@ module bly_rate_ctrl
   end
 
   // LOGARITHMS
-  logic [COMPLEXITY_W-1:0] average_q;
   logic [LOG_W-1:0] complexity_log_q;
-  logic [LOG_W-1:0] average_log_q;
+  logic [LOG_W-1:0] target_log_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       complexity_log_q <= '0;
-      average_log_q    <= '0;
+      target_log_q     <= '0;
     end else begin
-      complexity_log_q <= log_plus_one(complexity_q);
-      average_log_q    <= log_plus_one(average_q);
+      complexity_log_q <= log_eighths(LOG_IN_W'(complexity_q) + LOG_IN_W'(1));
+      target_log_q     <= log_eighths(LOG_IN_W'(search_frame.bpp16));
     end
   end
 
-  // STAGE A: SPEND AND PLAN
+  // STAGE A: SPEND, PLAN, COMPLEXITY AND FALLBACKS
   logic sample;
+  logic signed [DELTA_W-1:0] delta;
   logic [SPEND_W-1:0] spend_a;
   logic [PLAN_W-1:0] plan_a;
-  logic signed [DQ_W-1:0] log_step_a;
-  logic first_a;
-  logic shift9_a;
+  logic signed [SCALED_DELTA_W-1:0] scaled_delta_a;
+  logic [FALLBACK_COUNT_W-1:0] fallbacks_a;
+  logic shift_high_a;
 
   assign sample = seq_search_slot.busy && (seq_search_slot.count == SAMPLE_COUNT);
+  assign delta = $signed(
+      DELTA_W'(complexity_log_q)
+  ) - $signed(
+      DELTA_W'(target_log_q)
+  ) - $signed(
+      DELTA_W'(DEPTH_EIGHTHS * search_frame.depth)
+  );
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      spend_a    <= '0;
-      plan_a     <= '0;
-      log_step_a <= '0;
-      first_a    <= 1'b0;
-      shift9_a   <= 1'b0;
+      spend_a        <= '0;
+      plan_a         <= '0;
+      scaled_delta_a <= '0;
+      fallbacks_a    <= '0;
+      shift_high_a   <= 1'b0;
     end else if (sample) begin
       spend_a <= ((column >= CTU_COL_W'(FIRST_SPENT_COL)) ? SPEND_W'(spent_q) : '0)
           + ((column >= CTU_COL_W'(FIRST_BOUND_COL)) ? SPEND_W'(bound_q) : '0);
       plan_a <= (column >= CTU_COL_W'(FIRST_BOUND_COL)) ?
           PLAN_W'(column - CTU_COL_W'(1)) * PLAN_W'(search_frame.bpp16) : '0;
-      log_step_a <= DQ_W'(complexity_log_q) - DQ_W'(average_log_q);
-      first_a <= (column == '0);
-      shift9_a <= (search_frame.bpp16 >= BPP16_W'(1 << (SHIFT_HIGH - TARGET_SHIFT)));
+      scaled_delta_a <= SCALED_DELTA_W'(SLOPE) * SCALED_DELTA_W'(delta);
+      fallbacks_a <= (column >= CTU_COL_W'(FIRST_BOUND_COL)) ? fallback_count_q : '0;
+      shift_high_a <= (search_frame.bpp16 >= BPP16_W'(1 << (SHIFT_HIGH - 3)));
     end
   end
 
-  // STAGE B: DEVIATION AND COMPLEXITY STEP
-  logic signed [DEVIATION_W-1:0] deviation_b;
-  logic signed [DQ_W-1:0] complexity_dq_b;
-  logic shift9_b;
+  // STAGE B: BUFFER STEP, ESTIMATE AND LIMITS
   logic deviation_step;
+  logic signed [DEVIATION_W-1:0] spend_signed;
+  logic signed [DEVIATION_W-1:0] plan_signed;
+  logic signed [DEVIATION_W-1:0] deviation;
+  logic signed [DEVIATION_W-1:0] scaled;
+  logic signed [ESTIMATE_W-1:0] base_signed;
+  logic signed [ESTIMATE_W-1:0] limit_signed;
+  logic signed [ESTIMATE_W-1:0] complexity_step;
+  logic signed [ESTIMATE_W-1:0] estimate;
+  logic [QP_W-1:0] qp_limit;
+  logic [QP_W-1:0] estimate_clamped;
+  logic signed [DQ_W-1:0] buffer_dq_b;
+  logic [PARTIAL_W-1:0] partial_b;
+  logic [QP_W-1:0] qp_floor_b;
+  logic [QP_W-1:0] qp_limit_b;
 
   assign deviation_step = seq_search_slot.busy && (seq_search_slot.count == DEVIATION_COUNT);
 
+  // Plan of 15/16 of the CTU target: (k - 1) x 15 x bpp16
+  assign spend_signed = DEVIATION_W'(spend_a);
+  assign plan_signed = DEVIATION_W'(plan_a);
+  assign deviation = spend_signed - (plan_signed <<< 4) + plan_signed;
+  assign scaled = shift_high_a ? (deviation >>> SHIFT_HIGH) : (deviation >>> SHIFT_LOW);
+
+  assign qp_limit = qp_max(search_frame.depth);
+  assign base_signed = ESTIMATE_W'(search_frame.base_qp);
+  assign limit_signed = ESTIMATE_W'(qp_limit);
+  assign complexity_step = ESTIMATE_W'(scaled_delta_a >>> 3);
+  assign estimate = base_signed - ESTIMATE_W'(ANCHOR) + complexity_step;
+  assign estimate_clamped = (estimate < 0) ? '0 :
+      (estimate > limit_signed) ? qp_limit : QP_W'(estimate);
+
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      deviation_b     <= '0;
-      complexity_dq_b <= '0;
-      shift9_b        <= 1'b0;
+      buffer_dq_b <= '0;
+      partial_b   <= '0;
+      qp_floor_b  <= '0;
+      qp_limit_b  <= '0;
     end else if (deviation_step) begin
-      deviation_b <= DEVIATION_W'(spend_a) - (DEVIATION_W'(plan_a) << TARGET_SHIFT);
-      if (first_a) begin
-        complexity_dq_b <= '0;
-      end else if (log_step_a < COMPLEXITY_DQ_MIN) begin
-        complexity_dq_b <= COMPLEXITY_DQ_MIN;
-      end else if (log_step_a > COMPLEXITY_DQ_MAX) begin
-        complexity_dq_b <= COMPLEXITY_DQ_MAX;
+      if (scaled < $signed(DEVIATION_W'(BUFFER_DQ_MIN))) begin
+        buffer_dq_b <= BUFFER_DQ_MIN;
+      end else if (scaled > $signed(DEVIATION_W'(BUFFER_DQ_MAX))) begin
+        buffer_dq_b <= BUFFER_DQ_MAX;
       end else begin
-        complexity_dq_b <= log_step_a;
+        buffer_dq_b <= DQ_W'(scaled);
       end
-      shift9_b <= shift9_a;
+      partial_b <= PARTIAL_W'(estimate_clamped)
+          + PARTIAL_W'(FALLBACK_DQ_W'(FALLBACK_STEP) * FALLBACK_DQ_W'(fallbacks_a));
+      qp_floor_b <= (search_frame.base_qp > QP_W'(BELOW_BASE)) ?
+          search_frame.base_qp - QP_W'(BELOW_BASE) : '0;
+      qp_limit_b <= qp_limit;
     end
   end
 
   // QP
-  logic signed [DEVIATION_W-1:0] scaled;
-  logic signed [DQ_W-1:0] buffer_dq;
   logic signed [SUM_W-1:0] qp_sum;
-  logic [QP_W-1:0] qp_limit;
+  logic signed [SUM_W-1:0] floor_signed;
+  logic signed [SUM_W-1:0] top_signed;
 
-  assign scaled = shift9_b ? (deviation_b >>> SHIFT_HIGH) : (deviation_b >>> SHIFT_LOW);
-  assign buffer_dq = (scaled < $signed(
-      DEVIATION_W'(BUFFER_DQ_MIN)
-  )) ? BUFFER_DQ_MIN : (scaled > $signed(
-      DEVIATION_W'(BUFFER_DQ_MAX)
-  )) ? BUFFER_DQ_MAX : DQ_W'(scaled);
-  assign qp_sum = SUM_W'(search_frame.base_qp) + SUM_W'(buffer_dq) + SUM_W'(complexity_dq_b);
-  assign qp_limit = qp_max(search_frame.depth);
-  assign rc_seq_qp = (qp_sum < 0) ? '0 : (qp_sum > $signed(
-      SUM_W'(qp_limit)
-  )) ? qp_limit : QP_W'(qp_sum);
-
-  // COMPLEXITY AVERAGE
-  logic signed [COMPLEXITY_W:0] average_step;
-
-  assign average_step = ($signed(
-      {1'b0, complexity_q}
-  ) - $signed(
-      {1'b0, average_q}
-  )) >>> AVERAGE_SHIFT;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      average_q <= '0;
-    end else if (seq_search_slot.busy && (seq_search_slot.count == LAST_COUNT)) begin
-      average_q <= (column == '0) ? complexity_q :
-          COMPLEXITY_W'($signed({1'b0, average_q}) + average_step);
-    end
-  end
+  assign qp_sum = $signed(SUM_W'(partial_b)) + SUM_W'(buffer_dq_b);
+  assign floor_signed = SUM_W'(qp_floor_b);
+  assign top_signed = SUM_W'(qp_limit_b);
+  assign rc_seq_qp = (qp_sum < floor_signed) ? qp_floor_b :
+      (qp_sum > top_signed) ? qp_limit_b : QP_W'(qp_sum);
 
 endmodule

@@ -28,6 +28,10 @@ def bound(frame, row, col):
     return 64 + ((ctu_hash(frame, row, col) >> 32) & 1023)
 
 
+def fallback(frame, row, col):
+    return int((ctu_hash(frame, row, col) >> 60) & 15 == 0)
+
+
 def bits(frame, row, col):
     return 32 + ((ctu_hash(frame, row, col) >> 48) & 511)
 
@@ -69,35 +73,34 @@ class Frame:
 
 
 # RATE CONTROL
-def floor_log2_plus_one(value):
-    return (value + 1).bit_length() - 1
+def log2_eighths(value):
+    whole = value.bit_length() - 1
+    mantissa = value >> (whole - 3) if whole >= 3 else value << (3 - whole)
+    return 8 * whole + (mantissa & 7)
 
 
 def row_qps(frame, row):
     qp_max = 51 + 12 * frame.depth
-    shift = 4 + (frame.bpp16.bit_length() - 1)
-    target = 16 * frame.bpp16
+    shift = 3 + (frame.bpp16.bit_length() - 1)
+    qp_floor = max(frame.base_qp - 6, 0)
     qps = []
-    average = 0
     spent = []
+    fallbacks = []
     for k in range(frame.cols):
         if k < 2:
             deviation = 0
+            fallback_count = 0
         else:
             se = sum(spent[:k - 2])  # E(0) .. E(k - 3)
-            deviation = se + bound(frame.number, row, k - 2) - (k - 1) * target
+            deviation = se + bound(frame.number, row, k - 2) - (k - 1) * 15 * frame.bpp16
+            fallback_count = sum(fallbacks[:k - 1])  # F(0) .. F(k - 2)
         dqb = min(max(deviation >> shift, -12), 24)
-        x = complexity(frame.number, row, k)
-        if k == 0:
-            dqc = 0
-        else:
-            dqc = min(max(floor_log2_plus_one(x) - floor_log2_plus_one(average), -3), 3)
-        qps.append(min(max(frame.base_qp + dqb + dqc, 0), qp_max))
-        if k == 0:
-            average = x
-        else:
-            average = average + ((x - average) >> 3)
+        delta = (log2_eighths(complexity(frame.number, row, k) + 1) - log2_eighths(frame.bpp16)
+                 - 16 * frame.depth)
+        estimate = min(max(frame.base_qp - 66 + ((7 * delta) >> 3), 0), qp_max)
+        qps.append(min(max(estimate + dqb + 6 * fallback_count, qp_floor), qp_max))
         spent.append(bits(frame.number, row, k))
+        fallbacks.append(fallback(frame.number, row, k))
     return qps
 
 
@@ -106,7 +109,7 @@ def header_beats(frame, row, payload_bytes, late):
     tools = (frame.flags & 0xF) | (frame.chroma << 4)
     beat0 = SYNC_WORD | (frame.number << 32)
     beat1 = frame.time_ns & M64
-    beat2 = (row | (payload_bytes << 16) | (frame.base_qp << 32) | (tools << 40)
+    beat2 = (row | (payload_bytes << 16) | (row_qps(frame, row)[0] << 32) | (tools << 40)
              | (frame.depth << 48) | (late << 56))
     beat3 = (frame.width | (frame.height << 16) | (frame.bpp16 << 32) | (frame.base_qp << 40)
              | (HEADER_VERSION << 48))

@@ -219,6 +219,10 @@ module bly_sched_tb;
     return BITS_W'(64 + ((ctu_hash(frame, row, col) >> 32) & 64'd1023));
   endfunction
 
+  function automatic logic fallback_of(int frame, int row, int col);
+    return ((ctu_hash(frame, row, col) >> 60) & 64'd15) == 64'd0;
+  endfunction
+
   function automatic logic [BITS_W-1:0] bits_of(int frame, int row, int col);
     return BITS_W'(32 + ((ctu_hash(frame, row, col) >> 48) & 64'd511));
   endfunction
@@ -501,6 +505,9 @@ module bly_sched_tb;
       commit_valid <= 1'b1;
       commit <= '0;
       commit.bound <= bound_of(
+          frame_of_ctx[recon_slot.token.ctx], recon_slot.token.row, recon_slot.token.col
+      );
+      commit.fallback <= fallback_of(
           frame_of_ctx[recon_slot.token.ctx], recon_slot.token.row, recon_slot.token.col
       );
     end
