@@ -2,7 +2,8 @@ Rate control
 ============
 
 Rate control sets the QP' of every CTU from an estimate based on the CTU's own complexity, corrected
-by a buffer model of its slice and by the number of CTUs of the slice that fell back. It runs in the
+by a buffer model of its slice and by the number of CTUs of the slice that fell back. ``QP_BASE``
+sets the finest QP that it may choose. It runs in the
 slot in which search holds CTU ``k`` and writes ``QP(k)`` into the token at the search-to-decide
 handoff. Every input is named by CTU index within the slice, so the result does not depend on input
 timing and the C model follows it exactly. The budget itself is guarded by the commit check, so rate
@@ -57,13 +58,13 @@ as ``8 x floor(log2(v))`` plus the three bits below the leading one of ``v`` (ze
 ::
 
    delta(k) = L(X(k) + 1) - L(bpp16) - 16 x c
-   QE(k)    = clamp(QP_BASE - 66 + floor(7 x delta(k) / 8), 0, QP_MAX)
+   QE(k)    = clamp(floor(7 x delta(k) / 8) - 34 + 12 x c, 0, QP_MAX)
 
-``X`` doubles with every bit of depth, and ``QP_BASE`` is programmed with the depth offset already
-in it, so ``16 x c`` takes the depth out of ``delta``. The estimate rises by 7 QP steps for every
-doubling of complexity and falls by 7 for every doubling of the target. A CTU at ``QP_BASE`` has
-``delta`` near 75, about 9.4 octaves above the target. The slope and the constant 66 were chosen
-with ``make measure-slot-fill`` on the team's synthetic images.
+``X`` doubles with every bit of depth, so ``16 x c`` takes the depth out of ``delta``, and
+``12 x c`` puts the depth offset of QP' back. The estimate rises by 7 QP steps for every doubling of
+complexity and falls by 7 for every doubling of the target. It does not depend on ``QP_BASE``. The
+slope and the constant -34 were chosen with ``make measure-slot-fill`` on the team's synthetic
+images, where ``QP_BASE`` is 32 plus the depth offset.
 
 Buffer term. With ``SE(m) = E(0) + ... + E(m)``, and ``SE(m) = 0`` for ``m < 0``:
 

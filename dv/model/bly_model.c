@@ -118,7 +118,7 @@ static int frame_setup(bly_frame_t *frame, const bly_model_cfg_t *cfg, const uin
 }
 
 /* RATE CONTROL */
-#define RATE_ANCHOR 66      /* QP_BASE less the QP' of a CTU at the reference complexity */
+#define RATE_ANCHOR -34     /* estimate at 8 bits for delta 0, before the clamp */
 #define RATE_SLOPE 7        /* QP steps per octave of complexity */
 #define RATE_FALLBACK_STEP 6
 #define RATE_PLAN_SIXTEENTHS 15 /* plan per CTU in sixteenths of T, below T for the bound margin */
@@ -171,7 +171,7 @@ static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
 
   long octaves = log2_eighths((unsigned long)rate->complexity[k] + 1) -
                  log2_eighths((unsigned long)frame->bpp16) - 16L * frame->depth_code;
-  long estimate = frame->base_qp - RATE_ANCHOR + floor_shift(RATE_SLOPE * octaves, 3);
+  long estimate = RATE_ANCHOR + 12L * frame->depth_code + floor_shift(RATE_SLOPE * octaves, 3);
   estimate = clamp_long(estimate, 0, frame->qp_max);
 
   long qp = estimate + buffer_qp + RATE_FALLBACK_STEP * fallbacks;

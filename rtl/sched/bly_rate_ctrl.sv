@@ -46,7 +46,8 @@ module bly_rate_ctrl
   localparam int SHIFT_LOW = 7;  // 3 + floor(log2(bpp16)) below 32
   localparam int SHIFT_HIGH = 8;  // from 32 up
   localparam int SLOPE = 7;  // QP steps per octave of complexity
-  localparam int ANCHOR = 66;
+  localparam int ANCHOR = -34;  // estimate at 8 bits for delta 0, before the clamp
+  localparam int DEPTH_QP = 12;
   localparam int DEPTH_EIGHTHS = 16;  // two octaves per depth code
   localparam int FALLBACK_STEP = 6;
   localparam int BELOW_BASE = 6;
@@ -172,7 +173,7 @@ module bly_rate_ctrl
   logic signed [DEVIATION_W-1:0] plan_signed;
   logic signed [DEVIATION_W-1:0] deviation;
   logic signed [DEVIATION_W-1:0] scaled;
-  logic signed [ESTIMATE_W-1:0] base_signed;
+  logic signed [ESTIMATE_W-1:0] anchor_signed;
   logic signed [ESTIMATE_W-1:0] limit_signed;
   logic signed [ESTIMATE_W-1:0] complexity_step;
   logic signed [ESTIMATE_W-1:0] estimate;
@@ -192,10 +193,10 @@ module bly_rate_ctrl
   assign scaled = shift_high_a ? (deviation >>> SHIFT_HIGH) : (deviation >>> SHIFT_LOW);
 
   assign qp_limit = qp_max(search_frame.depth);
-  assign base_signed = ESTIMATE_W'(search_frame.base_qp);
+  assign anchor_signed = ESTIMATE_W'(ANCHOR + DEPTH_QP * search_frame.depth);
   assign limit_signed = ESTIMATE_W'(qp_limit);
   assign complexity_step = ESTIMATE_W'(scaled_delta_a >>> 3);
-  assign estimate = base_signed - ESTIMATE_W'(ANCHOR) + complexity_step;
+  assign estimate = anchor_signed + complexity_step;
   assign estimate_clamped = (estimate < 0) ? '0 :
       (estimate > limit_signed) ? qp_limit : QP_W'(estimate);
 

@@ -97,7 +97,7 @@ def row_qps(frame, row):
         dqb = min(max(deviation >> shift, -12), 24)
         delta = (log2_eighths(complexity(frame.number, row, k) + 1) - log2_eighths(frame.bpp16)
                  - 16 * frame.depth)
-        estimate = min(max(frame.base_qp - 66 + ((7 * delta) >> 3), 0), qp_max)
+        estimate = min(max(-34 + 12 * frame.depth + ((7 * delta) >> 3), 0), qp_max)
         qps.append(min(max(estimate + dqb + 6 * fallback_count, qp_floor), qp_max))
         spent.append(bits(frame.number, row, k))
         fallbacks.append(fallback(frame.number, row, k))
