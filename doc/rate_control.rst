@@ -4,8 +4,9 @@ Rate control
 Rate control sets the QP' of every CTU from an estimate based on the CTU's own complexity, corrected
 by a buffer model of its slice and by the number of CTUs of the slice that fell back. The QP never
 falls more than 6 below ``QP_BASE``. Rate control runs in the slot in which search holds CTU ``k``
-and writes ``QP(k)`` into the token at the search-to-decide handoff. Every input is named by CTU index within the slice, so the result does not depend on input
-timing and the C model follows it exactly. The budget itself is guarded by the commit check, so rate
+and writes ``QP(k)`` into the token at the search-to-decide handoff. Every input is named by CTU
+index within the slice, so the result does not depend on input timing and the C model follows it
+exactly. The budget itself is guarded by the commit check, so rate
 control only steers the fill and never has to be exact about it.
 
 Inputs
