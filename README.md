@@ -112,7 +112,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_reg_file | 7,500 | 1,077 | +391 ps |
 | bly_frame_ctx | 1,544 | 227 | +572 ps |
 | bly_seq | 3,544 | 489 | +709 ps |
-| bly_rate_ctrl | 2,176 | 262 | +38 ps |
+| bly_rate_ctrl | 2,369 | 282 | +483 ps |
 | bly_slot_sched | 3,544 | 465 | +579 ps |
 | bly_slice_buffer | 996 | 26,946 | +1,084 ps |
 | bly_line_store | 19,091 | 8,411 | +1,142 ps |
@@ -162,8 +162,9 @@ buffers nor sizes, and have not been repeated. Two small units measured both way
 
 | unit | mapping | cells | area | worst setup slack | run time |
 | --- | --- | --- | --- | --- | --- |
-| bly_rate_ctrl | plain abc | 1,479 | 197 | +14 ps | 5 s |
-| bly_rate_ctrl | layout flow script | 2,176 | 262 | +38 ps | 15 s |
+| bly_rate_ctrl, before the complexity estimate | plain abc | 1,479 | 197 | +14 ps | 5 s |
+| bly_rate_ctrl, before the complexity estimate | layout flow script | 2,176 | 262 | +38 ps | 15 s |
+| bly_rate_ctrl | layout flow script | 2,369 | 282 | +483 ps | 15 s |
 | bly_ec_coder | plain abc | 13,112 | 2,740 | -3.76 ns | 20 s |
 | bly_ec_coder | layout flow script | 17,327 | 3,121 | +334 ps | 123 s |
 
