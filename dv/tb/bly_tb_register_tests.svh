@@ -760,6 +760,391 @@ task automatic test_overrun();
   print_counters("at the end");
 endtask
 
+// RESET TIMING AT THE PORTS
+// Edges are counted from each change of a reset input, the first edge after the change being 1.
+// The ports are checked from the first release on, because their state before it is undefined.
+int unsigned core_since_fall = 0;
+int unsigned core_since_rise = 0;
+int unsigned core_run_before_fall = 0;  // edges out of reset before the last fall
+int unsigned register_since_fall = 0;
+int unsigned register_since_rise = 0;
+bit core_armed = 0;
+bit register_armed = 0;
+int unsigned core_resets_timed = 0;
+bit core_held;  // tready must be low at this edge
+bit core_open;  // tready must be high at this edge
+int unsigned register_resets_timed = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    if (core_since_fall == 0) core_run_before_fall = core_since_rise;
+    core_since_fall++;
+    core_since_rise = 0;
+  end else begin
+    if (core_since_rise == 0 && core_armed) core_resets_timed++;
+    core_since_rise++;
+    core_since_fall = 0;
+  end
+  if (!preset_n) begin
+    register_since_fall++;
+    register_since_rise = 0;
+  end else begin
+    if (register_since_rise == 0 && register_armed) register_resets_timed++;
+    register_since_rise++;
+    register_since_fall = 0;
+  end
+
+  if (core_armed) begin
+    core_held = core_since_fall >= 3 || (core_since_rise >= 1 && core_since_rise <= 4);
+    core_open = core_since_rise >= 5 ||
+        (core_since_fall inside {[1 : 2]} && core_run_before_fall >= 5);
+    if (core_held && (s_luma_tready !== 1'b0 || s_chroma_tready !== 1'b0))
+      report_error($sformatf(
+                   "tready high at edge %0d after rst_n %s",
+                   rst_n ? core_since_rise : core_since_fall,
+                   rst_n ? "rose" : "fell"
+                   ));
+    if (core_open && (s_luma_tready !== 1'b1 || s_chroma_tready !== 1'b1))
+      report_error($sformatf(
+                   "tready low at edge %0d after rst_n %s",
+                   rst_n ? core_since_rise : core_since_fall,
+                   rst_n ? "rose" : "fell"
+                   ));
+    if ((core_since_fall >= 4 || (core_since_rise >= 1 && core_since_rise <= 4)) &&
+        m_slice_tvalid !== 1'b0)
+      report_error($sformatf(
+                   "m_slice_tvalid high at edge %0d after rst_n %s",
+                   rst_n ? core_since_rise : core_since_fall,
+                   rst_n ? "rose" : "fell"
+                   ));
+  end
+  if (register_armed &&
+      (register_since_fall >= 3 || (register_since_rise >= 1 && register_since_rise <= 4))) begin
+    if (pready !== 1'b0)
+      report_error($sformatf(
+                   "pready high at edge %0d after preset_n %s",
+                   preset_n ? register_since_rise : register_since_fall,
+                   preset_n ? "rose" : "fell"
+                   ));
+    if ((register_since_fall >= 4 || register_since_rise >= 1) && irq !== 1'b0)
+      report_error($sformatf(
+                   "irq high at edge %0d after preset_n %s",
+                   preset_n ? register_since_rise : register_since_fall,
+                   preset_n ? "rose" : "fell"
+                   ));
+  end
+  if (core_since_rise >= 5) core_armed = 1;
+  if (register_since_rise >= 5) register_armed = 1;
+end
+
+// REGISTER EDGES
+// The register rules on their exact edges. Each frame is 64 pixels wide, so the test stays short.
+function automatic bly_tb_frame stray_line(string name, longint unsigned first_edge);
+  bly_tb_frame line = make_frame(name, "gradient_256x64_10", 64, 16);
+  line.send_sof = 0;
+  line.chroma_420 = 0;
+  line.luma_lines = 1;
+  line.sof_at = first_edge;
+  return line;
+endfunction
+
+// the first edge from now at which irq is sampled high
+task automatic wait_irq(output longint unsigned seen);
+  seen = 0;
+  repeat (400) begin
+    @(posedge clk);
+    if (irq === 1'b1) begin
+      seen = cycle;
+      return;
+    end
+  end
+  report_error("irq did not rise within 400 cycles of a line with no frame");
+endtask
+
+// A line of 32 beats with no gap ends 31 edges after its first beat.
+task automatic check_line_timing(bly_tb_frame line);
+  if (line.luma_end[0] != line.sof_at + 31)
+    report_error($sformatf(
+                 "stimulus: %s ended at edge %0d, planned %0d",
+                 line.name,
+                 line.luma_end[0],
+                 line.sof_at + 31
+                 ));
+endtask
+
+task automatic test_registers_edges();
+  logic [31:0] value;
+  longint unsigned written;
+  longint unsigned seen;
+  longint unsigned fall;
+  longint event_delay;
+  int number;
+  int no_frame_lines;
+  int fallbacks_expected;
+  bly_tb_frame line;
+  bly_tb_frame frame;
+
+  // SHADOW_VALID SETTLING
+  apb.read(REG_STATUS, value);
+  $display("BLY_TB SHADOW_VALID after both resets reads %0b", value[STATUS_SHADOW_VALID]);
+  write_at(cycle + 2, REG_CFG_RATE, {CFG_RATE_RESET[31:6], 6'd49}, 0, "out-of-range BPP16");
+  written = apb.completed_at;
+  read_at(written + 5, REG_STATUS, 0, 1 << STATUS_SHADOW_VALID,
+          "four cycles after an out-of-range shadow write");
+  write_at(cycle + 2, REG_CFG_RATE, CFG_RATE_RESET, 0, "legal BPP16");
+  written = apb.completed_at;
+  read_at(written + 5, REG_STATUS, 1 << STATUS_SHADOW_VALID, 1 << STATUS_SHADOW_VALID,
+          "four cycles after a legal shadow write");
+
+  // EVENT AGAINST W1C AND COUNTER CLEAR
+  // irq follows IRQ_STATUS by one cycle, which gives the edge at which a line with no frame sets
+  // NO_SOF_LINE. Later lines sent the same way meet a W1C or a counter clear on that edge.
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  enabled = 1;
+  apb.write(REG_IRQ_STATUS, '1);
+  apb.write(REG_IRQ_ENABLE, 1 << EVENT_NO_SOF_LINE);
+  line = stray_line("calibration", cycle + 20);
+  fork
+    run(line);
+    wait_irq(seen);
+  join
+  check_line_timing(line);
+  event_delay = longint'(seen) - 2 - longint'(line.sof_at);
+  $display("BLY_TB NO_SOF_LINE is set %0d edges after the first beat of its line", event_delay);
+
+  for (int offset = 0; offset <= 1; offset++) begin
+    apb.write(REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE);
+    line = stray_line($sformatf("w1c-%0d", offset), cycle + 20);
+    fork
+      run(line);
+      write_at(line.sof_at + event_delay + offset, REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE, 0,
+               "W1C near the event");
+    join
+    check_line_timing(line);
+    apb.check(REG_IRQ_STATUS, offset == 0 ? 1 << EVENT_NO_SOF_LINE : 0, 1 << EVENT_NO_SOF_LINE);
+  end
+
+  // The counter is taken to count on the edge that sets the status bit.
+  for (int offset = -1; offset <= 1; offset++) begin
+    line = stray_line($sformatf("clear-%0d", offset + 1), cycle + 20);
+    fork
+      run(line);
+      write_at(line.sof_at + event_delay + offset, counter_address(EVENT_NO_SOF_LINE), 0, 0,
+               "counter clear near the event");
+    join
+    check_line_timing(line);
+    expect_counter(EVENT_NO_SOF_LINE, offset <= 0 ? 1 : 0);
+  end
+  apb.write(REG_IRQ_ENABLE, 0);
+  apb.write(REG_IRQ_STATUS, '1);
+
+  // ENABLE WRITTEN ON A START-OF-FRAME EDGE
+  // The start of frame sees ENABLE as it was before the write: taken when the write clears it,
+  // refused without a number when the write sets it.
+  frame = make_frame("enable-cleared-at-sof", "gradient_256x64_10", 64, 32);
+  configure(frame);
+  number = next_frame_number;
+  frame.sof_at = cycle + 40;
+  frame.grant_expected = 1;
+  fork
+    launch(frame);
+    write_at(frame.sof_at, REG_CTRL, 0, 0, "ENABLE cleared on the start-of-frame edge");
+  join
+  enabled = 0;
+  wait_sent(frame);
+  drain(4 * offset_min(64) + 4 * row_period(64));
+  apb.check(REG_FRAME_NUMBER, number + 1);
+
+  apb.read(counter_address(EVENT_NO_SOF_LINE), value);
+  no_frame_lines = int'(value);
+  frame = make_frame("enable-set-at-sof", "gradient_256x64_10", 64, 16);
+  frame.chroma_420 = 0;
+  frame.luma_lines = 1;
+  frame.grant_expected = 0;
+  frame.sof_at = cycle + 40;
+  fork
+    launch(frame);
+    write_at(frame.sof_at, REG_CTRL, CTRL_ENABLE, 0, "ENABLE set on the start-of-frame edge");
+  join
+  enabled = 1;
+  wait_sent(frame);
+  repeat (64) @(negedge clk);
+  apb.check(REG_FRAME_NUMBER, number + 1);
+  expect_counter(EVENT_NO_SOF_LINE, no_frame_lines + 1);
+
+  // PENDING BANK ACROSS A CORE RESET
+  // A bank committed before rst_n stays pending and is taken by a start of frame that waits at the
+  // port through the reset and is accepted at the fifth edge after rst_n rises.
+  frame = make_frame("pending-across-core-reset", "texture_256x64_10", 64, 32, 10);
+  frame.chroma_420 = 0;
+  frame.bpp16 = 40;
+  frame.base_qp = 30;
+  frame.slot_offset = offset_min(64) + 96;
+  write_config(frame);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  apb.check(REG_STATUS, 32'h2, 32'h3);
+  number = next_frame_number;
+  fall = cycle;
+  rst_n = 0;
+  core_restart(fall + RESET_EDGES);
+  open_frame = null;
+  fork
+    launch(frame);
+    begin
+      at_cycle(fall + 6);
+      rst_n = 1;
+      read_at(fall + 9, REG_STATUS, 32'h2, 32'h3, "pending bank at the core release");
+      read_at(fall + 11, REG_FRAME_NUMBER, number + 1, '1, "after the first start of frame");
+      read_at(fall + 13, REG_STATUS, 32'h5, 32'hF, "after the first start of frame");
+    end
+  join
+  if (frame.sof_cycle != fall + 10)
+    report_error($sformatf(
+                 "start of frame waiting through the core reset accepted at edge %0d, expected %0d",
+                 frame.sof_cycle,
+                 fall + 10
+                 ));
+  wait_sent(frame);
+  drain(4 * longint'(frame.slot_offset) + 4 * row_period(64));
+  $display("BLY_TB cover beat in the first cycle after a core reset");
+
+  // START OF FRAME ON THE EDGES OF A REGISTER RESET
+  // A start of frame on the first edge after preset_n falls is taken, and one on the fourth is
+  // refused because ENABLE is already clear. The second and third edges border the warning cycle
+  // and may go either way.
+  for (int edge_index = 1; edge_index <= 4; edge_index++) begin
+    frame = make_frame($sformatf("register-reset-edge-%0d", edge_index), "gradient_256x64_10", 64,
+                       32, 8, 8 * edge_index, 0);
+    configure(frame);
+    frame.sof_at = cycle + 40;
+    frame.grant_expected = edge_index == 1 ? 1 : edge_index == 4 ? 0 : -1;
+    fork
+      launch(frame);
+      begin
+        at_cycle(frame.sof_at - edge_index + 1);
+        pulse_apb_reset();
+      end
+    join
+    $display("BLY_TB start of frame on edge %0d after preset_n fell: %s", edge_index,
+             frame.granted ? "taken" : "refused");
+    wait_sent(frame);
+    drain(4 * offset_min(64) + 4 * row_period(64));
+    apb.check(REG_FRAME_NUMBER, 0);
+  end
+
+  // ACTIVE BANK AFTER A REGISTER RESET
+  // Without a commit the encoder runs on the reset values, so 64-pixel lines are short for the
+  // reset width of 1280. The line period is one a 1280-pixel line allows.
+  apb.check(REG_STATUS, 0, 32'h1F);
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  enabled = 1;
+  frame = make_frame("reset-bank", "gradient_256x64_10", 64, 32);
+  frame.luma_lines = 2;
+  frame.line_period = 700;
+  frame.grant_expected = 1;
+  run(frame);
+  repeat (64) @(negedge clk);
+  expect_counter(EVENT_LINE_SHORT, 3);
+  apb.check(REG_FRAME_NUMBER, 1);
+  apb.check(REG_STATUS, 32'h5, 32'hF);
+  frame = make_frame("after-reset-bank", "gradient_256x64_10", 64, 32, 8, 8, 8);
+  configure(frame);
+  run_and_drain(frame);
+  expect_counter(EVENT_FRAME_SHORT, 1);
+  expect_counter(EVENT_FRAME_DONE, 2);
+  expect_counter(EVENT_SLICE_SENT, 2);
+  apb.check(REG_FRAME_NUMBER, 2);
+
+  // FALLBACK COUNTER
+  apb.write(counter_address(EVENT_FALLBACK), 0);
+  frame = new("noise", bly_tb_image_noise(64, 32, 12, seed), 64, 32);
+  frame.depth = 12;
+  frame.bpp16 = 16;
+  frame.base_qp = 0;
+  configure(frame);
+  run_and_drain(frame);
+  fallbacks_expected = model_ctus(frame, MODEL_CTU_FALLBACK);
+  if (fallbacks_expected == 0) report_error("stimulus: the model made no fallback CTU on noise");
+  expect_counter(EVENT_FALLBACK, fallbacks_expected);
+
+  // LAST_SLICE AND FILL COUNTERS BEHIND A DROPPED SLOT
+  // Row 0 is cut and the stall lasts into the slot of row 1, the last of the frame, which is
+  // dropped. Only row 0 counts.
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++)
+    apb.write(counter_address(bly_tb_event_e'(i)), 0);
+  apb.write(REG_CNT_PAYLOAD_BYTES, 0);
+  apb.write(REG_CNT_BUDGET_BYTES, 0);
+  frame = make_frame("cut-then-dropped", "gradient_256x64_10", 64, 32, 8, 24, 0);
+  configure(frame);
+  allow_drops = 1;
+  serializer.drop_slice = int'(serializer.slice_count);
+  serializer.drop_beat = 10;
+  serializer.drop_length = 3000;
+  run_and_drain(frame);
+  allow_drops = 0;
+  serializer.drop_slice = -1;
+  expect_counter(EVENT_SLICE_SENT, 1);
+  expect_counter(EVENT_SLICE_CUT, 1);
+  expect_counter(EVENT_SLICE_DROP, 1);
+  if (slices_cut != 1 || slices_dropped != 1)
+    report_error($sformatf("%0d slices cut and %0d dropped, expected 1 and 1", slices_cut,
+                           slices_dropped));
+  apb.check(REG_LAST_SLICE, model_payload(frame, 0));
+  apb.check(REG_CNT_PAYLOAD_BYTES, model_payload(frame, 0));
+  apb.check(REG_CNT_BUDGET_BYTES, frame.bpp16 * ctu_count(frame.width) * CTU_SIZE / 8);
+  $display("BLY_TB reset port timing checked over %0d core and %0d register resets",
+           core_resets_timed, register_resets_timed);
+endtask
+
+// SKEW OVERRUN
+// One long luma line holds the luma stream back while chroma keeps its pace. The first beat of
+// chroma line 24 is accepted before luma line 31 is complete, which overruns the chroma half of
+// row 1, so the frame is closed there and only row 0 is coded.
+task automatic test_overrun_skew();
+  bly_tb_frame frame = make_frame("luma-behind", "texture_256x64_10", 64, 64, 10);
+  longint unsigned overrun_edge;
+  longint unsigned chroma_first;
+  frame.broken_line = 20;
+  frame.broken_beats = 3900;
+  configure(frame);
+  apb.write(REG_IRQ_ENABLE, 1 << EVENT_OVERRUN);
+  launch(frame);
+  overrun_edge = frame.sof_cycle + frame.line_start(48) + longint'(frame.chroma_delay);
+  at_cycle(overrun_edge + 1);
+  close_frame(frame, overrun_edge);
+  open_frame = null;
+  wait_sent(frame);
+  chroma_first = frame.chroma_end[24] - longint'(frame.line_beats(48, 1) - 1);
+  if (chroma_first != overrun_edge || frame.luma_end[20] >= overrun_edge ||
+      frame.luma_end[31] <= overrun_edge)
+    report_error($sformatf(
+                 "stimulus: chroma line 24 began at edge %0d, luma lines 20 and 31 ended at %0d and %0d, overrun planned at %0d",
+                 chroma_first,
+                 frame.luma_end[20],
+                 frame.luma_end[31],
+                 overrun_edge
+                 ));
+  drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+  if (frame.rows_expected != 1)
+    report_error($sformatf("%0d rows ready before the overrun, expected 1", frame.rows_expected));
+  expect_counter(EVENT_OVERRUN, 1);
+  expect_counter(EVENT_FRAME_SHORT, 1);
+  expect_counter(EVENT_LINE_LONG, 1);
+  expect_counter(EVENT_SLICE_SENT, 1);
+  expect_counter(EVENT_FRAME_DONE, 1);
+  expect_counter(EVENT_ROW_LATE, 0);
+  if (irq !== 1'b1) report_error("irq low after the skew overrun");
+  print_counters("after the skew overrun");
+
+  frame = make_frame("resync", "texture_256x64_10", 64, 64, 10, 16, 0);
+  run_and_drain(frame);
+  expect_counter(EVENT_OVERRUN, 1);
+  expect_counter(EVENT_SLICE_SENT, 5);
+  expect_counter(EVENT_FRAME_DONE, 2);
+  if (slices_checked != 5) report_error($sformatf("%0d slices checked, expected 5", slices_checked));
+endtask
+
 // TEST SELECTION
 initial begin
   wait (test_started);
@@ -773,6 +1158,22 @@ initial begin
   wait (test_started);
   if (test_name == "overrun") begin
     test_overrun();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "registers_edges") begin
+    test_registers_edges();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "overrun_skew") begin
+    test_overrun_skew();
     finish_test();
   end
 end
