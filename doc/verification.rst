@@ -308,12 +308,27 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
        cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
        frame coded with the bank the commit rules give it
+   * - ``registers_edges``
+     - shadow writes read back four cycles later, lines without a frame whose event meets a W1C or
+       a counter clear on its edge, ``ENABLE`` cleared and set on a start-of-frame edge, a commit
+       pending through ``rst_n`` with a start of frame waiting at the port, a start of frame on
+       each of the first four edges after ``preset_n`` falls, a frame on the reset bank after
+       ``preset_n``, 12-bit noise at 1 bpp, and a cut slice whose stall drops the frame's last slot
+     - ``SHADOW_VALID``, the status bit kept and the counter at 1 when they meet the event, the
+       frame number in the cycle after a start of frame, the start of frame accepted at the fifth
+       edge after release with the pending bank, short lines at the reset width, the fallback
+       counter equal to the model, ``LAST_SLICE`` and the fill counters without the dropped slot
    * - ``overrun``
      - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
        row in 4:0:0, each followed by a frame at the normal pace
      - the rows ready before the overrun coded, late and equal to the model, the frame closed short,
        overrun, frame short and late row counters and the interrupt, the next frames equal to the
        model
+   * - ``overrun_skew``
+     - a 64 x 64 frame in 4:2:0 whose luma line 20 is 3,900 beats too long, so luma line 31 is still
+       open when the first beat of chroma line 24 is accepted, then a frame at the normal pace
+     - row 0 coded and the frame closed there, overrun, frame short, long line and late row
+       counters, the interrupt, the next frame equal to the model
    * - ``corners_tools``
      - with every tool on: 12-bit full-scale detail at QP' 75, text at QP' 30 with no row above,
        12-bit noise at 1 bpp and QP' 65
@@ -334,6 +349,93 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        offset whose lines follow at the wide frame's pace
      - the last-slot term starts the narrow frame's first row and the slice buffer term its second,
        no overrun or short frame
+
+Registers and resets
+~~~~~~~~~~~~~~~~~~~~
+
+Every register and field of the Interface specification is reached from the top through the APB
+host. The table lists what each one is checked for and by which test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register or field
+     - checked
+     - test
+   * - ``ID``
+     - reset value, write refused with ``pslverr``
+     - ``registers``, ``registers_full``
+   * - ``CTRL.ENABLE``
+     - read and write, strobes, cleared by ``preset_n`` alone, kept by ``rst_n`` alone, cleared
+       and set on a start-of-frame edge
+     - ``registers_full``, ``registers_edges``
+   * - ``CTRL.COMMIT``
+     - reads as ``COMMIT_PENDING``, ignored without ``pstrb[0]``, commit in the start-of-frame
+       cycle, within ``COMMIT_SETTLE``, in the last input cycle and on the last slice beat of a
+       frame
+     - ``shadow_commit``, ``registers_full``
+   * - ``STATUS.BUSY``, ``CTX0_USED``, ``CTX1_USED``
+     - with one and two frames in flight, two cycles after a start of frame
+     - ``registers_full``, ``registers_edges``, ``mip_refused``
+   * - ``STATUS.COMMIT_PENDING``
+     - set by a commit, cleared by the start of frame that takes the bank, kept by ``rst_n``
+       alone, cleared by ``preset_n`` alone
+     - ``registers_full``, ``registers_edges``
+   * - ``STATUS.CORE_RESET``
+     - from the warning cycle of ``rst_n`` to its release
+     - ``registers_full``
+   * - ``STATUS.SHADOW_VALID``
+     - each range rule on both sides of its bound, the new value four cycles after a shadow write
+     - ``registers_full``, ``registers_edges``
+   * - ``FRAME_NUMBER``
+     - counts starts of frame taken or refused for their configuration, not those refused while
+       disabled, the next number in the cycle after a start of frame, kept by ``rst_n``, cleared
+       by ``preset_n``
+     - ``registers_full``, ``core_reset``, ``apb_reset``, ``registers_edges``
+   * - ``CFG_SIZE``, ``CFG_FORMAT``, ``CFG_RATE``, ``CFG_OFFSET``
+     - reset values, each byte strobe, reserved bits, ``pprot`` ignored, a frame gets one whole
+       bank, the pending bank kept by ``rst_n``, the active bank back at its reset values after
+       ``preset_n``
+     - ``registers_full``, ``shadow_commit``, ``registers_edges``
+   * - ``IRQ_STATUS``
+     - set by events, W1C by byte strobe, kept when a W1C meets its event
+     - ``registers_full``, ``registers_edges``
+   * - ``IRQ_ENABLE`` and ``irq``
+     - strobes, reserved bits, ``irq`` one cycle after an enable, a mask or a clear, kept by
+       ``rst_n``, cleared by ``preset_n`` with ``irq`` low
+     - ``registers``, ``registers_full``
+   * - ``LAST_SLICE``
+     - length and row of the model's last slice, a cut slice counted, a dropped slot not
+     - ``registers_full``, ``registers_edges``
+   * - ``CNT_*``
+     - every counter against the expected events (below), cleared by a write with any strobe and
+       kept without one, 1 after a clear on the edge of its event
+     - ``registers_full``, ``registers_edges``
+   * - ``CNT_PAYLOAD_BYTES``, ``CNT_BUDGET_BYTES``
+     - sums of the model's slices, a dropped slot left out
+     - ``registers_full``, ``registers_edges``
+   * - ``MIP_TABLE``
+     - wait state, ``pstrb``, refusal while enabled, busy or in core reset, read refused, kept
+       through both resets
+     - ``registers_full``, ``mip_refused``, ``mip_sof``, ``mip_preset``, ``reset_mip_table``
+   * - ``pslverr``
+     - unmapped and misaligned addresses, read-only registers, MIP window rules, read data zero
+     - ``registers_full``
+
+The counters are compared with the events each test causes: ``LINE_SHORT`` in ``input_errors``
+and ``registers_edges``, ``LINE_LONG`` in ``input_errors`` and ``overrun_skew``, ``NO_SOF_LINE``
+in ``input_errors``, ``registers_full`` and ``chroma_lead``, ``FRAME_SHORT`` and ``OVERRUN`` in
+``overrun`` and ``overrun_skew``, ``EXTRA_LINE`` and ``CONFIG_ERROR`` in ``input_errors``,
+``ROW_LATE`` in ``overrun``, ``FRAME_DROP`` in ``short_frames``, ``FALLBACK`` in
+``registers_edges``, the slice counters in ``stall_last_beat``, ``slot_drop`` and
+``registers_edges``, and ``SLICE_SENT`` and ``FRAME_DONE`` in most tests.
+
+The port timing of both resets is checked by a monitor in every test, edge by edge from each
+change of the reset input, once the first reset has been released. With ``rst_n`` low,
+``s_luma_tready`` and ``s_chroma_tready`` must be high at the first two edges, low from the third
+edge to the fourth edge after release and high from the fifth, and ``m_slice_tvalid`` must be low
+from the fourth edge to the fourth edge after release. With ``preset_n`` low, ``pready`` must be
+low from the third edge to the fourth edge after release, and ``irq`` low from the fourth.
 
 Cases from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -443,10 +545,14 @@ only a completed proof counts. An undecided or failed proof leaves it a survivor
 Known limits
 ------------
 
-- Only the overrun of a row buffer half by the row two after it is tested. An overrun caused by the
-  skew between the two streams is not.
-- The Interface specification does not give the cycle in which an event reaches ``IRQ_STATUS`` and
-  its counter, so an event that meets a W1C or a counter clear in the same cycle is not tested.
+- The skew overrun is tested only with luma behind chroma. The ISP model keeps a fixed delay
+  between the streams, so chroma can fall behind only from its marker on, and a chroma marker that
+  late no longer pairs with its frame.
+- The Interface specification does not give the cycle in which an event reaches ``IRQ_STATUS`` or
+  its counter. ``registers_edges`` takes the event edge from ``irq`` and assumes that the counter
+  counts on the same edge.
+- A start of frame on the second or third edge after ``preset_n`` falls may be taken or refused,
+  because the specification does not say at which edge the warning cycle refuses it.
 - Counter saturation at 0xFFFF_FFFF is not tested, because no port can preset a counter and that
   many events do not fit in a simulation.
 - Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
