@@ -553,6 +553,9 @@ Known limits
   counts on the same edge.
 - A start of frame on the second or third edge after ``preset_n`` falls may be taken or refused,
   because the specification does not say at which edge the warning cycle refuses it.
+- The register table gives 0 as the reset value of ``STATUS``, while ``SHADOW_VALID`` describes the
+  reset values of the shadow registers, which are legal. The design reads 0x20 after reset, and
+  the tests leave ``SHADOW_VALID`` out of the reset value checks.
 - Counter saturation at 0xFFFF_FFFF is not tested, because no port can preset a counter and that
   many events do not fit in a simulation.
 - Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
