@@ -553,6 +553,10 @@ Known limits
   counts on the same edge.
 - A start of frame on the second or third edge after ``preset_n`` falls may be taken or refused,
   because the specification does not say at which edge the warning cycle refuses it.
+- ``registers_edges`` is in the known issues. Its ``SHADOW_VALID`` check fails, its W1C cases pass,
+  and it stops at its first counter clear because of a testbench fault, so its later cases (enable
+  on a start-of-frame edge, pending bank through ``rst_n``, start of frame on the edges of
+  ``preset_n``, reset bank, fallback counter, ``LAST_SLICE`` behind a dropped slot) have not run.
 - The register table gives 0 as the reset value of ``STATUS``, while ``SHADOW_VALID`` describes the
   reset values of the shadow registers, which are legal. The design reads 0x20 after reset, and
   the tests leave ``SHADOW_VALID`` out of the reset value checks.
