@@ -40,6 +40,11 @@ row or definition that it cannot parse, or a definition that matches nothing, fa
 
 The checkers (``bly_*_checker.sv``) are only in the simulation list, because Yosys cannot read
 concurrent assertions and they are never synthesized. They are compiled in every simulation.
+Every checker of the simulation list is bound in the top-level testbench, as the assertion
+scopes in ``build/tb/Vbly_tb_top__Syms.h`` show, and the testbench enables assertions from the
+fourth edge of every test. The checkers of the trellis engine (``bly_trellis_checker`` and
+``bly_trellis_step_checker``) are bound only in ``unit-trellis``, because no stage instantiates
+the engine yet.
 
 The whole-design check (``elab-top``) reads the top with the simulation models of the macros, so
 every module is elaborated and nothing is left as a black box. The design is kept hierarchical
@@ -206,6 +211,23 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - dependent quantization alone, and with MIP and MTS, at 8, 10 and 12 bits in 4:2:0 and
        4:0:0
      - none
+   * - ``dq_depths``
+     - dependent quantization with the stages' DC and DCT-II at 8, 10 and 12 bits in 4:2:0 and
+       4:0:0, at widths of 72, 88 and 104, each frame either at base QP' 0 with 48 sixteenths per
+       pixel or at the highest QP' of its depth with 16
+     - from the model's decisions, that every low frame reaches QP' 0 and every high frame the
+       highest QP' of its depth, and that no frame falls back whole
+   * - ``dq_corners``
+     - dependent quantization on 104 x 32 12-bit white noise at 48 sixteenths and QP' 65, then
+       text at QP' 36 with no row above
+     - from the model's decisions, that some noise CTU is coded normally and that a CTU of the
+       left column is split to 4x4 everywhere
+   * - ``dq_switch``
+     - ``dq_en`` set, cleared and set again by a write of ``CFG_FORMAT`` alone and a commit while
+       the frame before is still in the stages, then ``rst_n`` alone in mid-slot during a 12-bit
+       frame with ``dq_en`` set
+     - the open slice discarded, the next frame coded with dependent quantization without a new
+       commit
    * - ``mip``
      - MIP at every depth and format with the seeded table loaded before the first frame, then
        MIP with MTS
@@ -450,9 +472,11 @@ Known limits
 - Counter saturation at 0xFFFF_FFFF is not tested, because no port can preset a counter and that
   many events do not fit in a simulation.
 - Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
-  dependent quantizer use every tool and fail until the stages run them. The other tests use the
-  tool set of the stages, so ``reset_mip_table`` passes without any CU using the table.
-  ``+model_tools=15`` runs any test against the full decisions.
+  dependent quantizer use every tool and fail until the stages run them. The ``dq_*`` tests use
+  the stages' DC and DCT-II with the dependent quantizer (tool set 8), which is what decide and
+  reconstruct must match once they run the trellis. The other tests use the tool set of the
+  stages, so ``reset_mip_table`` passes without any CU using the table. ``+model_tools=15`` runs
+  any test against the full decisions.
 - Every test loads the fitted test weights of ``dv/tests/cases`` over APB before its first frame.
   No stage reads its MIP table copy yet, so the MIP table tests check the copies through the
   write monitors and not through MIP predictions.

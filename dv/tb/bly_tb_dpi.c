@@ -387,7 +387,8 @@ int bly_tb_model_slice_byte(int id, int row, int index) {
 }
 
 /* One fact of the model's decision for a CTU: 0 fallback, 1 split down to 4x4 everywhere,
-   2 a whole 16x16 CU with DST-VII in either direction. */
+   2 a whole 16x16 CU with DST-VII in either direction, 3 its QP', 4 its partition with split16
+   in bit 0 and split8 of quadrant i in bit i + 1. */
 int bly_tb_model_ctu(int id, int row, int column, int field) {
   encoding_t *encoding = encoding_get(id);
   if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
@@ -400,6 +401,12 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
              ctu->split8[3];
     case 2:
       return !ctu->fallback && !ctu->split16 && ctu->mts_index[0] >= 1 && ctu->mts_index[0] <= 3;
+    case 3: return ctu->qp;
+    case 4: {
+      int partition = ctu->split16 != 0;
+      for (int i = 0; i < 4; i++) partition |= (ctu->split8[i] != 0) << (i + 1);
+      return partition;
+    }
     default: return -1;
   }
 }

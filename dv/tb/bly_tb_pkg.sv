@@ -20,11 +20,14 @@ package bly_tb_pkg;
   // encoder tool sets of the C model
   localparam int MODEL_TOOLS_STAGES = -1;  // the decisions of the tools the stages run now
   localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
+  localparam int MODEL_TOOL_DQ = 8;  // dependent quantization with the stages' DC and DCT-II
 
   // facts of a CTU decision that the model reports
   localparam int MODEL_CTU_FALLBACK = 0;
   localparam int MODEL_CTU_FULL_SPLIT = 1;
   localparam int MODEL_CTU_DST7_16 = 2;
+  localparam int MODEL_CTU_QP = 3;
+  localparam int MODEL_CTU_PARTITION = 4;  // split16 in bit 0, split8 of each quadrant above
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;

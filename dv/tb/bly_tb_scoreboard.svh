@@ -354,6 +354,7 @@ task automatic check_ctu(bly_tb_ctu ctu);
   int mismatches = 0;
   int x0 = int'(ctu.token.col) * CTU_SIZE;
   int y0 = int'(ctu.token.row) * CTU_SIZE;
+  string first_mismatch = "";
   if (ctu.cycle < ignore_before) return;
   if (frame == null || frame.encoding < 0) begin
     report_error(
@@ -367,7 +368,7 @@ task automatic check_ctu(bly_tb_ctu ctu);
     int x = x0 + i % CTU_SIZE;
     int y = y0 + i / CTU_SIZE;
     bly_tb_observe(frame.encoding, COMPONENT_LUMA, x, y, int'(ctu.luma[i]));
-    if (int'(ctu.luma[i]) != bly_tb_model_recon(frame.encoding, COMPONENT_LUMA, x, y)) mismatches++;
+    note_sample(frame, COMPONENT_LUMA, x, y, int'(ctu.luma[i]), mismatches, first_mismatch);
   end
   if (frame.chroma_420) begin
     for (int i = 0; i < CTU_CHROMA_SAMPLES; i++) begin
@@ -375,19 +376,48 @@ task automatic check_ctu(bly_tb_ctu ctu);
       int y = y0 / 2 + i / CTU_CHROMA_SIZE;
       bly_tb_observe(frame.encoding, COMPONENT_CB, x, y, int'(ctu.cb[i]));
       bly_tb_observe(frame.encoding, COMPONENT_CR, x, y, int'(ctu.cr[i]));
-      if (int'(ctu.cb[i]) != bly_tb_model_recon(frame.encoding, COMPONENT_CB, x, y)) mismatches++;
-      if (int'(ctu.cr[i]) != bly_tb_model_recon(frame.encoding, COMPONENT_CR, x, y)) mismatches++;
+      note_sample(frame, COMPONENT_CB, x, y, int'(ctu.cb[i]), mismatches, first_mismatch);
+      note_sample(frame, COMPONENT_CR, x, y, int'(ctu.cr[i]), mismatches, first_mismatch);
     end
   end
-  if (mismatches != 0)
+  if (mismatches != 0) begin
+    int row = int'(ctu.token.row);
+    int col = int'(ctu.token.col);
     report_error($sformatf(
-                 "%s CTU (%0d, %0d): %0d reconstructed samples differ from the model",
+                 "%s CTU (%0d, %0d), QP' %0d, partition 0x%0h: %0d reconstructed samples differ from the model, first %s",
                  frame.name,
-                 ctu.token.col,
-                 ctu.token.row,
-                 mismatches
+                 col,
+                 row,
+                 bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_QP),
+                 bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_PARTITION),
+                 mismatches,
+                 first_mismatch
                  ));
+  end
 endtask
+
+// The first differing sample is named with its 4x4 block in z-order, so that a failure can be
+// traced to its TU from the model's partition.
+function automatic void note_sample(bly_tb_frame frame, int component, int x, int y, int seen,
+                                    ref int mismatches, ref string first_mismatch);
+  int expected = bly_tb_model_recon(frame.encoding, component, x, y);
+  int size = component == COMPONENT_LUMA ? CTU_SIZE : CTU_CHROMA_SIZE;
+  int block_x = (x % size) / 4;
+  int block_y = (y % size) / 4;
+  int block = (block_x & 1) | (block_y & 1) << 1 | (block_x & 2) << 1 | (block_y & 2) << 2;
+  if (seen == expected) return;
+  if (mismatches == 0)
+    first_mismatch = $sformatf(
+        "%s (%0d, %0d) in block %0d: %0d, expected %0d",
+        component == COMPONENT_LUMA ? "luma" : component == COMPONENT_CB ? "Cb" : "Cr",
+        x,
+        y,
+        block,
+        seen,
+        expected
+    );
+  mismatches++;
+endfunction
 
 initial begin
   forever begin

@@ -900,6 +900,142 @@ task automatic test_corners_tools();
   if (!spent) report_error("stimulus: no slice of the model spends its reserve before its last CTU");
 endtask
 
+// DEPENDENT QUANTIZATION IN THE STAGES
+// These frames are compared with the model's decisions of the stages' own DC and DCT-II with
+// the dependent quantizer, whatever the stages' default tool set is.
+
+// lowest and highest QP' that the model gives the CTUs of a frame
+function automatic void model_qp_range(bly_tb_frame frame, output int lowest, output int highest);
+  lowest  = 1 << 30;
+  highest = -1;
+  if (frame.encoding < 0) return;
+  for (int row = 0; row < frame.rows_expected; row++)
+  for (int col = 0; col < frame.ctu_columns(); col++) begin
+    int qp = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_QP);
+    if (qp < lowest) lowest = qp;
+    if (qp > highest) highest = qp;
+  end
+endfunction
+
+function automatic void dq_frame(bly_tb_frame frame, int bpp16, int base_qp);
+  frame.dq_en   = 1;
+  frame.tools   = MODEL_TOOL_DQ;
+  frame.bpp16   = bpp16;
+  frame.base_qp = base_qp;
+endfunction
+
+task automatic expect_coded(bly_tb_frame frame);
+  int ctus = frame.rows_expected * frame.ctu_columns();
+  if (frame.encoding >= 0 && model_ctus(frame, MODEL_CTU_FALLBACK) == ctus)
+    report_error($sformatf("stimulus: every CTU of %s falls back in the model", frame.name));
+endtask
+
+// Every depth and format, at the lowest QP' with 48 sixteenths and at the highest with 16, on
+// widths that are not multiples of 16. The sources are picked so that the model codes CTUs
+// normally at QP' 0, which textured content would spend in fallback.
+task automatic test_dq_depths();
+  string sources[] = '{
+      "gradient_256x64_10",
+      "texture_256x64_10",
+      "texture_256x64_10",
+      "gradient_256x64_10",
+      "flat_64x32_8",
+      "edges_192x64_12"
+  };
+  int widths[] = '{88, 72, 104, 88, 72, 104};
+  int x0[] = '{0, 16, 32, 48, 0, 0};
+  int y0[] = '{0, 8, 0, 16, 0, 0};
+  foreach (sources[i]) begin
+    int depth = 8 + 2 * (i / 2);
+    int qp_max = QP_MAX_8BIT + 6 * (depth - 8);
+    bit lowest = i == 0 || i == 3 || i == 4;
+    int qp_low;
+    int qp_high;
+    bly_tb_frame frame = make_frame(
+        $sformatf(
+            "dq-%0d-%s-%s", depth, i % 2 ? "400" : "420", lowest ? "low" : "top"
+        ),
+        sources[i],
+        widths[i],
+        32,
+        depth,
+        x0[i],
+        y0[i]
+    );
+    frame.chroma_420 = i % 2 == 0;
+    dq_frame(frame, lowest ? BPP16_MAX : BPP16_MIN, lowest ? 0 : qp_max);
+    configure(frame);
+    run_and_drain(frame);
+    expect_coded(frame);
+    model_qp_range(frame, qp_low, qp_high);
+    $display("BLY_TB frame %s: QP' %0d to %0d in the model", frame.name, qp_low, qp_high);
+    if (lowest && qp_low != 0)
+      report_error($sformatf("stimulus: %s never reaches QP' 0", frame.name));
+    if (!lowest && qp_high != qp_max)
+      report_error($sformatf("stimulus: %s never reaches QP' %0d", frame.name, qp_max));
+  end
+endtask
+
+// 12-bit white noise at a QP' where the model codes some CTUs and lets others fall back, then
+// text with no row above, whose left CTU the model splits to 4x4 everywhere.
+task automatic test_dq_corners();
+  bly_tb_frame frame = new("dq-noise", bly_tb_image_noise(104, 32, 12, seed), 104, 32);
+  frame.depth = 12;
+  dq_frame(frame, BPP16_MAX, 65);
+  configure(frame);
+  run_and_drain(frame);
+  expect_coded(frame);
+
+  frame = make_frame("dq-split", "text_200x40_8", 64, 32, 8);
+  frame.inter_row_en = 0;
+  dq_frame(frame, BPP16_MAX, 36);
+  configure(frame);
+  run_and_drain(frame);
+  if (model_ctus(frame, MODEL_CTU_FULL_SPLIT, 0) == 0)
+    report_error("stimulus: no CTU of the left column is split to 4x4 in the model");
+endtask
+
+// dq_en is cleared and set again by a write of CFG_FORMAT alone while the frame before is still
+// in the stages. Then a core reset in mid-slot with dq_en set, after which the next frame must be
+// coded with the active configuration, dependent quantization included.
+task automatic test_dq_switch();
+  bly_tb_frame frame;
+  longint unsigned reset_cycle;
+  for (int i = 0; i < 3; i++) begin
+    frame =
+        make_frame($sformatf("dq-switch-%0d", i), "texture_256x64_10", 128, 32, 10, 40 * i, 8 * i);
+    dq_frame(frame, 32, 38);
+    frame.dq_en = i != 1;
+    frame.grant_expected = 1;
+    if (i == 0) write_config(frame);
+    else apb.write(REG_CFG_FORMAT, frame.cfg_format());
+    commit();
+    repeat (COMMIT_SETTLE + 2) @(negedge clk);
+    run(frame);
+  end
+  drain(4 * offset_min(128) + 4 * row_period(128));
+
+  frame = make_frame("dq-reset", "edges_192x64_12", 128, 48, 12);
+  dq_frame(frame, 32, 50);
+  configure(frame);
+  launch(frame);
+  while (serializer.open_slice == null) @(negedge clk);
+  repeat ($urandom_range(slot_beats(128, frame.bpp16) - 2, 1)) @(negedge clk);
+  reset_cycle = cycle;
+  isp.abort   = 1;
+  pulse_core_reset($urandom_range(12, 4));
+  core_restart(reset_cycle + RESET_EDGES);
+  open_frame = null;
+  wait_sent(frame);
+
+  frame = make_frame("dq-after-reset", "edges_192x64_12", 128, 48, 12, 32, 16);
+  dq_frame(frame, 32, 50);
+  run_and_drain(frame);
+  if (serializer.resyncs != 1)
+    report_error($sformatf("%0d open slices discarded, expected 1", serializer.resyncs));
+  $display("BLY_TB core reset at cycle %0d", reset_cycle);
+endtask
+
 // CHROMA LEAD WINDOW
 // A chroma marker may lead the luma marker by up to CHROMA_LEAD cycles. Here the first chroma
 // line has two beats, so it ends while its marker waits in that window. With no luma marker the
@@ -1205,6 +1341,30 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "dq_depths") begin
+    test_dq_depths();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "dq_corners") begin
+    test_dq_corners();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "dq_switch") begin
+    test_dq_switch();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -1240,7 +1400,10 @@ initial begin
       "chroma_lead_pair",
       "mip_refused",
       "mip_sof",
-      "mip_preset"
+      "mip_preset",
+      "dq_depths",
+      "dq_corners",
+      "dq_switch"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
