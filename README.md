@@ -176,7 +176,9 @@ failing CI while they are still counted as failed.
   stages. The predictor, MIP engine, every transform kernel and the dependent dequantizer are built
   and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
   model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
-  `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason.
+  `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason, and so do
+  `dq_depths`, `dq_corners` and `dq_switch`, which compare dependent quantization with the
+  stages' own DC and DCT-II decisions.
 - The trellis engines are built and match the C model's trellis (`make unit-trellis`), but
   decide does not use them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
   trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
