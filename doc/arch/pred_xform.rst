@@ -892,13 +892,16 @@ substitutes sample by sample, not run by run.
      - pass
    * - ``unit-trellis``
      - ``bly_trellis_engine`` and ``bly_trellis_rates`` against the C model's trellis
-       (``bly_model_trellis``) with a random snapshot per group: all-zero TUs at every bit depth,
-       one full-scale coefficient at the lowest and highest QP, the last position at every scan
-       position of luma 4x4, 8x8 and 16x16 and chroma 8x8, 12-bit full-scale coefficients, every
-       QP of every bit depth with 20% pair gaps, 100 groups whose contexts all cost the same (so
-       ties are common), six resets in traffic each followed by a clean group, and 700 random
-       groups. The engine is built with each step, and each build runs three seeds of about 11,050
-       TUs, with levels and states checked at every position and the checkers of the engine and the
+       (``bly_model_trellis``) with a random snapshot per group unless stated: all-zero TUs at
+       every bit depth, one full-scale coefficient at the lowest and highest QP, the last position
+       at every scan position of luma 4x4, 8x8 and 16x16 and chroma 8x8, 12-bit full-scale
+       coefficients, 12-bit full-scale residuals (constant, checkerboard, row and column stripes
+       and random signs) through the model's forward transform of every MTS pair at every QP, the
+       initial context states of a slice start at every QP of every bit depth, every QP of every
+       bit depth with 20% pair gaps, 100 groups whose contexts all cost the same (so ties are
+       common), six resets in traffic each followed by a clean group, and 700 random groups. The
+       engine is built with each step, and each build runs three seeds of about 12,350 TUs,
+       with levels and states checked at every position and the checkers of the engine and the
        step bound.
      - pass
    * - ``unit-pred``

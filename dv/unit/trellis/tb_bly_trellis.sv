@@ -35,9 +35,25 @@ module tb_bly_trellis #(
     input int size,
     input int raster
   );
+  import "DPI-C" function int trellis_ref_initial_state(input int index);
+  import "DPI-C" function void trellis_ref_full_scale(
+    input int size,
+    input int pair,
+    input int bit_depth,
+    input int kind,
+    input int seed
+  );
+  import "DPI-C" function int trellis_ref_coefficient_of(input int index);
 
   localparam int MAX_CASES = 512;
   localparam int MODEL_CONTEXTS = 117;
+  localparam int FULL_SCALE_KINDS = 6;
+  localparam int MTS_PAIRS = 5;
+
+  // snapshots of a group
+  localparam int SNAPSHOT_EQUAL = 0;
+  localparam int SNAPSHOT_RANDOM = 1;
+  localparam int SNAPSHOT_INITIAL = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,6 +147,8 @@ module tb_bly_trellis #(
   int nonzero_levels = 0;
   int q1_positions = 0;
   int groups_run = 0;
+  int initial_groups = 0;
+  int residual_tus = 0;
   int resets_run = 0;
   int measure_period = 0;
   int gap_percent = 0;
@@ -216,13 +234,23 @@ module tb_bly_trellis #(
     end
   endtask
 
+  task automatic fill_full_scale_residual(input int size, input int pair, input int bit_depth,
+                                         input int kind);
+    trellis_ref_full_scale(size, pair, bit_depth, kind, int'($urandom));
+    for (int raster = 0; raster < size * size; raster++)
+      case_coef[case_count][raster] = trellis_ref_coefficient_of(raster);
+    residual_tus++;
+  endtask
+
   // GROUP SETUP
-  task automatic start_group(input int qp, input int bit_depth, input int random_states);
+  task automatic start_group(input int qp, input int bit_depth, input int snapshot);
     group_qp = qp;
     group_depth = bit_depth;
     case_count = 0;
+    if (snapshot == SNAPSHOT_INITIAL) initial_groups++;
     for (int context_index = 0; context_index < NUM_CONTEXTS; context_index++) begin
-      int value = random_states != 0 ? random_range(0, 127) : 64;
+      int value = snapshot == SNAPSHOT_RANDOM ? random_range(0, 127) : 64;
+      if (snapshot == SNAPSHOT_INITIAL) value = trellis_ref_initial_state(context_index);
       rates_states[context_index] = CTX_STATE_W'(value);
       if (context_index < MODEL_CONTEXTS) trellis_ref_state(context_index, value);
     end
@@ -418,7 +446,7 @@ module tb_bly_trellis #(
 
     // all zeros, every bit depth
     for (int bit_depth = 8; bit_depth <= 12; bit_depth += 2) begin
-      start_group(26 + 6 * (bit_depth - 8), bit_depth, 1);
+      start_group(26 + 6 * (bit_depth - 8), bit_depth, SNAPSHOT_RANDOM);
       add_every_table(0);
       run_group();
     end
@@ -426,7 +454,7 @@ module tb_bly_trellis #(
     // one large coefficient, at the lowest and the highest QP
     for (int bit_depth = 8; bit_depth <= 12; bit_depth += 2) begin
       for (int end_qp = 0; end_qp < 2; end_qp++) begin
-        start_group(end_qp != 0 ? qp_max(bit_depth) : 0, bit_depth, 1);
+        start_group(end_qp != 0 ? qp_max(bit_depth) : 0, bit_depth, SNAPSHOT_RANDOM);
         for (int kind = 0; kind < 4; kind++) begin
           automatic int size = kind == 3 ? 8 : 4 << kind;
           fill_zero(size);
@@ -441,7 +469,7 @@ module tb_bly_trellis #(
     // last position at every scan position
     for (int kind = 0; kind < 4; kind++) begin
       automatic int size = kind == 3 ? 8 : 4 << kind;
-      start_group(random_range(10, 45), 10, 1);
+      start_group(random_range(10, 45), 10, SNAPSHOT_RANDOM);
       for (int last = 0; last < size * size; last++) begin
         fill_last(size, last);
         add_case(size, kind == 3 ? 0 : 1);
@@ -451,17 +479,39 @@ module tb_bly_trellis #(
 
     // 12-bit full-scale coefficients
     for (int qp = 0; qp <= qp_max(12); qp += 5) begin
-      start_group(qp, 12, 1);
+      start_group(qp, 12, SNAPSHOT_RANDOM);
       add_every_table(2);
       add_every_table(2);
       run_group();
+    end
+
+    // 12-bit full-scale residuals through every transform pair, at every QP
+    for (int qp = 0; qp <= qp_max(12); qp++) begin
+      start_group(qp, 12, SNAPSHOT_RANDOM);
+      for (int kind = 0; kind < FULL_SCALE_KINDS; kind++) begin
+        automatic int size = 4 << (kind % 3);
+        fill_full_scale_residual(size, (qp + kind) % MTS_PAIRS, 12, kind);
+        add_case(size, 1);
+      end
+      fill_full_scale_residual(8, 0, 12, qp % FULL_SCALE_KINDS);
+      add_case(8, 0);
+      run_group();
+    end
+
+    // the initial snapshot of a slice start at every QP of every bit depth
+    for (int bit_depth = 8; bit_depth <= 12; bit_depth += 2) begin
+      for (int qp = 0; qp <= qp_max(bit_depth); qp++) begin
+        start_group(qp, bit_depth, SNAPSHOT_INITIAL);
+        add_every_table(1);
+        run_group();
+      end
     end
 
     // every QP of every bit depth, with gaps between pairs
     gap_percent = 20;
     for (int bit_depth = 8; bit_depth <= 12; bit_depth += 2) begin
       for (int qp = 0; qp <= qp_max(bit_depth); qp++) begin
-        start_group(qp, bit_depth, 1);
+        start_group(qp, bit_depth, SNAPSHOT_RANDOM);
         add_every_table(1);
         run_group();
       end
@@ -471,7 +521,7 @@ module tb_bly_trellis #(
     // equal bin costs in every context, which makes ties common
     for (int group = 0; group < 100; group++) begin
       automatic int bit_depth = 8 + 2 * random_range(0, 2);
-      start_group(random_range(0, qp_max(bit_depth)), bit_depth, 0);
+      start_group(random_range(0, qp_max(bit_depth)), bit_depth, SNAPSHOT_EQUAL);
       for (int count = 0; count < 12; count++) begin
         automatic int kind = random_range(0, 3);
         automatic int size = kind == 3 ? 8 : 4 << kind;
@@ -485,7 +535,7 @@ module tb_bly_trellis #(
     // runs of one size back to back on both slots, to measure the period of a slot
     for (int kind = 0; kind < 3; kind++) begin
       measure_period = 1;
-      start_group(20, 8, 1);
+      start_group(20, 8, SNAPSHOT_RANDOM);
       for (int count = 0; count < 24; count++) begin
         fill_random(4 << kind);
         add_case(4 << kind, 1);
@@ -496,11 +546,11 @@ module tb_bly_trellis #(
 
     // resets in traffic, each followed by a group that must run clean
     for (int trial = 0; trial < 6; trial++) begin
-      start_group(30, 10, 1);
+      start_group(30, 10, SNAPSHOT_RANDOM);
       add_every_table(1);
       add_every_table(1);
       run_group(random_range(5, 300));
-      start_group(30, 10, 1);
+      start_group(30, 10, SNAPSHOT_RANDOM);
       add_every_table(1);
       run_group();
     end
@@ -508,7 +558,7 @@ module tb_bly_trellis #(
     // random groups
     for (int group = 0; group < 700; group++) begin
       automatic int bit_depth = 8 + 2 * random_range(0, 2);
-      start_group(random_range(0, qp_max(bit_depth)), bit_depth, 1);
+      start_group(random_range(0, qp_max(bit_depth)), bit_depth, SNAPSHOT_RANDOM);
       gap_percent = random_range(0, 1) * 30;
       for (int count = 0; count < 12; count++) begin
         automatic int kind = random_range(0, 3);
@@ -524,8 +574,9 @@ module tb_bly_trellis #(
       $display("FAIL seed %0d: %0d errors over %0d TUs in %0d groups", seed, errors, tus_checked,
                groups_run);
     end else begin
-      $display("PASS seed %0d, %0d positions per step: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1, %0d resets in traffic",
-               seed, STEP_POSITIONS, tus_checked, groups_run, nonzero_levels, q1_positions, resets_run);
+      $display("PASS seed %0d, %0d positions per step: %0d TUs in %0d groups, %0d nonzero levels, %0d positions in Q1, %0d resets in traffic, %0d full-scale residual TUs, %0d groups on the initial snapshot",
+               seed, STEP_POSITIONS, tus_checked, groups_run, nonzero_levels, q1_positions, resets_run,
+               residual_tus, initial_groups);
     end
     $display("cycles from the last pair to the last group, at most: 4x4 %0d, 8x8 %0d, 16x16 %0d",
              drain_max[0], drain_max[1], drain_max[2]);

@@ -33,3 +33,38 @@ int trellis_ref_scan(int size, int i) {
 int trellis_ref_class(int luma, int size, int raster) {
   return bly_position_class(luma, raster % size, raster / size);
 }
+
+/* Context state of the slice start, before any adaptation */
+int trellis_ref_initial_state(int index) {
+  bly_states_t initial;
+  bly_states_init(&initial);
+  return index >= 0 && index < NUM_CONTEXTS ? initial.state[index] : 64;
+}
+
+/* A residual of plus or minus the largest sample value through the model's forward transform.
+   Kind 0 is positive everywhere, 1 negative, 2 a checkerboard, 3 alternating rows, 4 alternating
+   columns and 5 random signs. The coefficients replace those of the last TU loaded. */
+void trellis_ref_full_scale(int size, int pair, int bit_depth, int kind, int seed) {
+  int32_t residual[256];
+  int top = (1 << bit_depth) - 1;
+  uint32_t random = 0x2545f491u ^ (uint32_t)seed;
+  for (int y = 0; y < size; y++)
+    for (int x = 0; x < size; x++) {
+      int negative;
+      random ^= random << 13;
+      random ^= random >> 17;
+      random ^= random << 5;
+      switch (kind) {
+        case 0: negative = 0; break;
+        case 1: negative = 1; break;
+        case 2: negative = (x + y) & 1; break;
+        case 3: negative = y & 1; break;
+        case 4: negative = x & 1; break;
+        default: negative = random & 1; break;
+      }
+      residual[y * size + x] = negative ? -top : top;
+    }
+  bly_forward(size, pair, residual, coefficients, bit_depth);
+}
+
+int trellis_ref_coefficient_of(int index) { return coefficients[index]; }
