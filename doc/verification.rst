@@ -131,7 +131,10 @@ header, and then checked for:
 The reconstruct stage has no observation port. A testbench monitor (``bly_tb_recon_monitor``)
 follows the rebuilt beats of the luma and chroma lanes, the six flat fallback values and the commit
 decision at ``COMMIT_COUNT`` inside ``bly_recon_stage``. It rebuilds every committed CTU one cycle
-after the commit, and each is compared with the model's reconstruction. The token of each stage
+after the commit, and each is compared with the model's reconstruction. The decision record
+(``decide_recon_decision``) is taken at count 0 of reconstruct's slot, and for every CTU that the
+model codes normally its partition and QP' are compared with the model's decision, so a mismatch
+can be told apart as decide's or reconstruct's. The token of each stage
 (``seq_<stage>_slot``) is probed to measure the cycles per CTU. The start-of-frame grant
 (``input_ctrl_sof``, ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``) is probed to link a frame
 context entry to its frame. These are the unit signals of the microarchitecture document.

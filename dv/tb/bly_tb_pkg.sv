@@ -444,4 +444,15 @@ package bly_tb_pkg;
 
   bly_tb_ctu observed_ctus[$];
 
+  // OBSERVED DECISION
+  // The decision record of one CTU as reconstruct receives it from decide.
+  class bly_tb_decision;
+    longint unsigned cycle;
+    bly_token_t token;
+    int partition;  // as MODEL_CTU_PARTITION encodes it
+    int qp;
+  endclass
+
+  bly_tb_decision observed_decisions[$];
+
 endpackage

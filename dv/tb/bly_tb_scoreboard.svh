@@ -30,6 +30,7 @@ longint unsigned worst_latency = 0;
 longint unsigned last_slice_end = 0;
 int worst_latency_period = 1;
 int unsigned ctus_checked = 0;
+int unsigned decisions_checked = 0;
 int unsigned fallbacks = 0;
 
 // cover points of the test plan
@@ -419,10 +420,38 @@ function automatic void note_sample(bly_tb_frame frame, int component, int x, in
   mismatches++;
 endfunction
 
+// DECISION CHECK
+// The partition and QP' that decide hands to reconstruct must be the model's. A CTU that the
+// model lets fall back is skipped, because its decision is never coded.
+task automatic check_decision(bly_tb_decision decision);
+  bly_tb_frame frame = ctx_frame[decision.token.ctx];
+  int row = int'(decision.token.row);
+  int col = int'(decision.token.col);
+  int partition;
+  int qp;
+  if (decision.cycle < ignore_before || frame == null || frame.encoding < 0) return;
+  if (bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_FALLBACK) != 0) return;
+  partition = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_PARTITION);
+  qp = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_QP);
+  decisions_checked++;
+  if (decision.partition != partition || decision.qp != qp)
+    report_error($sformatf(
+                 "%s CTU (%0d, %0d): decide gives partition 0x%0h at QP' %0d, the model 0x%0h at %0d",
+                 frame.name,
+                 col,
+                 row,
+                 decision.partition,
+                 decision.qp,
+                 partition,
+                 qp
+                 ));
+endtask
+
 initial begin
   forever begin
     @(negedge clk);
     place_ready_rows();
+    while (observed_decisions.size() != 0) check_decision(observed_decisions.pop_front());
     while (observed_ctus.size() != 0) check_ctu(observed_ctus.pop_front());
     while (serializer.slices.size() != 0) check_slice(serializer.slices.pop_front());
   end

@@ -151,9 +151,9 @@ task automatic finish_test();
         worst_latency_period
     );
   $display(
-      "BLY_TB MEASURE slices %0d checked, %0d cut, %0d dropped, %0d ignored, %0d late rows; CTUs %0d observed, %0d fallback",
+      "BLY_TB MEASURE slices %0d checked, %0d cut, %0d dropped, %0d ignored, %0d late rows; CTUs %0d observed, %0d fallback, %0d decisions checked",
       slices_checked, slices_cut, slices_dropped, slices_ignored, rows_late, ctus_checked,
-      fallbacks);
+      fallbacks, decisions_checked);
   $display(
       "BLY_TB MEASURE rows started by each term: ready %0d, period %0d, last slot %0d, slice buffer %0d; %0d rows below R_MIN",
       row_start_terms[0], row_start_terms[1], row_start_terms[2], row_start_terms[3], narrow_rows);

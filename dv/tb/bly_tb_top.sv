@@ -181,6 +181,21 @@ module bly_tb_top;
     end
   end
 
+  // The decision record is stable through reconstruct's slot, so it is taken at count 0. Quadrant
+  // splits are ignored when the CTU is not split.
+  always @(posedge clk) begin
+    if (dut.core_rst_n && dut.seq_recon_slot.start) begin
+      automatic bly_tb_decision decision = new();
+      decision.cycle = cycle;
+      decision.token = dut.seq_recon_slot.token;
+      decision.partition = 0;
+      if (dut.decide_recon_decision.split16)
+        decision.partition = 1 | int'(dut.decide_recon_decision.split8) << 1;
+      decision.qp = int'(dut.decide_recon_decision.qp);
+      observed_decisions.push_back(decision);
+    end
+  end
+
   bly_tb_stage_probe #(
       .NAME("fetch")
   ) fetch_probe (
