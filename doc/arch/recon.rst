@@ -25,7 +25,9 @@ Everything the stage needs is stable from count 0 except the row above:
 - the decision (``decide_recon_decision``) from the decision buffer,
 - the original samples of the CTU buffer entry named by the token, in the stage's own copy,
 - the committed right column of the previous CTU, held in the stage,
-- the frame context named by the token and the QP in the token.
+- the frame context named by the token and the QP in the token,
+- the context snapshot ``S(k - 1)`` with which decide priced the CTU, held in the stage since
+  decide's slot start (see Snapshot and rate tables).
 
 The line store delivers the row above (``nbr_recon_above``) from count ``NBR_READY_COUNT`` (24), so
 no prediction starts before count 24. The fallback lane reads the 24 rows of the entry at counts 0
@@ -58,7 +60,7 @@ share it:
    * - 3
      - chroma lane
      - 8x8 beats of Cb at 32 to 35, of Cr at 92 to 95
-     - issue + 8 to issue + 11
+     - issue + 8 to issue + 11, in both quantizer modes
    * - 4
      - luma TU engine
      - rows of a 16x16 TU, 8x8 beats
@@ -113,6 +115,37 @@ Each lane parks its own prediction while the residual is transformed: the luma T
 and the chroma TU engine in 4 beats (``bly_sram_1r1w``, 192 bits a word, built as flops), and the
 4x4 loop in one block register.
 
+Snapshot and rate tables
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Decide prices CTU ``k`` with the context states ``S(k - 1)`` that it takes from the context store at
+count 0 of its slot (``ec_decide_ctx_states``, which gives the initial states when the token has
+``first_col``). Reconstruct runs CTU ``k`` in the next slot, and at its count 0 decide already takes
+``S(k)`` for CTU ``k + 1``. The stage therefore takes the snapshot itself, from the same net and in
+the same cycle as decide, and holds it for one slot. It never goes through decide's ports.
+
+- At ``seq_decide_slot.start`` the stage registers ``ec_recon_ctx_states`` (117 states of 7 bits,
+  819 flops). The top level connects this port to the net that feeds decide.
+- At ``seq_recon_slot.start`` the held snapshot, the lambda of the token's QP and the bit depth of
+  its frame context start the stage's own ``bly_trellis_rates``. The builder registers its inputs
+  at the start pulse, so the held register can take the next snapshot in the same cycle.
+- The builder makes one row of products per cycle. The set is complete at count 18, and
+  ``rates_stage_valid`` is high from count 19 until the next slot start. The first reader is the
+  loop's cycle 8 of block 0, at count 32.
+
+A token leaves decide at count 447 and enters reconstruct in the next cycle, so decide's slot start
+for CTU ``k`` comes exactly one slot before reconstruct's. Decide holds the token in between and
+cannot start again, so the held snapshot is always the one of the CTU that reconstruct receives. A
+slot in which decide has no token has no start pulse and leaves the register as it is. After a core
+reset the tokens restart at fetch, so reconstruct receives no token before decide has taken its
+snapshot.
+
+``bly_recon_rates`` holds the register and the builder. The set (``bly_trellis_rate_set_t``, 6,356
+bits) stays in the builder's flops, because both readers take a whole table at once: the loop reads
+the 4x4 luma table, and the TU trellis reads the 8x8 luma, 16x16 luma or chroma table named by its
+TU for all 16 positions of a group. The builder also runs with ``dq_en`` clear, and nothing reads
+it then.
+
 Schedule
 ^^^^^^^^
 
@@ -132,6 +165,10 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      - idle
      - idle
      - rows of the entry read and summed per block
+   * - 19
+     - rate tables valid
+     -
+     -
    * - 24
      - first 4x4 block issued
      - Cb TU issued
@@ -146,11 +183,19 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      - fallback offsets to the binarizer
    * - 84
      -
-     - Cb final, Cr TU issued
+     - Cr TU issued, Cb final with ``dq_en`` clear
+     -
+   * - 98
+     -
+     - Cb final with ``dq_en`` set
      -
    * - 144
      -
-     - Cr final, chroma lane done
+     - Cr final and chroma lane done with ``dq_en`` clear
+     -
+   * - 160
+     -
+     - Cr final and chroma lane done with ``dq_en`` set
      -
    * - 344
      - last TU final, luma lane done
@@ -438,74 +483,145 @@ subtraction decides each compare.
 Trellis in the TU engine
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The TU engine keeps the scalar quantizer (``bly_quant``) for now. The trellis engine of the
-Quantizer (``bly_trellis_engine``, Prediction and transform units, section Trellis) is to take its
-place. It is a path-metric recursion over one TU at two positions per cycle with no second TU
-interleaved, which the plan chose over the one-coefficient, two-TU engines of the requirements
-(design review A1). It can start only after the TU's last coefficient beat, because coding starts
-at the bottom-right corner.
+With ``dq_en`` set the TU engine quantizes its 8x8 and 16x16 TUs with a trellis of its own
+(``bly_recon_trellis_tu``) in place of ``bly_quant``, and ``bly_dequant`` runs with
+``stage_dequant_dq_en`` set and the Q1 flag of every position from the trellis. With ``dq_en``
+clear the engine works as before and the trellis is idle.
 
-Let ``E`` be the cycles from the last coefficient beat into the trellis to the first level beat out.
-Compared with the scalar quantizer, which takes 4 cycles per beat as it comes, a TU of ``B`` beats
-then needs ``B - 1 + E - 4`` more cycles. The largest ``E`` is set by the window and, for the 16x16
-TU, by the binarizer. The binarizer needs up to 161 cycles after the last level row of a CU and must
-finish by count 431, so the last level row of a 16x16 TU must come by count 270. Its last
-coefficient beat comes near count 80, which allows an ``E`` of about 173.
+The engine of the trellis package advances one TU by two positions per two cycles, or by four with
+the four-position step (design review T1). That is 32 cycles for an 8x8 TU before any latency,
+which its window cannot hold. The TU trellis therefore reuses the tree of the loop, one coefficient
+group of 16 positions at a time, and chains the groups:
+
+- The forward transform's beats go into a coefficient store, a ``bly_plane_ram`` of one plane with
+  16-bit words. An 8x8 beat or a 16x16 row is one write, and a 4x4 coefficient group one read.
+- After the last beat the groups are read one per cycle in coding order, which is the reverse of
+  the up-right diagonal scan over the groups of the Bitstream specification.
+- Each group passes the four branch stages of the loop (its cycles 6 to 9) for all 16 positions, and
+  four node stages: eight pairs, four quads, two octs and the group. Unlike the loop every node is a
+  full matrix. An entry ``M(s, e)`` holds the cheapest cost over the group from start state ``s``
+  to end state ``e`` and the states at its seven inner pair boundaries.
+- A chain carries the four path costs from group to group. It starts from the row ``s = 0`` of the
+  first group's matrix, adds the vector to the next matrix in one cycle and takes the four minimums
+  in the next, with the add and select stages of the metric loop of ``bly_trellis_quad_step``. It
+  keeps the chosen start state of every end state of every group (8 bits a group).
+- After the last group the cheapest end state is picked and followed back through the chain. The
+  boundary states select one entry of every group, whose inner states give the state of every
+  position.
+- The branch stage's picks of every position wait in a pick store, a ``bly_plane_ram`` of one plane
+  with 21-bit words: the whole steps ``m`` (17 bits), the pick between level 0 and the even
+  candidate of each state group (3 bits) and the sign. A group is one write, and a raster beat one
+  read, requested two cycles before the states are known. Each read beat with the states gives the
+  levels and Q1 flags of its 16 positions, which go to the level rows and to ``bly_dequant``.
+
+The larger TUs change three things against the loop. ``K`` reaches 2 for a 16x16 TU at 12 bits, so
+the square is shifted left by ``K+`` (0 or 2, a wiring select). The whole steps are capped at 65,536
+and the levels at 32,767, as in ``bly_trellis_branch``, which the 4x4 loop never needs. The
+dequantized value is not carried along the path but formed by ``bly_dequant`` from the level, because
+a 16x16 TU would need 47 kbit of held values.
+
+The tie rules are those of the loop's tree inside a group. The chain compares tied sums by the tie
+key of the group entry, then by the start state, as the four-position step does with its middle
+state. The rate terms come from the table named by the TU (``TABLE_LUMA8``, ``TABLE_LUMA16`` or
+``TABLE_CHROMA8``), and the position classes of the Encoder algorithm for the component.
+
+Let ``L`` be the cycle in which the forward transform delivers the last coefficient beat of a TU of
+``G`` groups (4 for 8x8, 16 for 16x16). The trellis then runs as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - ``L``
+     - last beat written into the coefficient store
+   * - ``L + 1`` to ``L + G``
+     - one group read per cycle
+   * - ``L + 3`` to ``L + 6``
+     - branch stages of the first group
+   * - ``L + 7`` to ``L + 10``
+     - node stages of the first group, whose matrix is ready for ``L + 11``. Group ``j`` (from 1)
+       is ready for ``L + 10 + j``.
+   * - ``L + 12`` onwards
+     - chain step of group ``j`` for ``j`` from 2 to ``G``, add and select, vector ready for ``L +
+       10 + 2j``
+   * - ``L + 10 + 2G``
+     - cheapest end state
+   * - ``L + 11 + 2G``
+     - boundary states followed back (a select chain of at most 16 links), position states
+   * - ``L + 12 + 2G``
+     - pick store beat returns, first level beat with its Q1 flags, one beat per cycle after it
+   * - ``L + 17 + 2G``
+     - first dequantized beat into the inverse transform
+
+The scalar path gives its first dequantized beat 8 cycles after the first coefficient beat, which
+is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 8`` cycles to the
+TU, and the chain's select (group ``G`` at ``L + 10 + 2G``) is the only step that depends on ``G``
+more than the beats do. With the measured scalar times of the TU engine (unit test below):
 
 .. list-table::
    :header-rows: 1
 
    * - TU
-     - beats
-     - scalar cycles
+     - ``G``
+     - ``B``
+     - cycles with ``dq_en`` clear
+     - cycles with ``dq_en`` set
      - window
-     - largest ``E``
-     - steps of the two-position engine
-   * - 16x16 luma
-     - 16
-     - 90
-     - 316
-     - 173 (binarizer)
-     - 128
+     - last level beat after ``L``
    * - 8x8 luma
      - 4
-     - 54
-     - 76
-     - 23
-     - 32
-   * - 8x8 chroma
      - 4
      - 54
-     - 60
-     - 7
-     - 32
+     - 74
+     - 76
+     - 23
+   * - 16x16 luma
+     - 16
+     - 16
+     - 90
+     - 146
+     - 316
+     - 59
+   * - 8x8 Cb and Cr
+     - 4
+     - 4
+     - 54
+     - 74
+     - Cb 24 to 98, Cr 84 to 158
+     - 23
 
-The 16x16 TU fits if the engine's cost and traceback latency stay below 45 cycles. No 8x8 TU fits
-with the two-position engine at the current issue counts, so the 8x8 paths have no schedule with
-the trellis yet. The way we intend to take is:
+The 8x8 luma TU keeps two cycles of its window. The 16x16 TU's last level row comes 59 cycles
+after ``L``, about count 160 against the 270 that the binarizer allows (design review L6).
 
-- The 8x8 luma TU takes the four-position node of the loop as a step, 16 steps for 64 positions,
-  with the dequantized values along the path in place of the dequantizer.
-- Cb and Cr do not depend on each other, so the chroma engine holds both in flight within the
-  lane's 24 to 144, with the Cr front end running while Cb is in the trellis.
+The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
+copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
+the Cb TU is still in its trellis and inverse transform. Only the prediction park and the TU record
+are needed twice, and the trellis never holds both: Cb's last level beat comes near count 79 and Cr's
+first coefficient beat near 112. The chroma park therefore holds two TUs (8 beats) addressed by the
+TU's parity, and every beat in the engine carries that parity. The chroma lane is done by count 160,
+and a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
+only six 4x4 TUs (blocks 0 to 5) complete by count 160.
 
-The rate tables must reach reconstruct with the CTU. Decide samples the snapshot at its count 0 and
-reconstruct runs the CTU one slot later, while decide already works on the next. The snapshot (117
-states of 7 bits) is to travel in the decision record, and reconstruct builds its own tables from it
-with ``bly_trellis_rates`` before count 24. Until that is built, the loop's rate table input is held
-at zero.
+Luma TUs never overlap: the next TU predicts from the previous one's reconstruction, so the luma
+lane still issues only after the engine's last rebuilt beat.
 
-With dependent quantization enabled the TU engine therefore still dequantizes with ``dq_en`` low,
-while the slice header carries the flag. A decoder then reconstructs the 8x8 and 16x16 TUs of such a
-frame differently from the encoder, and its prediction drifts. This is a known issue, and no test
-enables dependent quantization until the TU engine has its trellis.
+The stage still ends at count 447. Nothing after count 344 changes, the luma lane keeps its windows,
+and the 4x4 loop keeps its 20-cycle schedule, because its rate table is ready at count 19 and it
+reads the table only from cycle 8 of a block. The TU trellis adds no reader of the copy, and the
+reads of every other reader keep their counts, so the copy's port still sees at most one request per
+cycle.
 
 Chroma lane
 ^^^^^^^^^^^
 
 In 4:2:0 each component has one 8x8 TU with DCT-II. The Cb TU is issued at count 24 and the Cr TU
-at 84, and each must be final 60 cycles after its issue. The chroma lane has its own TU engine, the
-same module as the luma lane, so the two lanes never share a transform. The chroma mode comes from the
+at 84. With ``dq_en`` clear each must be final 60 cycles after its issue. With ``dq_en`` set the Cb
+TU is final by count 98 and the Cr TU by 160, as the TU engine section above shows. The chroma lane has its own TU engine, the
+same module as the luma lane, so the two lanes never share a transform. Both lanes instance
+``bly_recon_engine``, which holds the TU engine, the records of the TUs in flight and the queue of
+level rows, with the park depth and the number of TUs in flight as parameters (one for luma, two for
+chroma). The chroma mode comes from the
 decision. DM takes the luma mode of the CU that covers luma sample (8, 8), as the Bitstream
 specification defines it.
 
@@ -632,6 +748,14 @@ Ports
      - in
      - ``bly_decision_t``
      - partition and modes of the CTU
+   * - ``seq_decide_slot``
+     - in
+     - ``bly_slot_t``
+     - decide's slot, whose start pulse takes the snapshot
+   * - ``ec_recon_ctx_states``
+     - in
+     - ``bly_ctx_states_t``
+     - the context store's snapshot for decide, the same net as ``ec_decide_ctx_states``
    * - ``ec_recon_commit_valid``, ``ec_recon_commit``
      - in
      - ``bly_commit_t``
@@ -658,9 +782,14 @@ Checker
 
 ``bly_recon_checker`` is bound to ``bly_recon_stage`` and asserts:
 
-- a TU is issued only when the previous TU of its lane has written its reconstruction and its level
-  rows, so every TU closes inside its window,
-- the luma lane is done by count 344 and the chroma lane by count 144, with its rows written,
+- a luma TU is issued only when the previous TU of the lane has written its reconstruction and its
+  level rows, so every TU closes inside its window,
+- the Cr TU is issued only when the Cb TU has left the trellis, and the chroma lane never holds more
+  than two TUs,
+- the luma lane is done by count 344 and the chroma lane by count 144 with ``dq_en`` clear or 160
+  with it set, with its rows written,
+- the rate tables are valid from count 24 of every slot with a token, and the TU trellis never
+  holds two TUs,
 - the fallback offsets are sent exactly once per slot, at count 32,
 - ``ec_recon_commit_valid`` arrives exactly at count 432 of a slot with a token,
 - the bottom row is valid exactly once per slot, at count 433,
@@ -681,8 +810,8 @@ engine already passes the luma mode, the chroma mode and the MTS pair to the pre
 transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
 
 - the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
-- the snapshot in the decision record and the rate tables built from it in reconstruct (the loop's
-  trellis reads a zero table),
+- the snapshot register and the rate tables built from it in reconstruct (the loop's trellis reads
+  a zero table),
 - the reconstruct copy of the MIP table (MIP blocks read zero weights).
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
