@@ -8,7 +8,9 @@ the CTU-sized arrays into RAM was read the same way, against the requirements an
 microarchitecture only, before its RTL was written, and gave cases S1 to S14. The trellis engine
 and the worst-case decide schedule were read the same way and gave cases T1 to T16. The 4x4 loop
 with its trellis and the trellis timing of the TU engine were read against the requirements and
-the architecture before the loop's RTL changed, and gave cases L1 to L14. The MIP table copies
+the architecture before the loop's RTL changed, and gave cases L1 to L14. The snapshot register,
+the rate tables and the trellis of reconstruct's TU engine were read the same way and gave cases Q1
+to Q6. The MIP table copies
 and their write path were read the same way and gave cases W1 to W9. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
@@ -518,3 +520,46 @@ covers it, or says that it does not exist yet.
        table lists the six macros.
      - unit-pred, every row of each copy against a plain array after random-order loads
 
+   * - Q1
+     - Groups were read one per cycle while the chain takes one per two cycles, so at 16x16 about
+       seven group matrices waited at once, and the inner states that the traceback selects had no
+       storage.
+     - medium
+     - Group 1 is read at ``L + 1`` and group ``j`` at ``L + 2j - 2``, so one matrix is in flight.
+       The chain keeps the chosen start state and inner states of every end state in a shift
+       register of 64 bits a group.
+     - not yet: the TU trellis is not built. Its unit test is to assert that a matrix is never
+       overwritten before its chain step
+   * - Q2
+     - An 8x8 MIP CU with dependent quantization took 77 cycles against its 76-cycle window.
+     - high
+     - With ``dq_en`` set the 8x8 TUs issue at ``24 + 80 q``, the 16x16 TU at 32 and Cb at 28, so
+       the 8x8 window is 80 cycles and the copy reads stay apart.
+     - not yet: the TU trellis and the reconstruct MIP copy are not built
+   * - Q3
+     - The chroma notices come about 20 cycles later with ``dq_en`` set, so the binarizer's finish
+       moves, although the plan said nothing after count 344 changes.
+     - medium
+     - Stated with an estimate of count 413 against the deadline of 431. Open until it is run.
+     - not yet: a top-level run with dependent quantization on, 12-bit noise at the lowest QP,
+       with the front end checker's assertion at count 431
+   * - Q4
+     - The loop's branch stages hold their shifts and widths for 4x4 only.
+     - medium
+     - The shifts are given with ``n = log2 N`` and the widths restated (``|C|`` shifted by at most
+       8, a 22 by 7 multiply with one addend, a size index in the clip table).
+     - not yet: the TU trellis is not built
+   * - Q5
+     - No test was planned for the snapshot path and the TU trellis.
+     - medium
+     - unit-recon_rates, unit-recon with dependent quantization on against a reference trellis that
+       is checked against ``bly_model_trellis``, row starts off the 448-cycle grid and a core reset
+       between decide's and reconstruct's slot of one CTU, and a planned unit test of the TU
+       trellis.
+     - unit-recon_rates, unit-recon (4:0:0 rows of 4x4 CUs with dependent quantization on; the
+       runs with larger TUs fail until the TU trellis is built)
+   * - Q6
+     - The size and the valid count of the rate set disagreed between sections.
+     - low
+     - Given once in Prediction and transform units and referred to. The set is valid by count 20.
+     - unit-recon_rates checks the tables from count 20

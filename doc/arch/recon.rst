@@ -59,12 +59,12 @@ share it:
      - 0 to 23
    * - 3
      - chroma lane
-     - 8x8 beats of Cb at 32 to 35, of Cr at 92 to 95
-     - issue + 8 to issue + 11, in both quantizer modes
+     - 8x8 beats of Cb at 32 to 35 (36 to 39 with ``dq_en`` set), of Cr at 92 to 95
+     - issue + 8 to issue + 11
    * - 4
      - luma TU engine
      - rows of a 16x16 TU, 8x8 beats
-     - issue + 8 onwards, one per beat
+     - issue + 8 onwards, one per beat (issue counts of the trellis section with ``dq_en`` set)
 
 The TU engines request a beat in the cycle the predictor delivers it and hold the prediction for
 two cycles until the original arrives. The luma TU engine is issued four cycles into its window
@@ -124,24 +124,27 @@ count 0 of its slot (``ec_decide_ctx_states``, which gives the initial states wh
 ``S(k)`` for CTU ``k + 1``. The stage therefore takes the snapshot itself, from the same net and in
 the same cycle as decide, and holds it for one slot. It never goes through decide's ports.
 
-- At ``seq_decide_slot.start`` the stage registers ``ec_recon_ctx_states`` (117 states of 7 bits,
-  819 flops). The top level connects this port to the net that feeds decide.
+- At ``seq_decide_slot.start`` the stage registers ``ec_recon_ctx_states`` (``bly_ctx_states_t``,
+  896 flops, of which the 117 context states are read). The top level connects this port to the net
+  that feeds decide.
 - At ``seq_recon_slot.start`` the held snapshot, the lambda of the token's QP and the bit depth of
   its frame context start the stage's own ``bly_trellis_rates``. The builder registers its inputs
   at the start pulse, so the held register can take the next snapshot in the same cycle.
-- The builder makes one row of products per cycle. The set is complete at count 18, and
-  ``rates_stage_valid`` is high from count 19 until the next slot start. The first reader is the
-  loop's cycle 8 of block 0, at count 32.
+- The set is valid 20 cycles after the start pulse (Prediction and transform units, section Rate
+  tables), so by count 20, and stays valid until the next start. The first reader is the loop's
+  cycle 8 of block 0, at count 32.
 
 A token leaves decide at count 447 and enters reconstruct in the next cycle, so decide's slot start
 for CTU ``k`` comes exactly one slot before reconstruct's. Decide holds the token in between and
-cannot start again, so the held snapshot is always the one of the CTU that reconstruct receives. A
-slot in which decide has no token has no start pulse and leaves the register as it is. After a core
-reset the tokens restart at fetch, so reconstruct receives no token before decide has taken its
-snapshot.
+cannot start again, so the held snapshot is always the one of the CTU that reconstruct receives.
+Rows do not start on a 448-cycle grid, so the first CTU of a row can start decide in the middle of
+a reconstruct slot. The builder has taken its inputs at reconstruct's start by then, so the
+overwrite is harmless. A slot in which decide has no token has no start pulse and leaves the
+register as it is. The register has no reset. After a core reset the tokens restart at fetch, so
+reconstruct receives no token before decide has taken a new snapshot.
 
-``bly_recon_rates`` holds the register and the builder. The set (``bly_trellis_rate_set_t``, 6,356
-bits) stays in the builder's flops, because both readers take a whole table at once: the loop reads
+``bly_recon_rates`` holds the register and the builder. The set (``bly_trellis_rate_set_t``) stays
+in the builder's flops, because both readers take a whole table at once: the loop reads
 the 4x4 luma table, and the TU trellis reads the 8x8 luma, 16x16 luma or chroma table named by its
 TU for all 16 positions of a group. The builder also runs with ``dq_en`` clear, and nothing reads
 it then.
@@ -165,16 +168,20 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      - idle
      - idle
      - rows of the entry read and summed per block
-   * - 19
+   * - 20
      - rate tables valid
      -
      -
    * - 24
-     - first 4x4 block issued
-     - Cb TU issued
+     - first 4x4 block issued, first 8x8 TU issued with ``dq_en`` set
+     - Cb TU issued with ``dq_en`` clear
      - DC predictions from the row above and the left column
    * - 28
-     - first 16x16 or 8x8 TU issued
+     - first 16x16 or 8x8 TU issued with ``dq_en`` clear
+     - Cb TU issued with ``dq_en`` set
+     -
+   * - 32
+     - 16x16 TU issued with ``dq_en`` set
      -
      -
    * - 32
@@ -185,7 +192,7 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      -
      - Cr TU issued, Cb final with ``dq_en`` clear
      -
-   * - 98
+   * - 102
      -
      - Cb final with ``dq_en`` set
      -
@@ -486,7 +493,7 @@ Trellis in the TU engine
 With ``dq_en`` set the TU engine quantizes its 8x8 and 16x16 TUs with a trellis of its own
 (``bly_recon_trellis_tu``) in place of ``bly_quant``, and ``bly_dequant`` runs with
 ``stage_dequant_dq_en`` set and the Q1 flag of every position from the trellis. With ``dq_en``
-clear the engine works as before and the trellis is idle.
+clear the engine and every issue count work as before and the trellis is idle.
 
 The engine of the trellis package advances one TU by two positions per two cycles, or by four with
 the four-position step (design review T1). That is 32 cycles for an 8x8 TU before any latency,
@@ -495,35 +502,51 @@ group of 16 positions at a time, and chains the groups:
 
 - The forward transform's beats go into a coefficient store, a ``bly_plane_ram`` of one plane with
   16-bit words. An 8x8 beat or a 16x16 row is one write, and a 4x4 coefficient group one read.
-- After the last beat the groups are read one per cycle in coding order, which is the reverse of
-  the up-right diagonal scan over the groups of the Bitstream specification.
-- Each group passes the four branch stages of the loop (its cycles 6 to 9) for all 16 positions, and
-  four node stages: eight pairs, four quads, two octs and the group. Unlike the loop every node is a
-  full matrix. An entry ``M(s, e)`` holds the cheapest cost over the group from start state ``s``
-  to end state ``e`` and the states at its seven inner pair boundaries.
-- A chain carries the four path costs from group to group. It starts from the row ``s = 0`` of the
-  first group's matrix, adds the vector to the next matrix in one cycle and takes the four minimums
-  in the next, with the add and select stages of the metric loop of ``bly_trellis_quad_step``. It
-  keeps the chosen start state of every end state of every group (8 bits a group).
-- After the last group the cheapest end state is picked and followed back through the chain. The
-  boundary states select one entry of every group, whose inner states give the state of every
-  position.
-- The branch stage's picks of every position wait in a pick store, a ``bly_plane_ram`` of one plane
+- After the last beat the groups are read in coding order, which is the reverse of the up-right
+  diagonal scan over the groups of the Bitstream specification. Group 1 is read at ``L + 1`` and
+  group ``j`` from 2 on at ``L + 2j - 2``, so that every matrix is ready in the cycle of its chain
+  step and only one is in flight.
+- Each group passes four branch stages for its 16 positions (the loop's cycles 6 to 9 with the
+  changes below) and four node stages: eight pairs, four quads, two octs and the group. Unlike the
+  loop every node is a full matrix. An entry ``M(s, e)`` holds the cheapest cost over the group from
+  start state ``s`` to end state ``e``, its tie key and the states at its seven inner pair
+  boundaries.
+- A chain carries the four path costs (42 bits) from group to group. It starts from the row ``s = 0``
+  of the first group's matrix, adds the vector to the next matrix in one cycle and takes the four
+  minimums in the next, with the add and select stages of the metric loop of
+  ``bly_trellis_quad_step``. For every end state it keeps the chosen start state and the inner
+  states of the chosen entry (16 bits), 64 bits a group and 1,024 bits for a 16x16 TU. These sit in
+  a shift register that moves once per chain step, so the traceback reads every group at a fixed
+  place.
+- After the last group the cheapest end state is picked and followed back through the chain, which
+  is a select chain of at most 16 links of 2 bits. The kept inner states then give the state of
+  every position.
+- The branch stages' picks of every position wait in a pick store, a ``bly_plane_ram`` of one plane
   with 21-bit words: the whole steps ``m`` (17 bits), the pick between level 0 and the even
   candidate of each state group (3 bits) and the sign. A group is one write, and a raster beat one
   read, requested two cycles before the states are known. Each read beat with the states gives the
   levels and Q1 flags of its 16 positions, which go to the level rows and to ``bly_dequant``.
 
-The larger TUs change three things against the loop. ``K`` reaches 2 for a 16x16 TU at 12 bits, so
-the square is shifted left by ``K+`` (0 or 2, a wiring select). The whole steps are capped at 65,536
-and the levels at 32,767, as in ``bly_trellis_branch``, which the 4x4 loop never needs. The
-dequantized value is not carried along the path but formed by ``bly_dequant`` from the level, because
-a 16x16 TU would need 47 kbit of held values.
+The branch stages follow the loop's with ``n = log2 N`` in the shifts. The whole steps are ``m =
+(|C| x Q[q mod 6]) >> (28 + q div 6 - bd - n)`` and the dequantizer's net shift is ``r = bd + n - 8
+- q div 6``. Over the QP range of every bit depth ``r`` lies between -6 and 8, so ``|C|`` is shifted
+left by at most 8 (a 25-bit addend with the rounding) and a multiple by at most 6. The levels are
+capped at 32,767, so a multiple has at most 16 bits and cycle 8 holds one multiply of at most 22 by
+7 bits with one addend, the loop's structure at one bit less than its 23 by 7. The constant table of
+the first clipped multiple gets the TU size as a third index. The larger TUs change three more things
+against the loop:
+
+- ``K`` reaches 2 for a 16x16 TU at 12 bits, so the square is shifted left by ``K+`` (0 or 2, a
+  wiring select).
+- The whole steps reach 65,536, and a candidate above 32,767 is dropped, as the Encoder algorithm's
+  level cap and duplicate rule give. A quantizer then has no nonzero candidate of that parity.
+- The dequantized value is not carried along the path but formed by ``bly_dequant`` from the level,
+  because a 16x16 TU would need 47 kbit of held values.
 
 The tie rules are those of the loop's tree inside a group. The chain compares tied sums by the tie
 key of the group entry, then by the start state, as the four-position step does with its middle
 state. The rate terms come from the table named by the TU (``TABLE_LUMA8``, ``TABLE_LUMA16`` or
-``TABLE_CHROMA8``), and the position classes of the Encoder algorithm for the component.
+``TABLE_CHROMA8``), with the position classes of the Encoder algorithm for the component.
 
 Let ``L`` be the cycle in which the forward transform delivers the last coefficient beat of a TU of
 ``G`` groups (4 for 8x8, 16 for 16x16). The trellis then runs as follows:
@@ -535,20 +558,18 @@ Let ``L`` be the cycle in which the forward transform delivers the last coeffici
      - work
    * - ``L``
      - last beat written into the coefficient store
-   * - ``L + 1`` to ``L + G``
-     - one group read per cycle
+   * - ``L + 1``, then ``L + 2j - 2`` for ``j`` from 2 to ``G``
+     - read of group ``j``
    * - ``L + 3`` to ``L + 6``
-     - branch stages of the first group
+     - branch stages of group 1
    * - ``L + 7`` to ``L + 10``
-     - node stages of the first group, whose matrix is ready for ``L + 11``. Group ``j`` (from 1)
-       is ready for ``L + 10 + j``.
-   * - ``L + 12`` onwards
-     - chain step of group ``j`` for ``j`` from 2 to ``G``, add and select, vector ready for ``L +
-       10 + 2j``
+     - node stages of group 1, whose row ``s = 0`` is the chain's vector for ``L + 11``
+   * - ``L + 8 + 2j``, ``L + 9 + 2j``
+     - chain add and select of group ``j`` from 2 to ``G``, with its matrix ready at ``L + 8 + 2j``
    * - ``L + 10 + 2G``
      - cheapest end state
    * - ``L + 11 + 2G``
-     - boundary states followed back (a select chain of at most 16 links), position states
+     - boundary and position states
    * - ``L + 12 + 2G``
      - pick store beat returns, first level beat with its Q1 flags, one beat per cycle after it
    * - ``L + 17 + 2G``
@@ -556,8 +577,17 @@ Let ``L`` be the cycle in which the forward transform delivers the last coeffici
 
 The scalar path gives its first dequantized beat 8 cycles after the first coefficient beat, which
 is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 8`` cycles to the
-TU, and the chain's select (group ``G`` at ``L + 10 + 2G``) is the only step that depends on ``G``
-more than the beats do. With the measured scalar times of the TU engine (unit test below):
+TU.
+
+With ``dq_en`` set the luma lane issues an 8x8 TU at the start of its window, ``24 + 80 q``,
+instead of four cycles into it, and the 16x16 TU at count 32. The Cb TU is issued at count 28. Its
+copy reads (36 to 39) then fall between those of an 8x8 TU in quadrant 0 (32 to 35) and those of
+the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. With ``dq_en`` clear
+the counts of the Schedule section hold unchanged.
+
+The budgets use the measured scalar times of the TU engine (unit test below), which include the
+predictor's 7 cycles for DC. An 8x8 MIP block has 10 (Prediction and transform units), so we also
+give the MIP figure:
 
 .. list-table::
    :header-rows: 1
@@ -566,58 +596,75 @@ more than the beats do. With the measured scalar times of the TU engine (unit te
      - ``G``
      - ``B``
      - cycles with ``dq_en`` clear
-     - cycles with ``dq_en`` set
-     - window
+     - cycles with ``dq_en`` set, DC
+     - with MIP
+     - window with ``dq_en`` set
      - last level beat after ``L``
    * - 8x8 luma
      - 4
      - 4
      - 54
      - 74
-     - 76
+     - 77
+     - 80 (``24 + 80 q`` to ``104 + 80 q``)
      - 23
    * - 16x16 luma
      - 16
      - 16
      - 90
      - 146
-     - 316
+     - 149
+     - 312 (32 to 344)
      - 59
-   * - 8x8 Cb and Cr
+   * - 8x8 Cb
      - 4
      - 4
      - 54
      - 74
-     - Cb 24 to 98, Cr 84 to 158
+     -
+     - 28 to 102
      - 23
-
-The 8x8 luma TU keeps two cycles of its window. The 16x16 TU's last level row comes 59 cycles
-after ``L``, about count 160 against the 270 that the binarizer allows (design review L6).
+   * - 8x8 Cr
+     - 4
+     - 4
+     - 54
+     - 74
+     -
+     - 84 to 158
+     - 23
 
 The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
 copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
-the Cb TU is still in its trellis and inverse transform. Only the prediction park and the TU record
-are needed twice, and the trellis never holds both: Cb's last level beat comes near count 79 and Cr's
-first coefficient beat near 112. The chroma park therefore holds two TUs (8 beats) addressed by the
-TU's parity, and every beat in the engine carries that parity. The chroma lane is done by count 160,
-and a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
+the Cb TU is still in its inverse transform. Only the prediction park and the TU record are needed
+twice, and the trellis never holds both: Cb's last level beat comes near count 82 and Cr's first
+coefficient beat near 112. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
+parity, and every beat in the engine carries that parity. The chroma lane is done by count 160, and
+a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
 only six 4x4 TUs (blocks 0 to 5) complete by count 160.
 
 Luma TUs never overlap: the next TU predicts from the previous one's reconstruction, so the luma
 lane still issues only after the engine's last rebuilt beat.
 
-The stage still ends at count 447. Nothing after count 344 changes, the luma lane keeps its windows,
-and the 4x4 loop keeps its 20-cycle schedule, because its rate table is ready at count 19 and it
-reads the table only from cycle 8 of a block. The TU trellis adds no reader of the copy, and the
-reads of every other reader keep their counts, so the copy's port still sees at most one request per
-cycle.
+The stage still ends at count 447. The luma lane is done by 344, the 4x4 loop keeps its 20-cycle
+schedule, because its rate table is ready by count 20 and it reads the table only from cycle 8 of a
+block, and every reader of the copy keeps a request count of its own.
+
+The binarizer is the one consumer whose finish moves. It codes Cb, then Cr, then the luma TUs, and
+with ``dq_en`` set Cb's last level row leaves near count 82 instead of about 58 and Cr's near 138
+instead of about 118. The 16x16 TU's last level row leaves near count 158 (``L`` near 99), which is
+earlier than the count of 232 at which the entropy coder's worst case in its own test receives a
+16x16 CU. We therefore expect a CTU that waits on the chroma notices to finish about 20 cycles
+later than with the scalar quantizer, near 413 against the latest 393 seen so far and the deadline
+of 431. This is an estimate and has not been run. The front end checker's assertion at count 431
+decides it in the top-level run with dependent quantization on.
 
 Chroma lane
 ^^^^^^^^^^^
 
 In 4:2:0 each component has one 8x8 TU with DCT-II. The Cb TU is issued at count 24 and the Cr TU
 at 84. With ``dq_en`` clear each must be final 60 cycles after its issue. With ``dq_en`` set the Cb
-TU is final by count 98 and the Cr TU by 160, as the TU engine section above shows. The chroma lane has its own TU engine, the
+TU is issued at count 28 and final by 102, and the Cr TU is final by 160, as the TU engine section
+above shows. The chroma lane has its own TU engine, the
 same module as the luma lane, so the two lanes never share a transform. Both lanes instance
 ``bly_recon_engine``, which holds the TU engine, the records of the TUs in flight and the queue of
 level rows, with the park depth and the number of TUs in flight as parameters (one for luma, two for
@@ -885,11 +932,40 @@ in the first cycle after the reset ends. The row above is random until count 24,
 ``NBR_READY_COUNT`` shows up as a mismatch.
 
 The testbench also measures every 4x4 block from its issue to the write of its reconstruction and
-fails the run if a block takes more than 20 cycles. The Python reference has no trellis, so the
-draws keep dependent quantization disabled, and the loop's trellis is covered by its own test
-below. The make target runs three seeds with 16x16 and
-8x8 CUs only and three seeds with every partition, with the checker bound and
-``+verilator+rand+reset+2``.
+fails the run if a block takes more than 20 cycles, and it reports the longest time of every TU
+engine TU from its issue to its last coefficient beat and to its last rebuilt beat.
+
+With dependent quantization enabled the reference runs the trellis of the Encoder algorithm one
+position at a time, with the rate terms built from the CTU's snapshot, and dequantizes as the
+Dependent dequantization section defines. Before the draws the make target checks this trellis and
+dequantizer against ``bly_model_trellis`` and the model's dequantizer on TUs of every size and
+component, every bit depth and the QP edges, so the reference stays independent of the RTL and
+equal to the model. Every CTU carries its own snapshot (random, every context at one state for ties,
+or all at 0 or 127). The testbench sends it on ``ec_recon_ctx_states`` with ``seq_decide_slot.start``
+448 cycles before the CTU's slot, with noise on the net in every other cycle. The first CTU of a
+row starts a random number of cycles after the previous slot ends, so decide's start falls inside a
+reconstruct slot, and the CTU after the core reset took its snapshot before the reset.
+
+The make target runs, with the checker bound and ``+verilator+rand+reset+2``:
+
+- three seeds with 16x16 and 8x8 CUs only and three seeds with every partition, with dependent
+  quantization disabled,
+- three seeds of 4:0:0 rows with every CTU split into 4x4 CUs, with it enabled, which the 4x4 loop
+  serves alone,
+- three seeds with every partition and 4:2:0, with it enabled. These need the TU trellis and fail
+  until it is built, which the known-issues list records.
+
+``make unit-recon_rates`` runs ``bly_recon_rates`` against a generator linked with the C model
+(``dv/unit/recon_rates``), which builds the four tables of 600 CTUs from random, equal-state and
+initial snapshots at every bit depth and QP edges. The testbench drives decide's and reconstruct's
+slots with gaps, noise on the snapshot net outside the start pulse and core resets in mid-slot,
+checks that the tables are valid by count 20 and compares them with the model's in every cycle
+from there to count 447.
+
+``bly_recon_trellis_tu`` is to get a unit target of its own against vectors of
+``bly_model_trellis`` at luma 8x8 and 16x16 and chroma 8x8, every QP of every bit depth, with
+equal-cost snapshots, full-scale 12-bit 16x16 TUs and all-zero TUs, and a checker that asserts that
+a group matrix is never overwritten before its chain step.
 
 .. list-table::
    :header-rows: 1

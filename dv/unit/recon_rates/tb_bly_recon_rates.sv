@@ -4,7 +4,7 @@ module tb_bly_recon_rates;
   import bly_pkg::*;
   import bly_trellis_pkg::*;
 
-  localparam int VALID_COUNT = 19;
+  localparam int VALID_COUNT = 20;
   localparam int WATCHDOG_CYCLES = 5_000_000;
 
   logic clk = 1'b0;
@@ -120,14 +120,9 @@ module tb_bly_recon_rates;
       @(negedge clk);
 
       // outputs of this count
-      if (recon_has_token && rst_n && count >= VALID_COUNT - 1) begin
-        if (count == VALID_COUNT - 1) begin
-          builds++;
-          if (valid) begin
-            $display("ERROR: CTU %0d tables valid at count %0d", recon_index, count);
-            errors++;
-          end
-        end else if (!valid) begin
+      if (recon_has_token && rst_n && count >= VALID_COUNT) begin
+        if (count == VALID_COUNT) builds++;
+        if (!valid) begin
           $display("ERROR: CTU %0d tables not valid at count %0d", recon_index, count);
           errors++;
         end
