@@ -324,8 +324,9 @@ covers it, or says that it does not exist yet.
    * - T10
      - Reconstruct cannot reuse decide's rate set, which is rebuilt for the next CTU.
      - medium
-     - The snapshot travels with the decision and reconstruct has its own rate builder.
-     - not yet
+     - Reconstruct takes the snapshot from the context store at decide's slot start, holds it for
+       one slot and has its own rate builder.
+     - unit-recon_rates, and unit-recon with dependent quantization on (4:0:0 rows of 4x4 CUs)
    * - T11
      - The select stage of the metric loop fits only as six parallel comparisons.
      - medium
@@ -414,9 +415,9 @@ covers it, or says that it does not exist yet.
      - The loop's rate tables are decide's for the CTU, but decide works on the next CTU while
        reconstruct runs this one, and no signal carries them.
      - medium
-     - The snapshot is to travel in the decision record and reconstruct builds its own tables from
-       it. Until then the loop reads a zero table.
-     - not yet, recorded in the known-issues list
+     - Reconstruct takes the snapshot from the same net as decide at decide's slot start, holds it
+       for one slot and builds its own tables from it, valid by count 20.
+     - unit-recon_rates, and unit-recon with dependent quantization on (4:0:0 rows of 4x4 CUs)
    * - L10
      - The tree equals the one-position search only if no branch cost depends on the path.
      - medium

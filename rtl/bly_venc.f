@@ -68,13 +68,16 @@ rtl/pred/bly_pred.sv
 rtl/pred/bly_ref_gather.sv
 rtl/quant/bly_dequant.sv
 rtl/quant/bly_quant.sv
+rtl/quant/bly_trellis_rates.sv
 rtl/recon/bly_recon_chroma.sv
+rtl/recon/bly_recon_engine.sv
 rtl/recon/bly_recon_fallback.sv
 rtl/recon/bly_recon_fdct4.sv
 rtl/recon/bly_recon_idct4.sv
 rtl/recon/bly_recon_level_rows.sv
 rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_luma.sv
+rtl/recon/bly_recon_rates.sv
 rtl/recon/bly_recon_stage.sv
 rtl/recon/bly_recon_trellis4.sv
 rtl/recon/bly_recon_tu.sv

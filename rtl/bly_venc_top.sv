@@ -421,6 +421,8 @@ module bly_venc_top
       .rst_n                  (core_rst_n),
       .rst_warn               (core_rst_warn),
       .seq_recon_slot         (seq_recon_slot),
+      .seq_decide_slot        (seq_decide_slot),
+      .ec_recon_ctx_states    (ec_decide_ctx_states),
       .ctrl_all_frame_ctx     (ctrl_all_frame_ctx),
       .fetch_recon_row_valid  (fetch_stage_row_valid),
       .fetch_recon_row        (fetch_stage_row),

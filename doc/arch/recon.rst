@@ -192,7 +192,7 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      -
      - Cr TU issued, Cb final with ``dq_en`` clear
      -
-   * - 102
+   * - 104
      -
      - Cb final with ``dq_en`` set
      -
@@ -200,9 +200,9 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      -
      - Cr final and chroma lane done with ``dq_en`` clear
      -
-   * - 160
+   * - 164
      -
-     - Cr final and chroma lane done with ``dq_en`` set
+     - Cr final at 160 and chroma lane done with ``dq_en`` set
      -
    * - 344
      - last TU final, luma lane done
@@ -585,9 +585,11 @@ copy reads (36 to 39) then fall between those of an 8x8 TU in quadrant 0 (32 to 
 the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. With ``dq_en`` clear
 the counts of the Schedule section hold unchanged.
 
-The budgets use the measured scalar times of the TU engine (unit test below), which include the
-predictor's 7 cycles for DC. An 8x8 MIP block has 10 (Prediction and transform units), so we also
-give the MIP figure:
+The budgets use the scalar times of the TU engine that ``make unit-recon`` measures from the issue
+to the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same run
+puts ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
+block has a predictor latency of 10 (Prediction and transform units), so we also give the MIP
+figure:
 
 .. list-table::
    :header-rows: 1
@@ -603,44 +605,47 @@ give the MIP figure:
    * - 8x8 luma
      - 4
      - 4
-     - 54
-     - 74
+     - 57
      - 77
-     - 80 (``24 + 80 q`` to ``104 + 80 q``)
+     - 80
+     - 80 (``24 + 80 q`` to ``103 + 80 q``)
      - 23
    * - 16x16 luma
      - 16
      - 16
-     - 90
-     - 146
+     - 93
      - 149
-     - 312 (32 to 344)
+     - 152
+     - 312 (32 to 343)
      - 59
    * - 8x8 Cb
      - 4
      - 4
-     - 54
-     - 74
+     - 57
+     - 77
      -
-     - 28 to 102
+     - 28 to 104
      - 23
    * - 8x8 Cr
      - 4
      - 4
-     - 54
-     - 74
+     - 57
+     - 77
      -
-     - 84 to 158
+     - 84 to 160
      - 23
+
+An 8x8 MIP TU fills its 80-cycle window exactly, and a DC TU leaves three cycles free. Any further
+cycle in the 8x8 path needs a new issue count.
 
 The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
 copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
 the Cb TU is still in its inverse transform. Only the prediction park and the TU record are needed
-twice, and the trellis never holds both: Cb's last level beat comes near count 82 and Cr's first
-coefficient beat near 112. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
-parity, and every beat in the engine carries that parity. The chroma lane is done by count 160, and
+twice, and the trellis never holds both: Cb's last level beat comes at count 81 and Cr's first
+coefficient beat at 111. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
+parity, and every beat in the engine carries that parity. The chroma lane is done by count 164, and
 a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
-only six 4x4 TUs (blocks 0 to 5) complete by count 160.
+only seven 4x4 TUs (blocks 0 to 6) complete by count 164.
 
 Luma TUs never overlap: the next TU predicts from the previous one's reconstruction, so the luma
 lane still issues only after the engine's last rebuilt beat.
@@ -650,8 +655,8 @@ schedule, because its rate table is ready by count 20 and it reads the table onl
 block, and every reader of the copy keeps a request count of its own.
 
 The binarizer is the one consumer whose finish moves. It codes Cb, then Cr, then the luma TUs, and
-with ``dq_en`` set Cb's last level row leaves near count 82 instead of about 58 and Cr's near 138
-instead of about 118. The 16x16 TU's last level row leaves near count 158 (``L`` near 99), which is
+with ``dq_en`` set Cb's last level row leaves at count 81 instead of 58 and Cr's at 137 instead of
+118. The 16x16 TU's last level row leaves at count 145 (``L`` at 86), which is
 earlier than the count of 232 at which the entropy coder's worst case in its own test receives a
 16x16 CU. We therefore expect a CTU that waits on the chroma notices to finish about 20 cycles
 later than with the scalar quantizer, near 413 against the latest 393 seen so far and the deadline
@@ -663,7 +668,7 @@ Chroma lane
 
 In 4:2:0 each component has one 8x8 TU with DCT-II. The Cb TU is issued at count 24 and the Cr TU
 at 84. With ``dq_en`` clear each must be final 60 cycles after its issue. With ``dq_en`` set the Cb
-TU is issued at count 28 and final by 102, and the Cr TU is final by 160, as the TU engine section
+TU is issued at count 28 and final by 104, and the Cr TU is final by 160, as the TU engine section
 above shows. The chroma lane has its own TU engine, the
 same module as the luma lane, so the two lanes never share a transform. Both lanes instance
 ``bly_recon_engine``, which holds the TU engine, the records of the TUs in flight and the queue of
@@ -833,7 +838,7 @@ Checker
   level rows, so every TU closes inside its window,
 - the Cr TU is issued only when the Cb TU has left the trellis, and the chroma lane never holds more
   than two TUs,
-- the luma lane is done by count 344 and the chroma lane by count 144 with ``dq_en`` clear or 160
+- the luma lane is done by count 344 and the chroma lane by count 144 with ``dq_en`` clear or 164
   with it set, with its rows written,
 - the rate tables are valid from count 24 of every slot with a token, and the TU trellis never
   holds two TUs,
@@ -852,20 +857,23 @@ First release
 ^^^^^^^^^^^^^
 
 The first release predicts DC only and uses DCT-II. The TU engine quantizes with the scalar
-quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled. The TU
+quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled, on the rate
+tables that the stage builds from its own snapshot. The TU
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
 transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
 
 - the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
-- the snapshot register and the rate tables built from it in reconstruct (the loop's trellis reads
-  a zero table),
+- the issue counts with ``dq_en`` set (8x8 TUs at ``24 + 80 q``, the 16x16 TU at 32, Cb at 28) and
+  the chroma engine with two TUs in flight, which only the TU trellis needs. The lanes and the
+  checker still use the counts of the Schedule section in both modes,
 - the reconstruct copy of the MIP table (MIP blocks read zero weights).
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
-its issue to its last reconstructed beat. The latencies of its units are 7 cycles for the predictor,
-13 for each transform and 4 each for the quantizer and the dequantizer. The lane adds 6, of which
-2 wait for the original beat and 1 reads the park.
+its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them. The
+latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
+quantizer and the dequantizer. The lane adds 6, of which 2 wait for the original beat and 1 reads
+the park.
 
 .. list-table::
    :header-rows: 1
@@ -874,13 +882,13 @@ its issue to its last reconstructed beat. The latencies of its units are 7 cycle
      - cycles
      - window
    * - 16x16 luma
-     - 90
+     - 93
      - 316
    * - 8x8 luma
-     - 54
+     - 57
      - 76
    * - 8x8 chroma
-     - 54
+     - 57
      - 60
    * - 4x4 luma, in the loop
      - 20

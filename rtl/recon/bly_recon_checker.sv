@@ -31,7 +31,9 @@ module bly_recon_checker
     input logic                              chroma_check_rows_pending,
     input logic                              chroma_check_stall,
     input logic                              chroma_check_overflow,
-    input logic                              notice_overflow
+    input logic                              notice_overflow,
+    input logic                              dq_en,
+    input logic                              rates_valid
 );
 
   localparam int LUMA_DONE_COUNT = LUMA_START_COUNT + 16 * BLOCK4_CYCLES;
@@ -106,6 +108,12 @@ module bly_recon_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     luma_check_loop_issue |-> (luma_check_loop_mode == LOOP4_MODE) && (luma_check_loop_mts == '0));
 
+  // RATE TABLES
+  // The loop's first trellis reads its table in cycle 8 of block 0, after count 24.
+  a_rates_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy && dq_en && (count >= SLOT_COUNT_W'(LUMA_START_COUNT)) |-> rates_valid);
+
   // CHROMA WINDOWS
   a_chroma_window_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,5 +175,7 @@ bind bly_recon_stage bly_recon_checker u_recon_checker (
     .chroma_check_rows_pending(chroma_check_rows_pending),
     .chroma_check_stall       (chroma_check_stall),
     .chroma_check_overflow    (chroma_check_overflow),
-    .notice_overflow          (notice_overflow)
+    .notice_overflow          (notice_overflow),
+    .dq_en                    (frame_ctx.dq_en),
+    .rates_valid              (rates_top_valid)
 );

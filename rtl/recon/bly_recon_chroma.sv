@@ -91,8 +91,6 @@ module bly_recon_chroma
 
   // TU ENGINE
   bly_recon_tu_t                                 current_tu;
-  logic                                          original_read;
-  beat_index_t                                   original_beat;
   logic                                          recon_valid;
   beat_index_t                                   recon_beat;
   beat_samples_t                                 recon_samples;
@@ -101,49 +99,34 @@ module bly_recon_chroma
   beat_index_t                                   level_beat;
   bly_recon_tu_t                                 level_tu;
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
-  logic                                          engine_done;
 
-  always_ff @(posedge clk) begin
-    if (issue) current_tu <= next_tu;
-  end
-
-  bly_recon_tu #(
+  bly_recon_engine #(
       .PARK_BEATS(CHROMA_PARK_BEATS)
-  ) u_tu (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .rst_warn             (rst_warn),
-      .lane_tu_issue        (issue),
-      .lane_tu_tu           (next_tu),
-      .lane_tu_ref          (next_ref),
-      .lane_tu_avail        (next_avail),
-      .lane_tu_qp           (top_chroma_token.qp),
-      .lane_tu_depth        (top_chroma_depth),
-      .tu_lane_busy         (chroma_check_engine_busy),
-      .tu_lane_done         (engine_done),
-      .tu_lane_original_read(original_read),
-      .tu_lane_original_beat(original_beat),
-      .lane_tu_original     (top_chroma_original),
-      .tu_lane_recon_valid  (recon_valid),
-      .tu_lane_recon_beat   (recon_beat),
-      .tu_lane_recon        (recon_samples),
-      .tu_lane_level_valid  (level_valid),
-      .tu_lane_level_last   (level_last),
-      .tu_lane_level_beat   (level_beat),
-      .tu_lane_level_tu     (level_tu),
-      .tu_lane_level        (level),
-      .tu_lane_stall        (chroma_check_stall)
+  ) u_engine (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rst_warn               (rst_warn),
+      .lane_engine_issue      (issue),
+      .lane_engine_tu         (next_tu),
+      .lane_engine_ref        (next_ref),
+      .lane_engine_avail      (next_avail),
+      .lane_engine_qp         (top_chroma_token.qp),
+      .lane_engine_depth      (top_chroma_depth),
+      .engine_lane_busy       (chroma_check_engine_busy),
+      .engine_lane_read       (chroma_top_read),
+      .engine_lane_addr       (chroma_top_addr),
+      .lane_engine_original   (top_chroma_original),
+      .engine_lane_recon_valid(recon_valid),
+      .engine_lane_recon_tu   (current_tu),
+      .engine_lane_recon_beat (recon_beat),
+      .engine_lane_recon      (recon_samples),
+      .engine_lane_level_valid(level_valid),
+      .engine_lane_level_last (level_last),
+      .engine_lane_level_beat (level_beat),
+      .engine_lane_level_tu   (level_tu),
+      .engine_lane_level      (level),
+      .engine_lane_stall      (chroma_check_stall)
   );
-
-  // ORIGINAL READS
-  // Beat b holds rows 2 b and 2 b + 1 of the component, Cb at x 0 and Cr at x 8 of the copy.
-  assign chroma_top_read = original_read;
-
-  always_comb begin
-    chroma_top_addr.shape = PLANE_BEAT8;
-    chroma_top_addr.x = (current_tu.comp == COMP_CR) ? 4'd8 : 4'd0;
-    chroma_top_addr.y = PLANE_ROW_W'(PLANE_CHROMA_ROW) + PLANE_ROW_W'({original_beat[1:0], 1'b0});
-  end
 
   // BOUNDARY REGISTERS
   // Only the commit reads them, for the next CTU's left column and the line store.
@@ -202,7 +185,7 @@ module bly_recon_chroma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{engine_done, top_chroma_token, decide_recon_decision, nbr_recon_above,
-                    current_tu, original_beat, recon_beat, rebuilt_beat, rebuilt_tu};
+  assign unused = ^{top_chroma_token, decide_recon_decision, nbr_recon_above, recon_beat,
+                    rebuilt_beat, rebuilt_tu};
 
 endmodule

@@ -13,6 +13,7 @@ module bly_recon_luma
     input  bly_depth_e                         top_luma_depth,
     input  logic                               top_luma_mts_en,
     input  logic                               top_luma_dq_en,
+    input  bly_trellis_pkg::bly_trellis_rates_t top_luma_rates,  // 4x4 table, valid from count 20
     input  bly_decision_t                      decide_recon_decision,
     input  bly_above_t                         nbr_recon_above,
     input  bly_sample_t     [    CTU_SIZE-1:0] top_luma_left,
@@ -224,8 +225,6 @@ module bly_recon_luma
 
   // TU ENGINE
   bly_recon_tu_t                                 current_tu;
-  logic                                          original_read;
-  beat_index_t                                   original_beat;
   logic                                          recon_valid;
   beat_index_t                                   recon_beat;
   beat_samples_t                                 recon_samples;
@@ -234,52 +233,35 @@ module bly_recon_luma
   beat_index_t                                   level_beat;
   bly_recon_tu_t                                 level_tu;
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
-  logic                                          engine_done;
   logic                                          engine_busy;
 
-  always_ff @(posedge clk) begin
-    if (engine_issue) current_tu <= next_tu;
-  end
-
-  bly_recon_tu #(
+  bly_recon_engine #(
       .PARK_BEATS(LUMA_PARK_BEATS)
-  ) u_tu (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .rst_warn             (rst_warn),
-      .lane_tu_issue        (engine_issue),
-      .lane_tu_tu           (next_tu),
-      .lane_tu_ref          (next_ref),
-      .lane_tu_avail        (next_avail),
-      .lane_tu_qp           (top_luma_token.qp),
-      .lane_tu_depth        (top_luma_depth),
-      .tu_lane_busy         (engine_busy),
-      .tu_lane_done         (engine_done),
-      .tu_lane_original_read(original_read),
-      .tu_lane_original_beat(original_beat),
-      .lane_tu_original     (top_luma_original),
-      .tu_lane_recon_valid  (recon_valid),
-      .tu_lane_recon_beat   (recon_beat),
-      .tu_lane_recon        (recon_samples),
-      .tu_lane_level_valid  (level_valid),
-      .tu_lane_level_last   (level_last),
-      .tu_lane_level_beat   (level_beat),
-      .tu_lane_level_tu     (level_tu),
-      .tu_lane_level        (level),
-      .tu_lane_stall        (luma_check_stall)
+  ) u_engine (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rst_warn               (rst_warn),
+      .lane_engine_issue      (engine_issue),
+      .lane_engine_tu         (next_tu),
+      .lane_engine_ref        (next_ref),
+      .lane_engine_avail      (next_avail),
+      .lane_engine_qp         (top_luma_token.qp),
+      .lane_engine_depth      (top_luma_depth),
+      .engine_lane_busy       (engine_busy),
+      .engine_lane_read       (luma_top_engine_read),
+      .engine_lane_addr       (luma_top_engine_addr),
+      .lane_engine_original   (top_luma_original),
+      .engine_lane_recon_valid(recon_valid),
+      .engine_lane_recon_tu   (current_tu),
+      .engine_lane_recon_beat (recon_beat),
+      .engine_lane_recon      (recon_samples),
+      .engine_lane_level_valid(level_valid),
+      .engine_lane_level_last (level_last),
+      .engine_lane_level_beat (level_beat),
+      .engine_lane_level_tu   (level_tu),
+      .engine_lane_level      (level),
+      .engine_lane_stall      (luma_check_stall)
   );
-
-  // A 16x16 beat is one plane row, an 8x8 beat two rows of eight.
-  assign luma_top_engine_read = original_read;
-
-  always_comb begin
-    luma_top_engine_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(original_beat), x: 4'd0};
-    if (current_tu.log2_size_m2 == SIZE_8) begin
-      luma_top_engine_addr.shape = PLANE_BEAT8;
-      luma_top_engine_addr.x = current_tu.x0;
-      luma_top_engine_addr.y = PLANE_ROW_W'(current_tu.y0) + PLANE_ROW_W'({original_beat, 1'b0});
-    end
-  end
 
   // 4X4 LOOP
   logic                                            loop_busy;
@@ -297,8 +279,7 @@ module bly_recon_luma
       .luma_loop_token        (top_luma_token),
       .luma_loop_depth        (top_luma_depth),
       .luma_loop_dq_en        (top_luma_dq_en),
-      // The snapshot does not reach reconstruct yet, so the trellis reads a zero rate table.
-      .luma_loop_rates        ('0),
+      .luma_loop_rates        (top_luma_rates),
       .luma_loop_above        (next_ref.above[LOOP4_REFS-1:0]),
       .luma_loop_left         (next_ref.left[LOOP4_REFS-1:0]),
       .luma_loop_corner       (next_ref.corner),
@@ -404,7 +385,7 @@ module bly_recon_luma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{engine_done, top_luma_token, decide_recon_decision, nbr_recon_above,
+  assign unused = ^{top_luma_token, decide_recon_decision, nbr_recon_above,
                     next_ref, rebuilt_tu};
 
 endmodule

@@ -7,6 +7,8 @@ module bly_recon_stage
     input  logic                           rst_n,
     input  logic                           rst_warn,
     input  bly_slot_t                      seq_recon_slot,
+    input  bly_slot_t                      seq_decide_slot,
+    input  bly_ctx_states_t                ec_recon_ctx_states,
     input  bly_frame_ctx_t [          1:0] ctrl_all_frame_ctx,
     input  logic                           fetch_recon_row_valid,
     input  bly_ctu_row_t                   fetch_recon_row,
@@ -44,6 +46,22 @@ module bly_recon_stage
   assign token      = seq_recon_slot.token;
   assign frame_ctx  = ctrl_all_frame_ctx[token.ctx];
   assign commit_now = busy && (count == SLOT_COUNT_W'(COMMIT_COUNT));
+
+  // RATE TABLES
+  logic                                rates_top_valid;
+  bly_trellis_pkg::bly_trellis_rate_set_t rates_top_set;
+
+  bly_recon_rates u_rates (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_decide_slot    (seq_decide_slot),
+      .ec_recon_ctx_states(ec_recon_ctx_states),
+      .top_rates_start    (seq_recon_slot.start),
+      .top_rates_qp       (token.qp),
+      .top_rates_depth    (frame_ctx.depth),
+      .rates_top_valid    (rates_top_valid),
+      .rates_top_set      (rates_top_set)
+  );
 
   // COMMITTED LEFT COLUMN
   bly_sample_t     [       CTU_SIZE-1:0] left_luma;
@@ -132,6 +150,7 @@ module bly_recon_stage
       .top_luma_depth         (frame_ctx.depth),
       .top_luma_mts_en        (frame_ctx.mts_en),
       .top_luma_dq_en         (frame_ctx.dq_en),
+      .top_luma_rates         (rates_top_set[bly_trellis_pkg::TABLE_LUMA4]),
       .decide_recon_decision  (decide_recon_decision),
       .nbr_recon_above        (nbr_recon_above),
       .top_luma_left          (left_luma),
@@ -315,7 +334,7 @@ module bly_recon_stage
                     luma_check_loop_mts,
                     chroma_check_issue, chroma_check_engine_busy, chroma_check_rows_pending,
                     chroma_check_stall, chroma_check_overflow, notice_overflow,
-                    ec_recon_commit_valid};
+                    ec_recon_commit_valid, rates_top_valid, rates_top_set};
 
   // MIP TABLE COPY
   // The 4x4 loop and the luma TU engine will read it, neither does yet.

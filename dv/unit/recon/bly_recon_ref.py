@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import math
+import os
 import random
 
 DEPTH_BITS = {0: 8, 1: 10, 2: 12}
@@ -12,6 +13,58 @@ QUANT_SCALE = [26214, 23302, 20560, 18396, 16384, 14564]
 DEQUANT_SCALE = [40, 45, 51, 57, 64, 72]
 COEF_MIN, COEF_MAX = -32768, 32767
 FALLBACK_STEP = {8: 2, 10: 8, 12: 32}
+MODEL_CONTEXTS = 117
+DOC_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "doc")
+
+
+# SPECIFICATION TABLES
+def list_table_rows(path, heading):
+    """Rows of the first list-table after a section heading, each a list of cell texts."""
+    with open(path) as source:
+        lines = source.read().split("\n")
+    start = lines.index(heading)
+    rows = []
+    for line in lines[start:]:
+        text = line.strip()
+        if text.startswith("* - "):
+            rows.append([text[4:]])
+        elif text.startswith("- ") and rows:
+            rows[-1].append(text[2:])
+        elif rows and text and not text.startswith(".."):
+            if not line.startswith(" "):
+                break
+    return rows
+
+
+def lambda_table():
+    rows = list_table_rows(os.path.join(DOC_DIR, "decoding.rst"), "Lambda")
+    table = {}
+    for row in rows[1:]:
+        base = int(row[0])
+        for offset, value in enumerate(row[1:]):
+            table[base + offset] = int(value)
+    return table
+
+
+def bound_table():
+    """bound[q][m] from the coder table of the Bitstream specification."""
+    with open(os.path.join(DOC_DIR, "bitstream.rst")) as source:
+        lines = source.read().split("\n")
+    start = lines.index("Coder table")
+    bounds = []
+    for line in lines[start:]:
+        fields = line.split()
+        if len(fields) == 7 and all(field.isdigit() for field in fields):
+            if int(fields[0]) != len(bounds):
+                raise SystemExit("coder table out of order at q = %s" % fields[0])
+            bounds.append((int(fields[5]), int(fields[6])))
+    if len(bounds) != 64:
+        raise SystemExit("coder table has %d rows" % len(bounds))
+    return bounds
+
+
+LAMBDA = lambda_table()
+BOUND = bound_table()
 
 
 def clip(low, high, value):
@@ -128,6 +181,144 @@ def dc_block(above, left, size, luma):
     return block
 
 
+# DEPENDENT QUANTIZATION
+STATE_NEXT = [[0, 2], [2, 0], [1, 3], [3, 1]]
+
+
+def bin_cost(states, context, value):
+    state = states[context]
+    mps = 1 if state >= 64 else 0
+    lps_index = 127 - state if mps else state
+    return BOUND[lps_index][0 if value == mps else 1]
+
+
+def rho0(states, luma, state, position_class, level):
+    d = max(0, state - 1)
+    e = state >> 1
+    sig = 48 + 9 * d + 3 * position_class if luma else 75 + 6 * d + 3 * position_class
+    gt1 = 93 + 4 * e if luma else 101 + 2 * e
+    par, gt3 = (105, 111) if luma else (109, 115)
+    if level == 0:
+        return bin_cost(states, sig, 0)
+    if level == 1:
+        return bin_cost(states, sig, 1) + bin_cost(states, gt1, 0) + 16
+    return (bin_cost(states, sig, 1) + bin_cost(states, gt1, 1) + bin_cost(states, par, level & 1) +
+            bin_cost(states, gt3, 1 if level >= 4 else 0) + 16)
+
+
+def remainder_bins(value):
+    """Bins of a remainder at Rice parameter 0: unary below 4, then order-1 Exp-Golomb."""
+    if value < 4:
+        return value + 1
+    return 4 + exp_golomb_length(value - 4, 1)
+
+
+def exp_golomb_length(value, order):
+    length = order
+    while value >= (1 << length):
+        value -= 1 << length
+        length += 1
+    return 2 * length - order + 1
+
+
+def diagonal_order(side):
+    return sorted(((x, y) for y in range(side) for x in range(side)), key=lambda p: (p[0] + p[1], p[0]))
+
+
+def scan_order(size):
+    return [(4 * gx + x, 4 * gy + y) for gx, gy in diagonal_order(size // 4)
+            for x, y in diagonal_order(4)]
+
+
+def dependent_value(level, state, size, qp, bits):
+    q = qp + 1
+    t = bits + int(math.log2(size)) - 9
+    if level == 0:
+        return 0
+    sign = 1 if level > 0 else -1
+    w = 2 * level if state < 2 else 2 * level - sign
+    return clip(COEF_MIN, COEF_MAX,
+                (w * DEQUANT_SCALE[q % 6] * (1 << (q // 6)) + (1 << t)) >> (t + 1))
+
+
+def trellis(coef, size, luma, qp, bits, states):
+    """Viterbi search of the Encoder algorithm, one position at a time."""
+    n = int(math.log2(size))
+    q = qp + 1
+    k = 2 * (bits + n - 15)
+    k_plus, k_minus = max(k, 0), max(-k, 0)
+    lam = LAMBDA[qp]
+    unit = (lam << k_minus) >> 8
+    shift = 28 + q // 6 - bits - n
+    terms = {}
+    for state in range(4):
+        for position_class in range(3):
+            for kind in range(6):
+                level = kind if kind < 4 else 4 + (kind & 1)
+                rate = rho0(states, luma, state, position_class, level)
+                terms[(state, position_class, kind)] = ((lam * rate) << k_minus) >> 12
+
+    def kind_of(level):
+        return level if level < 4 else 4 + (level & 1)
+
+    order = scan_order(size)
+    cost = [0, None, None, None]
+    history = []
+    for x, y in reversed(order):
+        a = abs(coef[y][x])
+        m = (a * QUANT_SCALE[q % 6]) >> shift
+        if luma:
+            position_class = 0 if x + y < 2 else 1 if x + y < 5 else 2
+        else:
+            position_class = 0 if x + y < 2 else 1
+        new_cost = [None] * 4
+        new_from = [None] * 4
+        for state in range(4):
+            if cost[state] is None:
+                continue
+            base = (m >> 1) if state < 2 else ((m + 1) >> 1)
+            candidates = []
+            for level in (0, base, base + 1):
+                level = min(level, COEF_MAX)
+                if level not in candidates:
+                    candidates.append(level)
+            for level in candidates:
+                error = a - abs(dependent_value(level, state, size, qp, bits))
+                branch = (error * error) << k_plus
+                branch += terms[(state, position_class, kind_of(level))]
+                if level >= 4:
+                    branch += remainder_bins((level - 4) >> 1) * unit
+                total = cost[state] + branch
+                target = STATE_NEXT[state][level & 1]
+                if new_cost[target] is None or total < new_cost[target]:
+                    new_cost[target] = total
+                    new_from[target] = (state, level)
+                elif total == new_cost[target]:
+                    previous_state, previous_level = new_from[target]
+                    if (state, level) < (previous_state, previous_level):
+                        new_from[target] = (state, level)
+        history.append(new_from)
+        cost = new_cost
+    end = min((value, state) for state, value in enumerate(cost) if value is not None)[1]
+    levels = [[0] * size for _ in range(size)]
+    state = end
+    for (x, y), choices in zip(order, reversed(history)):
+        previous_state, level = choices[state]
+        levels[y][x] = -level if coef[y][x] < 0 else level
+        state = previous_state
+    return levels
+
+
+def dequantize_dependent(levels, size, qp, bits):
+    out = [[0] * size for _ in range(size)]
+    state = 0
+    for x, y in reversed(scan_order(size)):
+        level = levels[y][x]
+        out[y][x] = dependent_value(level, state, size, qp, bits)
+        state = STATE_NEXT[state][level & 1]
+    return out
+
+
 # CTU WALK
 def z_index(x, y):
     bx, by = x // 4, y // 4
@@ -159,8 +350,12 @@ def code_tu(ctu, comp, x0, y0, size, plane, original, stride, refs, bits, qp):
     residual = [[original[(y0 + y) * stride + x0 + x] - pred[y][x] for x in range(size)]
                 for y in range(size)]
     coef = forward(residual, size, bits)
-    levels = quantize(coef, size, qp, bits)
-    rebuilt = inverse(dequantize(levels, size, qp, bits), size, bits)
+    if ctu.dq_en:
+        levels = trellis(coef, size, comp == COMP_Y, qp, bits, ctu.snapshot)
+        rebuilt = inverse(dequantize_dependent(levels, size, qp, bits), size, bits)
+    else:
+        levels = quantize(coef, size, qp, bits)
+        rebuilt = inverse(dequantize(levels, size, qp, bits), size, bits)
     for y in range(size):
         for x in range(size):
             plane[(y0 + y) * stride + x0 + x] = clip(0, (1 << bits) - 1,
@@ -301,23 +496,43 @@ def texture(rng, kind, count, stride, bits):
             for i in range(count)]
 
 
-def make_ctus(rng, rows, width, split4):
+def snapshot(rng):
+    """Context states as the store would send them. Equal states make many ties."""
+    kind = rng.random()
+    if kind < 0.1:
+        states = [rng.randint(0, 127)] * MODEL_CONTEXTS
+    elif kind < 0.2:
+        states = [rng.choice((0, 127))] * MODEL_CONTEXTS
+    else:
+        states = [rng.randint(0, 127) for _ in range(MODEL_CONTEXTS)]
+    return states + [rng.randint(0, 127) for _ in range(128 - MODEL_CONTEXTS)]
+
+
+def make_ctus(rng, rows, width, split4, dq_en, split4_only, monochrome):
     ctus = []
     kinds = ["noise", "full", "flat", "edge", "ramp"]
     for row in range(rows):
         depth = row % 3
         bits = DEPTH_BITS[depth]
-        chroma_420 = rng.random() < 0.75
+        chroma_420 = rng.random() < 0.75 and not monochrome
         above_available = row > 0 and rng.random() < 0.7
         gap = 0 if row == 0 else rng.randint(0, 2)
         for col in range(width):
             ctu = Ctu()
             ctu.row, ctu.col, ctu.ctx = row, col, row & 1
             ctu.depth, ctu.chroma_420 = depth, chroma_420
-            ctu.qp = rng.randint(0, 51 + 6 * (bits - 8))
+            qp_max = 51 + 6 * (bits - 8)
+            ctu.qp = rng.choice((0, qp_max)) if rng.random() < 0.25 else rng.randint(0, qp_max)
+            ctu.dq_en = dq_en
+            ctu.snapshot = snapshot(rng)
             ctu.first_col, ctu.last_col = col == 0, col == width - 1
             ctu.above_available, ctu.left_available = above_available, col > 0
             ctu.gap = gap if col == 0 else 0
+            ctu.offset = rng.randint(0, 447) if col == 0 and row > 0 else 0
+            if row > 0 and col == 0 and ctus[-1].reset_at:
+                # decide takes this CTU's snapshot before the reset of the CTU ahead of it
+                ctu.gap = 0
+                ctu.offset = rng.randint(0, ctus[-1].reset_at - 1)
             shape = rng.random()
             ctu.split16 = shape >= 0.2
             ctu.split8 = 0xF if shape >= 0.6 else rng.randint(0, 15)
@@ -325,6 +540,8 @@ def make_ctus(rng, rows, width, split4):
                 ctu.split16, ctu.split8 = True, 0xF
             if not split4:
                 ctu.split8 = 0
+            if split4_only:
+                ctu.split16, ctu.split8 = True, 0xF
             ctu.chroma_mode = rng.choice((CHROMA_DC, CHROMA_DM))
             ctu.fallback = rng.random() < 0.25
             ctu.reset_at = 0
@@ -372,7 +589,9 @@ def write(ctus, path):
 
             line([ctu.gap, ctu.ctx, ctu.row, ctu.col, ctu.qp, ctu.first_col, ctu.last_col,
                   ctu.above_available, ctu.left_available, ctu.depth, ctu.chroma_420,
-                  ctu.split16, ctu.split8, ctu.chroma_mode, ctu.fallback, ctu.reset_at])
+                  ctu.split16, ctu.split8, ctu.chroma_mode, ctu.fallback, ctu.reset_at, ctu.dq_en,
+                  ctu.offset])
+            line(ctu.snapshot)
             line(ctu.luma)
             line(ctu.cb)
             line(ctu.cr)
@@ -393,16 +612,72 @@ def write(ctus, path):
                      [int(ok) for ok in ok_above] + left + [int(ok) for ok in ok_left])
 
 
+def check_model(program, count, seed):
+    """Compare the trellis and dependent dequantizer above with the C model's on random TUs."""
+    import subprocess
+    rng = random.Random(seed)
+    cases = []
+    for _ in range(count):
+        size = rng.choice((4, 8, 16))
+        luma = 1 if size != 8 else rng.choice((0, 1))
+        bits = rng.choice((8, 10, 12))
+        qp_max = 51 + 6 * (bits - 8)
+        qp = rng.choice((0, qp_max)) if rng.random() < 0.3 else rng.randint(0, qp_max)
+        states = snapshot(rng)
+        kind = rng.randint(0, 4)
+        coef = []
+        for _ in range(size * size):
+            if kind == 0:
+                value = rng.randint(COEF_MIN, COEF_MAX)
+            elif kind == 1:
+                value = rng.randint(-300, 300)
+            elif kind == 2:
+                value = rng.choice((COEF_MIN, COEF_MAX, -1, 0, 1))
+            elif kind == 3:
+                value = rng.randint(-2000, 2000) if rng.random() < 0.2 else 0
+            else:
+                value = 0
+            coef.append(value)
+        cases.append((size, luma, qp, bits, states, coef))
+    text = "".join("%d %d %d %d %s %s\n" % (size, luma, qp, bits,
+                                             " ".join(map(str, states[:MODEL_CONTEXTS])),
+                                             " ".join(map(str, coef)))
+                   for size, luma, qp, bits, states, coef in cases)
+    lines = subprocess.run([program], input=text, capture_output=True, text=True,
+                           check=True).stdout.split("\n")
+    mismatches = 0
+    for (size, luma, qp, bits, states, coef), line in zip(cases, lines):
+        block = [coef[y * size:(y + 1) * size] for y in range(size)]
+        levels = trellis(block, size, luma, qp, bits, states)
+        values = dequantize_dependent(levels, size, qp, bits)
+        mine = ([levels[y][x] for y in range(size) for x in range(size)] +
+                [values[y][x] for y in range(size) for x in range(size)])
+        if line.split() != [str(value) for value in mine]:
+            mismatches += 1
+    print("reference trellis against the model: %d TUs, %d mismatches" % (count, mismatches))
+    return mismatches == 0
+
+
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--check-model", metavar="PROGRAM",
+                        help="compare the reference trellis with the model's and exit")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rows", type=int, default=6)
     parser.add_argument("--width", type=int, default=4)
     parser.add_argument("--no-split4", action="store_true", help="draw no 4x4 CUs")
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--dq", action="store_true", help="enable dependent quantization")
+    parser.add_argument("--split4-only", action="store_true", help="split every CTU into 4x4 CUs")
+    parser.add_argument("--monochrome", action="store_true", help="draw 4:0:0 rows only")
+    parser.add_argument("--out")
     args = parser.parse_args()
+    if args.check_model:
+        raise SystemExit(0 if check_model(args.check_model, 600, args.seed) else 1)
+    if not args.out:
+        parser.error("--out is required")
     rng = random.Random(args.seed)
-    write(make_ctus(rng, args.rows, args.width, not args.no_split4), args.out)
+    write(make_ctus(rng, args.rows, args.width, not args.no_split4, args.dq, args.split4_only,
+                    args.monochrome), args.out)
 
 
 if __name__ == "__main__":

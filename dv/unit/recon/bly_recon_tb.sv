@@ -11,6 +11,8 @@ module bly_recon_tb;
   logic                                    clk = 1'b0;
   logic                                    rst_n;
   bly_slot_t                               slot;
+  bly_slot_t                               decide_slot;
+  bly_ctx_states_t                         ctx_states;
   bly_frame_ctx_t [                   1:0] frame_ctx;
   logic                                    row_valid;
   bly_ctu_row_t                            row;
@@ -45,6 +47,8 @@ module bly_recon_tb;
       .ctrl_mip_wr_addr       ('0),
       .ctrl_mip_wr_data       ('0),
       .seq_recon_slot         (slot),
+      .seq_decide_slot        (decide_slot),
+      .ec_recon_ctx_states    (ctx_states),
       .ctrl_all_frame_ctx     (frame_ctx),
       .fetch_recon_row_valid  (row_valid),
       .fetch_recon_row        (row),
@@ -101,7 +105,8 @@ module bly_recon_tb;
   endclass
 
   class ctu_vectors;
-    int unsigned    header             [                16];
+    int unsigned    header             [                18];
+    int unsigned    snapshot           [      NUM_CONTEXTS];
     int unsigned    luma               [  CTU_LUMA_SAMPLES];
     int unsigned    cb                 [CTU_CHROMA_SAMPLES];
     int unsigned    cr                 [CTU_CHROMA_SAMPLES];
@@ -142,6 +147,7 @@ module bly_recon_tb;
     int count;
     ctu = new();
     foreach (ctu.header[i]) ctu.header[i] = read_value();
+    foreach (ctu.snapshot[i]) ctu.snapshot[i] = read_value();
     foreach (ctu.luma[i]) ctu.luma[i] = read_value();
     foreach (ctu.cb[i]) ctu.cb[i] = read_value();
     foreach (ctu.cr[i]) ctu.cr[i] = read_value();
@@ -226,7 +232,7 @@ module bly_recon_tb;
 
   // STIMULUS OF ONE CTU
   task automatic load_inputs(int index);
-    int unsigned header[16];
+    int unsigned header[18];
     current                         = vectors[index];
     header                          = current.header;
     token                           = '0;
@@ -243,6 +249,7 @@ module bly_recon_tb;
     commit_fallback                 = header[14][0];
     frame_ctx[token.ctx].depth      = bly_depth_e'(header[9]);
     frame_ctx[token.ctx].chroma_420 = chroma_420;
+    frame_ctx[token.ctx].dq_en      = header[16][0];
     decision                        = '0;
     decision.split16                = header[11][0];
     decision.split8                 = 4'(header[12]);
@@ -373,11 +380,37 @@ module bly_recon_tb;
     end
   endtask
 
-  task automatic idle_slots(int slots);
-    for (int n = 0; n < slots * SLOT_CYCLES; n++) begin
+  // DECIDE SNAPSHOT
+  // Decide takes the snapshot of a CTU at count 0 of its own slot, 448 cycles before reconstruct
+  // runs the CTU. A row starts a random number of cycles after the previous slot, so that start
+  // can fall inside a reconstruct slot. The context store's net carries noise in every other cycle.
+  int decide_due = -1;
+  int decide_index = 0;
+
+  function automatic int lead_cycles(int index);
+    return int'(vectors[index].header[0]) * SLOT_CYCLES + int'(vectors[index].header[17]);
+  endfunction
+
+  task automatic drive_decide();
+    decide_slot = '0;
+    for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+      ctx_states[context_id] = CTX_STATE_W'($urandom_range(0, 127));
+    end
+    if (cycle == decide_due) begin
+      decide_slot.start = 1'b1;
+      decide_slot.busy  = 1'b1;
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        ctx_states[context_id] = CTX_STATE_W'(vectors[decide_index].snapshot[context_id]);
+      end
+    end
+  endtask
+
+  task automatic idle_cycles(int cycles);
+    for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
       slot         = '0;
       commit_valid = 1'b0;
+      drive_decide();
       if (level_valid || tu_valid || fallback_valid || bottom_valid || obs_valid) begin
         $display("output outside a slot at cycle %0d", cycle);
         failed++;
@@ -389,6 +422,7 @@ module bly_recon_tb;
   // reset ends, and nothing of the abandoned CTU may come out.
   task automatic reset_in_slot();
     slot         = '0;
+    decide_slot  = '0;
     commit_valid = 1'b0;
     rst_n        = 1'b0;
     repeat (3) @(negedge clk);
@@ -409,6 +443,11 @@ module bly_recon_tb;
         return;
       end
       check_outputs(count);
+      if (count == 0 && index + 1 < vectors.size()) begin
+        decide_due   = cycle + lead_cycles(index + 1);
+        decide_index = index + 1;
+      end
+      drive_decide();
       slot.start      = (count == 0);
       slot.busy       = 1'b1;
       slot.count      = SLOT_COUNT_W'(count);
@@ -518,6 +557,45 @@ module bly_recon_tb;
     end
   end
 
+  // TU ENGINE CYCLES
+  // Each engine holds one TU at a time, so its issue, last coefficient beat and last rebuilt beat
+  // are paired in order. Index 0 is an 8x8 TU and index 1 a 16x16 TU.
+  int engine_issue_cycle[2];
+  int engine_size[2];
+  int engine_tus[2] = '{0, 0};
+  int coef_cycles_max[2] = '{0, 0};
+  int done_cycles_max[2] = '{0, 0};
+
+  task automatic engine_measure(int lane, logic issue, logic size16, logic coef_last, logic done);
+    if (issue) begin
+      engine_issue_cycle[lane] = cycle;
+      engine_size[lane] = size16 ? 1 : 0;
+    end
+    if (coef_last) begin
+      int cycles;
+      cycles = cycle - engine_issue_cycle[lane];
+      if (cycles > coef_cycles_max[engine_size[lane]]) coef_cycles_max[engine_size[lane]] = cycles;
+    end
+    if (done) begin
+      int cycles;
+      cycles = cycle - engine_issue_cycle[lane] + 1;
+      engine_tus[engine_size[lane]]++;
+      if (cycles > done_cycles_max[engine_size[lane]]) done_cycles_max[engine_size[lane]] = cycles;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      engine_measure(0, dut.u_luma.u_engine.u_tu.lane_tu_issue,
+                     dut.u_luma.u_engine.u_tu.lane_tu_tu.log2_size_m2 == bly_xform_pkg::SIZE_16,
+                     dut.u_luma.u_engine.u_tu.coef_valid && dut.u_luma.u_engine.u_tu.coef_last,
+                     dut.u_luma.u_engine.u_tu.tu_lane_done);
+      engine_measure(1, dut.u_chroma.u_engine.u_tu.lane_tu_issue, 1'b0,
+                     dut.u_chroma.u_engine.u_tu.coef_valid && dut.u_chroma.u_engine.u_tu.coef_last,
+                     dut.u_chroma.u_engine.u_tu.tu_lane_done);
+    end
+  end
+
   // SEQUENCE
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -533,6 +611,8 @@ module bly_recon_tb;
     ctus = int'(read_value());
     for (int n = 0; n < ctus; n++) vectors.push_back(read_ctu());
     slot         = '0;
+    decide_slot  = '0;
+    ctx_states   = '0;
     frame_ctx    = '0;
     commit_valid = 1'b0;
     commit       = '0;
@@ -542,13 +622,27 @@ module bly_recon_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+    // A CTU after a core reset starts in the first cycle after the reset ends.
     for (int n = 0; n < ctus; n++) begin
-      idle_slots(int'(vectors[n].header[0]));
+      if (n == 0) begin
+        @(negedge clk);
+        decide_due   = cycle;
+        decide_index = 0;
+        drive_decide();
+        idle_cycles(SLOT_CYCLES - 1);
+      end else if (vectors[n-1].header[15] == 0) begin
+        idle_cycles(lead_cycles(n));
+      end
       run_ctu(n);
     end
-    idle_slots(1);
+    idle_cycles(SLOT_CYCLES);
     $display("4x4 loop: %0d blocks, at most %0d cycles from issue to reconstruction, window %0d",
              loop_blocks, loop_cycles_max, BLOCK4_CYCLES);
+    for (int size = 0; size < 2; size++) begin
+      $display("TU engine %0s: %0d TUs, last coefficient beat at most %0d cycles after the issue, rebuilt in at most %0d cycles",
+               size == 0 ? "8x8" : "16x16", engine_tus[size], coef_cycles_max[size],
+               done_cycles_max[size]);
+    end
     $display("luma references: %0d TUs checked, %0d of them at x0 > 0 and y0 > 0", refs_checked,
              inner_corners_checked);
     if (refs_checked == 0) failed++;

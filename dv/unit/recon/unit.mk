@@ -4,6 +4,7 @@ RECON_UNIT_DIR   := $(BUILD)/unit/recon
 RECON_UNIT_SEEDS := 1 2 3
 RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
                     rtl/recon/bly_recon_pkg.sv rtl/ec/bly_ec_tables_pkg.sv rtl/quant/bly_trellis_pkg.sv \
+                    rtl/search/bly_search_pkg.sv rtl/decide/bly_decide_pkg.sv \
                     rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv rtl/mem/bly_sram_sp.sv \
                     rtl/mem/bly_sram_sp_macro.sv \
                     rtl/mem/bly_plane_ram.sv rtl/mem/bly_ctu_copy.sv $(wildcard rtl/mem/model/*.sv) \
@@ -16,12 +17,18 @@ RECON_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_recon
                     --x-assign unique --x-initial unique
 RECON_UNIT_RUN   := $(RECON_UNIT_DIR)/obj/Vbly_recon_tb +verilator+rand+reset+2
 
-.PHONY: unit-recon
+.PHONY: unit-recon recon-unit-build
 
-unit-recon:
+# The reference's trellis is held to the C model's before any draw with dependent quantization.
+recon-unit-build:
 	@mkdir -p $(RECON_UNIT_DIR)
+	gcc -O2 -std=gnu11 -Wall -Idv/model dv/unit/recon/trellis_check.c \
+	  $(filter-out %_main.c,$(wildcard dv/model/*.c)) -lm -o $(RECON_UNIT_DIR)/trellis_check
+	$(PYTHON) dv/unit/recon/bly_recon_ref.py --check-model $(RECON_UNIT_DIR)/trellis_check --seed 1
 	$(VERILATOR) $(RECON_UNIT_FLAGS) $(RECON_UNIT_RTL) dv/tb/bly_tb_recon_monitor.sv \
 	  dv/unit/recon/bly_recon_tb.sv
+
+unit-recon: recon-unit-build
 	@for seed in $(RECON_UNIT_SEEDS); do \
 	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed --no-split4 \
 	    --out $(RECON_UNIT_DIR)/large_$$seed.txt || exit 1; \
@@ -31,4 +38,9 @@ unit-recon:
 	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed \
 	    --out $(RECON_UNIT_DIR)/all_$$seed.txt || exit 1; \
 	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +vectors=$(RECON_UNIT_DIR)/all_$$seed.txt || exit 1; \
+	done
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed --dq --split4-only --monochrome \
+	    --out $(RECON_UNIT_DIR)/dq4_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +vectors=$(RECON_UNIT_DIR)/dq4_$$seed.txt || exit 1; \
 	done

@@ -53,8 +53,10 @@ even-odd form and one product set for DST-VII and DCT-VIII. Each of search, deci
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
 predictor (planar, 33 angles, MIP), the search MIP lane, the DST-VII and DCT-VIII kernels, the
 dependent dequantizer and the trellis engines are built and unit-tested, but the stages do not use
-them yet. The 4x4 loop of reconstruct has its own trellis inside its 20-cycle schedule, but frames
-with dependent quantization on do not match the model yet (see the known issues). The C encoder model and the C decoder cover the whole format, every
+them yet. The 4x4 loop of reconstruct has its own trellis inside its 20-cycle schedule, on rate
+tables that reconstruct builds from decide's context snapshot, but frames with dependent
+quantization on do not match the model yet, because the TU engine of reconstruct has no trellis
+(see the known issues). The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
