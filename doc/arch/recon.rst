@@ -984,20 +984,33 @@ a group matrix is never overwritten before its chain step.
      - longest 4x4 loop
      - luma TUs with checked references (inner blocks)
      - result
-   * - seeds 1 to 3, 16x16 and 8x8 CUs
+   * - seeds 1 to 3, 16x16 and 8x8 CUs, scalar
      - 72
      - 0
      - none
-     - 241 (56)
+     - 250 (59)
      - pass
-   * - seeds 1 to 3, every partition
+   * - seeds 1 to 3, every partition, scalar
      - 72
-     - 622
+     - 760
      - 20 cycles
-     - 708 (375)
+     - 820 (440)
+     - pass
+   * - seeds 1 to 3, 4:0:0 and 4x4 CUs, dependent quantization
+     - 72
+     - 1,113
+     - 20 cycles
+     - 1,116 (625)
      - pass
 
-The table gives the run of the 20-cycle schedule, with dependent quantization disabled.
+The same runs measure the TU engine at 30 cycles from the issue to the last coefficient beat and 57
+to the last rebuilt beat for an 8x8 TU, and 54 and 93 for a 16x16 TU. The reference's trellis
+equals the model's on 600 TUs. With the expected values of the first dependent-quantization seed
+kept and every snapshot replaced by a constant one, 21 of its 24 CTUs fail, so the rate tables that
+the stage builds decide the levels. The draws of ``make unit-recon_dq`` (every partition in 4:2:0,
+dependent quantization on), run on the unit-recon build, fail 61 of 72 CTUs at the first TU of the
+TU engine, as expected until the TU trellis is built. The target itself, with its own build, has not
+been run.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,
