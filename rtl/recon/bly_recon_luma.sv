@@ -4,40 +4,40 @@ module bly_recon_luma
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               rst_warn,
-    input  logic                               top_luma_busy,
-    input  logic            [SLOT_COUNT_W-1:0] top_luma_count,
-    input  bly_token_t                         top_luma_token,
-    input  bly_depth_e                         top_luma_depth,
-    input  logic                               top_luma_mts_en,
-    input  logic                               top_luma_dq_en,
-    input  bly_trellis_pkg::bly_trellis_rates_t top_luma_rates,  // 4x4 table, valid from count 20
-    input  bly_decision_t                      decide_recon_decision,
-    input  bly_above_t                         nbr_recon_above,
-    input  bly_sample_t     [    CTU_SIZE-1:0] top_luma_left,
-    input  logic                               top_luma_rows_ready,
-    output logic                               luma_top_loop_read,
-    output bly_plane_addr_t                    luma_top_loop_addr,
-    output logic                               luma_top_engine_read,
-    output bly_plane_addr_t                    luma_top_engine_addr,
-    input  beat_samples_t                      top_luma_original,
-    output logic                               luma_top_level_valid,
-    output bly_level_row_t                     luma_top_level_row,
-    output logic                               luma_top_tu_valid,
-    output bly_tu_desc_t                       luma_top_tu,
-    output bly_sample_t     [    CTU_SIZE-1:0] luma_top_bottom,
-    output bly_sample_t     [    CTU_SIZE-1:0] luma_top_right,
-    output logic                               luma_check_issue,
-    output logic                               luma_check_engine_busy,
-    output logic                               luma_check_rows_pending,
-    output logic                               luma_check_stall,
-    output logic                               luma_check_overflow,
-    output logic                               luma_check_loop_issue,
-    output logic                               luma_check_loop_done,
-    output bly_luma_mode_t                     luma_check_loop_mode,
-    output bly_mts_t                           luma_check_loop_mts
+    input logic clk,
+    input logic rst_n,
+    input logic rst_warn,
+    input logic top_luma_busy,
+    input logic [SLOT_COUNT_W-1:0] top_luma_count,
+    input bly_token_t top_luma_token,
+    input bly_depth_e top_luma_depth,
+    input logic top_luma_mts_en,
+    input logic top_luma_dq_en,
+    input bly_trellis_pkg::bly_trellis_rates_t top_luma_rates,  // 4x4 table, valid from count 20
+    input bly_decision_t decide_recon_decision,
+    input bly_above_t nbr_recon_above,
+    input bly_sample_t [CTU_SIZE-1:0] top_luma_left,
+    input logic top_luma_rows_ready,
+    output logic luma_top_loop_read,
+    output bly_plane_addr_t luma_top_loop_addr,
+    output logic luma_top_engine_read,
+    output bly_plane_addr_t luma_top_engine_addr,
+    input beat_samples_t top_luma_original,
+    output logic luma_top_level_valid,
+    output bly_level_row_t luma_top_level_row,
+    output logic luma_top_tu_valid,
+    output bly_tu_desc_t luma_top_tu,
+    output bly_sample_t [CTU_SIZE-1:0] luma_top_bottom,
+    output bly_sample_t [CTU_SIZE-1:0] luma_top_right,
+    output logic luma_check_issue,
+    output logic luma_check_engine_busy,
+    output logic luma_check_rows_pending,
+    output logic luma_check_stall,
+    output logic luma_check_overflow,
+    output logic luma_check_loop_issue,
+    output logic luma_check_loop_done,
+    output bly_luma_mode_t luma_check_loop_mode,
+    output bly_mts_t luma_check_loop_mts
 );
 
   // BLOCK TIMER
@@ -385,7 +385,6 @@ module bly_recon_luma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{top_luma_token, decide_recon_decision, nbr_recon_above,
-                    next_ref, rebuilt_tu};
+  assign unused = ^{top_luma_token, decide_recon_decision, nbr_recon_above, next_ref, rebuilt_tu};
 
 endmodule

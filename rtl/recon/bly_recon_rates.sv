@@ -9,9 +9,9 @@ module bly_recon_rates
     input bly_slot_t       seq_decide_slot,
     input bly_ctx_states_t ec_recon_ctx_states,
 
-    input logic       top_rates_start,  // count 0 of a reconstruct slot with a token
-    input logic [QP_W-1:0] top_rates_qp,
-    input bly_depth_e top_rates_depth,
+    input logic                  top_rates_start,  // count 0 of a reconstruct slot with a token
+    input logic       [QP_W-1:0] top_rates_qp,
+    input bly_depth_e            top_rates_depth,
 
     output logic                  rates_top_valid,
     output bly_trellis_rate_set_t rates_top_set
