@@ -25,7 +25,9 @@ Everything the stage needs is stable from count 0 except the row above:
 - the decision (``decide_recon_decision``) from the decision buffer,
 - the original samples of the CTU buffer entry named by the token, in the stage's own copy,
 - the committed right column of the previous CTU, held in the stage,
-- the frame context named by the token and the QP in the token.
+- the frame context named by the token and the QP in the token,
+- the context snapshot ``S(k - 1)`` with which decide priced the CTU, held in the stage since
+  decide's slot start (see Snapshot and rate tables).
 
 The line store delivers the row above (``nbr_recon_above``) from count ``NBR_READY_COUNT`` (24), so
 no prediction starts before count 24. The fallback lane reads the 24 rows of the entry at counts 0
@@ -57,12 +59,12 @@ share it:
      - 0 to 23
    * - 3
      - chroma lane
-     - 8x8 beats of Cb at 32 to 35, of Cr at 92 to 95
+     - 8x8 beats of Cb at 32 to 35 (36 to 39 with ``dq_en`` set), of Cr at 92 to 95
      - issue + 8 to issue + 11
    * - 4
      - luma TU engine
      - rows of a 16x16 TU, 8x8 beats
-     - issue + 8 onwards, one per beat
+     - issue + 8 onwards, one per beat (issue counts of the trellis section with ``dq_en`` set)
 
 The TU engines request a beat in the cycle the predictor delivers it and hold the prediction for
 two cycles until the original arrives. The luma TU engine is issued four cycles into its window
@@ -113,6 +115,40 @@ Each lane parks its own prediction while the residual is transformed: the luma T
 and the chroma TU engine in 4 beats (``bly_sram_1r1w``, 192 bits a word, built as flops), and the
 4x4 loop in one block register.
 
+Snapshot and rate tables
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Decide prices CTU ``k`` with the context states ``S(k - 1)`` that it takes from the context store at
+count 0 of its slot (``ec_decide_ctx_states``, which gives the initial states when the token has
+``first_col``). Reconstruct runs CTU ``k`` in the next slot, and at its count 0 decide already takes
+``S(k)`` for CTU ``k + 1``. The stage therefore takes the snapshot itself, from the same net and in
+the same cycle as decide, and holds it for one slot. It never goes through decide's ports.
+
+- At ``seq_decide_slot.start`` the stage registers ``ec_recon_ctx_states`` (``bly_ctx_states_t``,
+  896 flops, of which the 117 context states are read). The top level connects this port to the net
+  that feeds decide.
+- At ``seq_recon_slot.start`` the held snapshot, the lambda of the token's QP and the bit depth of
+  its frame context start the stage's own ``bly_trellis_rates``. The builder registers its inputs
+  at the start pulse, so the held register can take the next snapshot in the same cycle.
+- The set is valid 20 cycles after the start pulse (Prediction and transform units, section Rate
+  tables), so by count 20, and stays valid until the next start. The first reader is the loop's
+  cycle 8 of block 0, at count 32.
+
+A token leaves decide at count 447 and enters reconstruct in the next cycle, so decide's slot start
+for CTU ``k`` comes exactly one slot before reconstruct's. Decide holds the token in between and
+cannot start again, so the held snapshot is always the one of the CTU that reconstruct receives.
+Rows do not start on a 448-cycle grid, so the first CTU of a row can start decide in the middle of
+a reconstruct slot. The builder has taken its inputs at reconstruct's start by then, so the
+overwrite is harmless. A slot in which decide has no token has no start pulse and leaves the
+register as it is. The register has no reset. After a core reset the tokens restart at fetch, so
+reconstruct receives no token before decide has taken a new snapshot.
+
+``bly_recon_rates`` holds the register and the builder. The set (``bly_trellis_rate_set_t``) stays
+in the builder's flops, because both readers take a whole table at once: the loop reads
+the 4x4 luma table, and the TU trellis reads the 8x8 luma, 16x16 luma or chroma table named by its
+TU for all 16 positions of a group. The builder also runs with ``dq_en`` clear, and nothing reads
+it then.
+
 Schedule
 ^^^^^^^^
 
@@ -132,12 +168,20 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      - idle
      - idle
      - rows of the entry read and summed per block
+   * - 20
+     - rate tables valid
+     -
+     -
    * - 24
-     - first 4x4 block issued
-     - Cb TU issued
+     - first 4x4 block issued, first 8x8 TU issued with ``dq_en`` set
+     - Cb TU issued with ``dq_en`` clear
      - DC predictions from the row above and the left column
    * - 28
-     - first 16x16 or 8x8 TU issued
+     - first 16x16 or 8x8 TU issued with ``dq_en`` clear
+     - Cb TU issued with ``dq_en`` set
+     -
+   * - 32
+     - 16x16 TU issued with ``dq_en`` set
      -
      -
    * - 32
@@ -146,11 +190,19 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      - fallback offsets to the binarizer
    * - 84
      -
-     - Cb final, Cr TU issued
+     - Cr TU issued, Cb final with ``dq_en`` clear
+     -
+   * - 104
+     -
+     - Cb final with ``dq_en`` set
      -
    * - 144
      -
-     - Cr final, chroma lane done
+     - Cr final and chroma lane done with ``dq_en`` clear
+     -
+   * - 164
+     -
+     - Cr final at 160 and chroma lane done with ``dq_en`` set
      -
    * - 344
      - last TU final, luma lane done
@@ -438,74 +490,190 @@ subtraction decides each compare.
 Trellis in the TU engine
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The TU engine keeps the scalar quantizer (``bly_quant``) for now. The trellis engine of the
-Quantizer (``bly_trellis_engine``, Prediction and transform units, section Trellis) is to take its
-place. It is a path-metric recursion over one TU at two positions per cycle with no second TU
-interleaved, which the plan chose over the one-coefficient, two-TU engines of the requirements
-(design review A1). It can start only after the TU's last coefficient beat, because coding starts
-at the bottom-right corner.
+With ``dq_en`` set the TU engine quantizes its 8x8 and 16x16 TUs with a trellis of its own
+(``bly_recon_trellis_tu``) in place of ``bly_quant``, and ``bly_dequant`` runs with
+``stage_dequant_dq_en`` set and the Q1 flag of every position from the trellis. With ``dq_en``
+clear the engine and every issue count work as before and the trellis is idle.
 
-Let ``E`` be the cycles from the last coefficient beat into the trellis to the first level beat out.
-Compared with the scalar quantizer, which takes 4 cycles per beat as it comes, a TU of ``B`` beats
-then needs ``B - 1 + E - 4`` more cycles. The largest ``E`` is set by the window and, for the 16x16
-TU, by the binarizer. The binarizer needs up to 161 cycles after the last level row of a CU and must
-finish by count 431, so the last level row of a 16x16 TU must come by count 270. Its last
-coefficient beat comes near count 80, which allows an ``E`` of about 173.
+The engine of the trellis package advances one TU by two positions per two cycles, or by four with
+the four-position step (design review T1). That is 32 cycles for an 8x8 TU before any latency,
+which its window cannot hold. The TU trellis therefore reuses the tree of the loop, one coefficient
+group of 16 positions at a time, and chains the groups:
+
+- The forward transform's beats go into a coefficient store, a ``bly_plane_ram`` of one plane with
+  16-bit words. An 8x8 beat or a 16x16 row is one write, and a 4x4 coefficient group one read.
+- After the last beat the groups are read in coding order, which is the reverse of the up-right
+  diagonal scan over the groups of the Bitstream specification. Group 1 is read at ``L + 1`` and
+  group ``j`` from 2 on at ``L + 2j - 2``, so that every matrix is ready in the cycle of its chain
+  step and only one is in flight.
+- Each group passes four branch stages for its 16 positions (the loop's cycles 6 to 9 with the
+  changes below) and four node stages: eight pairs, four quads, two octs and the group. Unlike the
+  loop every node is a full matrix. An entry ``M(s, e)`` holds the cheapest cost over the group from
+  start state ``s`` to end state ``e``, its tie key and the states at its seven inner pair
+  boundaries.
+- A chain carries the four path costs (42 bits) from group to group. It starts from the row ``s = 0``
+  of the first group's matrix, adds the vector to the next matrix in one cycle and takes the four
+  minimums in the next, with the add and select stages of the metric loop of
+  ``bly_trellis_quad_step``. For every end state it keeps the chosen start state and the inner
+  states of the chosen entry (16 bits), 64 bits a group and 1,024 bits for a 16x16 TU. These sit in
+  a shift register that moves once per chain step, so the traceback reads every group at a fixed
+  place.
+- After the last group the cheapest end state is picked and followed back through the chain, which
+  is a select chain of at most 16 links of 2 bits. The kept inner states then give the state of
+  every position.
+- The branch stages' picks of every position wait in a pick store, a ``bly_plane_ram`` of one plane
+  with 21-bit words: the whole steps ``m`` (17 bits), the pick between level 0 and the even
+  candidate of each state group (3 bits) and the sign. A group is one write, and a raster beat one
+  read, requested two cycles before the states are known. Each read beat with the states gives the
+  levels and Q1 flags of its 16 positions, which go to the level rows and to ``bly_dequant``.
+
+The branch stages follow the loop's with ``n = log2 N`` in the shifts. The whole steps are ``m =
+(|C| x Q[q mod 6]) >> (28 + q div 6 - bd - n)`` and the dequantizer's net shift is ``r = bd + n - 8
+- q div 6``. Over the QP range of every bit depth ``r`` lies between -6 and 8, so ``|C|`` is shifted
+left by at most 8 (a 25-bit addend with the rounding) and a multiple by at most 6. The levels are
+capped at 32,767, so a multiple has at most 16 bits and cycle 8 holds one multiply of at most 22 by
+7 bits with one addend, the loop's structure at one bit less than its 23 by 7. The constant table of
+the first clipped multiple gets the TU size as a third index. The larger TUs change three more things
+against the loop:
+
+- ``K`` reaches 2 for a 16x16 TU at 12 bits, so the square is shifted left by ``K+`` (0 or 2, a
+  wiring select).
+- The whole steps reach 65,536, and a candidate above 32,767 is dropped, as the Encoder algorithm's
+  level cap and duplicate rule give. A quantizer then has no nonzero candidate of that parity.
+- The dequantized value is not carried along the path but formed by ``bly_dequant`` from the level,
+  because a 16x16 TU would need 47 kbit of held values.
+
+The tie rules are those of the loop's tree inside a group. The chain compares tied sums by the tie
+key of the group entry, then by the start state, as the four-position step does with its middle
+state. The rate terms come from the table named by the TU (``TABLE_LUMA8``, ``TABLE_LUMA16`` or
+``TABLE_CHROMA8``), with the position classes of the Encoder algorithm for the component.
+
+Let ``L`` be the cycle in which the forward transform delivers the last coefficient beat of a TU of
+``G`` groups (4 for 8x8, 16 for 16x16). The trellis then runs as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - ``L``
+     - last beat written into the coefficient store
+   * - ``L + 1``, then ``L + 2j - 2`` for ``j`` from 2 to ``G``
+     - read of group ``j``
+   * - ``L + 3`` to ``L + 6``
+     - branch stages of group 1
+   * - ``L + 7`` to ``L + 10``
+     - node stages of group 1, whose row ``s = 0`` is the chain's vector for ``L + 11``
+   * - ``L + 8 + 2j``, ``L + 9 + 2j``
+     - chain add and select of group ``j`` from 2 to ``G``, with its matrix ready at ``L + 8 + 2j``
+   * - ``L + 10 + 2G``
+     - cheapest end state
+   * - ``L + 11 + 2G``
+     - boundary and position states
+   * - ``L + 12 + 2G``
+     - pick store beat returns, first level beat with its Q1 flags, one beat per cycle after it
+   * - ``L + 17 + 2G``
+     - first dequantized beat into the inverse transform
+
+The scalar path gives its first dequantized beat 8 cycles after the first coefficient beat, which
+is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 8`` cycles to the
+TU.
+
+With ``dq_en`` set the luma lane issues an 8x8 TU at the start of its window, ``24 + 80 q``,
+instead of four cycles into it, and the 16x16 TU at count 32. The Cb TU is issued at count 28. Its
+copy reads (36 to 39) then fall between those of an 8x8 TU in quadrant 0 (32 to 35) and those of
+the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. With ``dq_en`` clear
+the counts of the Schedule section hold unchanged.
+
+The budgets use the scalar times of the TU engine that ``make unit-recon`` measures from the issue
+to the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same run
+puts ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
+block has a predictor latency of 10 (Prediction and transform units), so we also give the MIP
+figure:
 
 .. list-table::
    :header-rows: 1
 
    * - TU
-     - beats
-     - scalar cycles
-     - window
-     - largest ``E``
-     - steps of the two-position engine
-   * - 16x16 luma
-     - 16
-     - 90
-     - 316
-     - 173 (binarizer)
-     - 128
+     - ``G``
+     - ``B``
+     - cycles with ``dq_en`` clear
+     - cycles with ``dq_en`` set, DC
+     - with MIP
+     - window with ``dq_en`` set
+     - last level beat after ``L``
    * - 8x8 luma
      - 4
-     - 54
-     - 76
-     - 23
-     - 32
-   * - 8x8 chroma
      - 4
-     - 54
-     - 60
-     - 7
-     - 32
+     - 57
+     - 77
+     - 80
+     - 80 (``24 + 80 q`` to ``103 + 80 q``)
+     - 23
+   * - 16x16 luma
+     - 16
+     - 16
+     - 93
+     - 149
+     - 152
+     - 312 (32 to 343)
+     - 59
+   * - 8x8 Cb
+     - 4
+     - 4
+     - 57
+     - 77
+     -
+     - 28 to 104
+     - 23
+   * - 8x8 Cr
+     - 4
+     - 4
+     - 57
+     - 77
+     -
+     - 84 to 160
+     - 23
 
-The 16x16 TU fits if the engine's cost and traceback latency stay below 45 cycles. No 8x8 TU fits
-with the two-position engine at the current issue counts, so the 8x8 paths have no schedule with
-the trellis yet. The way we intend to take is:
+An 8x8 MIP TU fills its 80-cycle window exactly, and a DC TU leaves three cycles free. Any further
+cycle in the 8x8 path needs a new issue count.
 
-- The 8x8 luma TU takes the four-position node of the loop as a step, 16 steps for 64 positions,
-  with the dequantized values along the path in place of the dequantizer.
-- Cb and Cr do not depend on each other, so the chroma engine holds both in flight within the
-  lane's 24 to 144, with the Cr front end running while Cb is in the trellis.
+The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
+copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
+the Cb TU is still in its inverse transform. Only the prediction park and the TU record are needed
+twice, and the trellis never holds both: Cb's last level beat comes at count 81 and Cr's first
+coefficient beat at 111. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
+parity, and every beat in the engine carries that parity. The chroma lane is done by count 164, and
+a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
+only seven 4x4 TUs (blocks 0 to 6) complete by count 164.
 
-The rate tables must reach reconstruct with the CTU. Decide samples the snapshot at its count 0 and
-reconstruct runs the CTU one slot later, while decide already works on the next. The snapshot (117
-states of 7 bits) is to travel in the decision record, and reconstruct builds its own tables from it
-with ``bly_trellis_rates`` before count 24. Until that is built, the loop's rate table input is held
-at zero.
+Luma TUs never overlap: the next TU predicts from the previous one's reconstruction, so the luma
+lane still issues only after the engine's last rebuilt beat.
 
-With dependent quantization enabled the TU engine therefore still dequantizes with ``dq_en`` low,
-while the slice header carries the flag. A decoder then reconstructs the 8x8 and 16x16 TUs of such a
-frame differently from the encoder, and its prediction drifts. This is a known issue, and no test
-enables dependent quantization until the TU engine has its trellis.
+The stage still ends at count 447. The luma lane is done by 344, the 4x4 loop keeps its 20-cycle
+schedule, because its rate table is ready by count 20 and it reads the table only from cycle 8 of a
+block, and every reader of the copy keeps a request count of its own.
+
+The binarizer is the one consumer whose finish moves. It codes Cb, then Cr, then the luma TUs, and
+with ``dq_en`` set Cb's last level row leaves at count 81 instead of 58 and Cr's at 137 instead of
+118. The 16x16 TU's last level row leaves at count 145 (``L`` at 86), which is
+earlier than the count of 232 at which the entropy coder's worst case in its own test receives a
+16x16 CU. We therefore expect a CTU that waits on the chroma notices to finish about 20 cycles
+later than with the scalar quantizer, near 413 against the latest 393 seen so far and the deadline
+of 431. This is an estimate and has not been run. The front end checker's assertion at count 431
+decides it in the top-level run with dependent quantization on.
 
 Chroma lane
 ^^^^^^^^^^^
 
 In 4:2:0 each component has one 8x8 TU with DCT-II. The Cb TU is issued at count 24 and the Cr TU
-at 84, and each must be final 60 cycles after its issue. The chroma lane has its own TU engine, the
-same module as the luma lane, so the two lanes never share a transform. The chroma mode comes from the
+at 84. With ``dq_en`` clear each must be final 60 cycles after its issue. With ``dq_en`` set the Cb
+TU is issued at count 28 and final by 104, and the Cr TU is final by 160, as the TU engine section
+above shows. The chroma lane has its own TU engine, the
+same module as the luma lane, so the two lanes never share a transform. Both lanes instance
+``bly_recon_engine``, which holds the TU engine, the records of the TUs in flight and the queue of
+level rows, with the park depth and the number of TUs in flight as parameters (one for luma, two for
+chroma). The chroma mode comes from the
 decision. DM takes the luma mode of the CU that covers luma sample (8, 8), as the Bitstream
 specification defines it.
 
@@ -632,6 +800,14 @@ Ports
      - in
      - ``bly_decision_t``
      - partition and modes of the CTU
+   * - ``seq_decide_slot``
+     - in
+     - ``bly_slot_t``
+     - decide's slot, whose start pulse takes the snapshot
+   * - ``ec_recon_ctx_states``
+     - in
+     - ``bly_ctx_states_t``
+     - the context store's snapshot for decide, the same net as ``ec_decide_ctx_states``
    * - ``ec_recon_commit_valid``, ``ec_recon_commit``
      - in
      - ``bly_commit_t``
@@ -658,9 +834,14 @@ Checker
 
 ``bly_recon_checker`` is bound to ``bly_recon_stage`` and asserts:
 
-- a TU is issued only when the previous TU of its lane has written its reconstruction and its level
-  rows, so every TU closes inside its window,
-- the luma lane is done by count 344 and the chroma lane by count 144, with its rows written,
+- a luma TU is issued only when the previous TU of the lane has written its reconstruction and its
+  level rows, so every TU closes inside its window,
+- the Cr TU is issued only when the Cb TU has left the trellis, and the chroma lane never holds more
+  than two TUs,
+- the luma lane is done by count 344 and the chroma lane by count 144 with ``dq_en`` clear or 164
+  with it set, with its rows written,
+- the rate tables are valid from count 24 of every slot with a token, and the TU trellis never
+  holds two TUs,
 - the fallback offsets are sent exactly once per slot, at count 32,
 - ``ec_recon_commit_valid`` arrives exactly at count 432 of a slot with a token,
 - the bottom row is valid exactly once per slot, at count 433,
@@ -676,20 +857,23 @@ First release
 ^^^^^^^^^^^^^
 
 The first release predicts DC only and uses DCT-II. The TU engine quantizes with the scalar
-quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled. The TU
+quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled, on the rate
+tables that the stage builds from its own snapshot. The TU
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
 transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
 
 - the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
-- the snapshot in the decision record and the rate tables built from it in reconstruct (the loop's
-  trellis reads a zero table),
+- the issue counts with ``dq_en`` set (8x8 TUs at ``24 + 80 q``, the 16x16 TU at 32, Cb at 28) and
+  the chroma engine with two TUs in flight, which only the TU trellis needs. The lanes and the
+  checker still use the counts of the Schedule section in both modes,
 - the reconstruct copy of the MIP table (MIP blocks read zero weights).
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
-its issue to its last reconstructed beat. The latencies of its units are 7 cycles for the predictor,
-13 for each transform and 4 each for the quantizer and the dequantizer. The lane adds 6, of which
-2 wait for the original beat and 1 reads the park.
+its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them. The
+latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
+quantizer and the dequantizer. The lane adds 6, of which 2 wait for the original beat and 1 reads
+the park.
 
 .. list-table::
    :header-rows: 1
@@ -698,13 +882,13 @@ its issue to its last reconstructed beat. The latencies of its units are 7 cycle
      - cycles
      - window
    * - 16x16 luma
-     - 90
+     - 93
      - 316
    * - 8x8 luma
-     - 54
+     - 57
      - 76
    * - 8x8 chroma
-     - 54
+     - 57
      - 60
    * - 4x4 luma, in the loop
      - 20
@@ -756,11 +940,40 @@ in the first cycle after the reset ends. The row above is random until count 24,
 ``NBR_READY_COUNT`` shows up as a mismatch.
 
 The testbench also measures every 4x4 block from its issue to the write of its reconstruction and
-fails the run if a block takes more than 20 cycles. The Python reference has no trellis, so the
-draws keep dependent quantization disabled, and the loop's trellis is covered by its own test
-below. The make target runs three seeds with 16x16 and
-8x8 CUs only and three seeds with every partition, with the checker bound and
-``+verilator+rand+reset+2``.
+fails the run if a block takes more than 20 cycles, and it reports the longest time of every TU
+engine TU from its issue to its last coefficient beat and to its last rebuilt beat.
+
+With dependent quantization enabled the reference runs the trellis of the Encoder algorithm one
+position at a time, with the rate terms built from the CTU's snapshot, and dequantizes as the
+Dependent dequantization section defines. Before the draws the make target checks this trellis and
+dequantizer against ``bly_model_trellis`` and the model's dequantizer on TUs of every size and
+component, every bit depth and the QP edges, so the reference stays independent of the RTL and
+equal to the model. Every CTU carries its own snapshot (random, every context at one state for ties,
+or all at 0 or 127). The testbench sends it on ``ec_recon_ctx_states`` with ``seq_decide_slot.start``
+448 cycles before the CTU's slot, with noise on the net in every other cycle. The first CTU of a
+row starts a random number of cycles after the previous slot ends, so decide's start falls inside a
+reconstruct slot, and the CTU after the core reset took its snapshot before the reset.
+
+The make target runs, with the checker bound and ``+verilator+rand+reset+2``:
+
+- three seeds with 16x16 and 8x8 CUs only and three seeds with every partition, with dependent
+  quantization disabled,
+- three seeds of 4:0:0 rows with every CTU split into 4x4 CUs, with it enabled, which the 4x4 loop
+  serves alone,
+- three seeds with every partition and 4:2:0, with it enabled. These need the TU trellis and fail
+  until it is built, which the known-issues list records.
+
+``make unit-recon_rates`` runs ``bly_recon_rates`` against a generator linked with the C model
+(``dv/unit/recon_rates``), which builds the four tables of 600 CTUs from random, equal-state and
+initial snapshots at every bit depth and QP edges. The testbench drives decide's and reconstruct's
+slots with gaps, noise on the snapshot net outside the start pulse and core resets in mid-slot,
+checks that the tables are valid by count 20 and compares them with the model's in every cycle
+from there to count 447.
+
+``bly_recon_trellis_tu`` is to get a unit target of its own against vectors of
+``bly_model_trellis`` at luma 8x8 and 16x16 and chroma 8x8, every QP of every bit depth, with
+equal-cost snapshots, full-scale 12-bit 16x16 TUs and all-zero TUs, and a checker that asserts that
+a group matrix is never overwritten before its chain step.
 
 .. list-table::
    :header-rows: 1
@@ -771,20 +984,33 @@ below. The make target runs three seeds with 16x16 and
      - longest 4x4 loop
      - luma TUs with checked references (inner blocks)
      - result
-   * - seeds 1 to 3, 16x16 and 8x8 CUs
+   * - seeds 1 to 3, 16x16 and 8x8 CUs, scalar
      - 72
      - 0
      - none
-     - 241 (56)
+     - 250 (59)
      - pass
-   * - seeds 1 to 3, every partition
+   * - seeds 1 to 3, every partition, scalar
      - 72
-     - 622
+     - 760
      - 20 cycles
-     - 708 (375)
+     - 820 (440)
+     - pass
+   * - seeds 1 to 3, 4:0:0 and 4x4 CUs, dependent quantization
+     - 72
+     - 1,113
+     - 20 cycles
+     - 1,116 (625)
      - pass
 
-The table gives the run of the 20-cycle schedule, with dependent quantization disabled.
+The same runs measure the TU engine at 30 cycles from the issue to the last coefficient beat and 57
+to the last rebuilt beat for an 8x8 TU, and 54 and 93 for a 16x16 TU. The reference's trellis
+equals the model's on 600 TUs. With the expected values of the first dependent-quantization seed
+kept and every snapshot replaced by a constant one, 21 of its 24 CTUs fail, so the rate tables that
+the stage builds decide the levels. The draws of ``make unit-recon_dq`` (every partition in 4:2:0,
+dependent quantization on), run on the unit-recon build, fail 61 of 72 CTUs at the first TU of the
+TU engine, as expected until the TU trellis is built. The target itself, with its own build, has not
+been run.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,
