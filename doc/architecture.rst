@@ -409,6 +409,7 @@ Each stage's worst-case schedule is given below and asserted by the stage's chec
 .. include:: arch/input.rst
 .. include:: arch/search_decide.rst
 .. include:: arch/pred_xform.rst
+.. include:: arch/full_tools.rst
 .. include:: arch/recon.rst
 .. include:: arch/ec.rst
 .. include:: arch/control.rst

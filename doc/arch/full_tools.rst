@@ -1,0 +1,717 @@
+Search and decide with every tool
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every tool enabled, search evaluates up to 15 regular modes and every MIP matrix for each of
+the 21 blocks, and decide prices three candidates per block with five MTS pairs and the trellis.
+We give search a predictor lane of four 16-lane predictors and keep its MIP lane. Decide gets two
+lanes. A large lane carries the 16x16, 8x8 and chroma TUs through a 16-lane forward transform that
+forms all five pairs of a beat at once. A 4x4 lane carries the 48 luma 4x4 TUs through 4-point
+transforms of one TU per cycle. Both lanes share the eight trellis engines of ``bly_trellis_engine``
+with the four-position step.
+
+Every count below belongs to the worst case: 4:2:0, MIP, MTS and dependent quantization on, three
+candidates for every block and for chroma, 12-bit samples. No count depends on a sample value, a
+QP or a candidate's mode. The Search and decide stages chapter keeps the schedules of the
+first-release tool set until the stages take these up.
+
+Search predictor lane
+^^^^^^^^^^^^^^^^^^^^^
+
+The lane holds four ``bly_pred`` instances at 16 samples per cycle (I0 to I3) without their MIP
+path, so it predicts 64 samples per cycle at every block size. How the four instances share the
+work depends on the level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - instance ``i`` predicts
+     - requests
+     - Hadamard job
+   * - 4x4
+     - block ``4q + i``, all instances in the same mode
+     - one per cycle, quadrant ``q`` after quadrant
+     - the four blocks of quadrant ``q``, one job per request
+   * - 8x8
+     - block ``16 + i``, all instances in the same mode
+     - every four cycles, instance ``i`` one cycle after instance ``i - 1``
+     - the 8x8 block, gathered from four beats
+   * - 16x16
+     - block 20 in its own mode
+     - every 16 cycles, instance ``i`` two cycles after instance ``i - 1``
+     - an 8x8 quadrant, gathered from eight rows
+   * - chroma
+     - one chroma mode, on Cb and then Cr
+     - every four cycles
+     - the 8x8 block
+
+Each instance writes its residual beats into four gather registers of 64 samples. A 4x4 job
+takes one gather entry of 16 samples from each instance, an 8x8 or chroma job one gather, and a
+16x16 instance fills two gathers at row 7 and two at row 15. The Hadamard unit (``bly_satd``)
+takes one job per cycle in the order of the lane's constant table. Within a level the stagger
+keeps the jobs apart. At a change of level two jobs can complete together, and the table issues
+the second one a cycle later. A gather is always taken before its instance writes it again,
+which the checker asserts.
+
+Originals and references
+""""""""""""""""""""""""
+
+At counts 0 to 5 search reads the four luma quadrants and the Cb and Cr blocks from its copy in the
+``PLANE_BEAT8`` shape into an original store (one ``bly_sram_1r1w`` of 4 words of 768 bits for
+luma and one of 2 words for chroma, both flops). Every Hadamard job reads its 64 originals from
+there, so the copy's port is free after count 11. The complexity for rate control comes from the
+four luma words through the lane's Hadamard unit at counts 4 to 7.
+
+Inside the CTU every reference run lies on row or column 3, 7 or 11. Search reads these six runs
+at counts 6 to 11 (``PLANE_ROW`` at ``y`` 0, 4, 8 and ``PLANE_COLUMN`` at ``x`` 0, 4, 8) and holds
+them with the left column and the row above from the line store, as decide already does. The
+reference of every request is selected from these registers by a constant map, so references cost
+no read after count 11.
+
+Schedule
+""""""""
+
+Step 2 of a block needs ``a1`` and step 3 needs ``a2``. A result is known about 16 cycles after
+its request at 4x4 and 8x8, and 32 cycles after its request at 16x16 (16 rows, the second
+quadrant of the last row pair, five Hadamard stages, the quadrant sum, the mode bits and the list
+update). The order of the windows below keeps every step behind the result it needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests at counts
+     - instances
+     - work
+   * - 24 to 67
+     - all
+     - step 1 at 4x4, 11 modes of four quadrants
+   * - 68 to 111
+     - all, staggered by one
+     - step 1 at 8x8, 11 modes
+   * - 112 to 148
+     - all, staggered by two
+     - step 1 at 16x16, three rounds of four, four and three modes
+   * - 164 to 171
+     - all
+     - step 2 at 4x4, two modes per block, each instance on its own block's angles
+   * - 172 to 179
+     - all, staggered by one
+     - step 2 at 8x8
+   * - 183 and 185
+     - I0, I1
+     - step 2 at 16x16, ``a1`` known at 181
+   * - 183 to 196
+     - I2, I3
+     - the four chroma modes on Cb, then on Cr
+   * - 202 to 209
+     - all
+     - step 3 at 4x4
+   * - 210 to 217
+     - all, staggered by one
+     - step 3 at 8x8
+   * - 220 and 222
+     - I0, I1
+     - step 3 at 16x16, ``a2`` known at 219
+   * - 254
+     -
+     - last regular result in the lists
+
+The lane does 188 jobs, exactly the 12,032 samples of 15 modes at three levels and four chroma
+modes on two components, divided by 64.
+
+Search MIP lane
+^^^^^^^^^^^^^^^
+
+``bly_search_mip`` reads the byte-order table copy as before (80 reads, 368 cycles), but the pass
+starts at count 28 instead of 24. The boundary of block 20 needs the row above, which the line
+store gives at count 24. It is substituted by a ``bly_ref_gather`` at 25, averaged at 26 and loaded
+at 27. The other 20 boundaries load at counts 28 to 47, before the 8x8 matrices are first used at
+76. The table reads are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - counts
+     - table rows
+     - predictions completed
+   * - 28 to 75
+     - 16x16 matrices, one row a cycle
+     - two every 8 cycles (one matrix, both transposes)
+   * - 76 to 139
+     - 8x8 matrices, one row every four cycles
+     - eight every 8 cycles
+   * - 140 to 395
+     - 4x4 matrices, one row every 16 cycles
+     - 32 every 16 cycles
+   * - 401
+     -
+     - last reduced sample (373 cycles after the start)
+
+Behind the lane, ``bly_search_mip_cost`` collects the reduced samples of one read group, upsamples
+16x16 and 8x8 predictions with the block's own boundary, and presents four 4x4 predictions or one
+8x8 block per cycle to its own ``bly_satd``. Every read group yields 512 samples, so the unit makes
+one job per cycle at 16x16 and 8x8 and one every two cycles at 4x4. The reduced samples wait in
+16 banks (one per position in a 4x4 reduced block) of two 384-bit words, one word per read group,
+written 32 samples per cycle and read for four predictions per cycle. A transposed mode is put back
+in sample order by the read address.
+
+The last group's eight jobs run at counts 402 to 409, with the two transposes of a quadrant four
+jobs apart. Block 0 is final in the MIP list at 415 and block 15 at 418, so the readout at 421 has
+six cycles to spare.
+
+Search lists
+^^^^^^^^^^^^
+
+Each lane keeps its own list of three per block, because both write in the same cycles. A list
+entry holds the three best modes and costs, plus ``a1`` and ``a2`` in the regular list. Blocks
+``4q + p`` and ``16 + p`` sit in bank ``p`` (a ``bly_sram_1r1w`` of 5 words of 132 bits, flops) and
+block 20 has its own register. An update reads the block's word, inserts the new cost by
+``JS`` and mode code and writes it back two cycles later. The job orders above revisit a block at
+most every four cycles in each lane. At count ``421 + b`` both lists of block ``b`` are read and
+merged into the three best of six, so the list leaves at ``424 + b`` as today. The four chroma
+costs are kept in registers and sorted at count 240.
+
+Decide lanes
+^^^^^^^^^^^^
+
+Decide's work in the worst case is 168 beats of 16 samples (144 luma, 24 chroma), each
+transformed with five pairs in the luma case, then quantized, dequantized and inverse transformed
+once. We compared three datapaths on the measured cells of the 16-lane transforms
+(``make run-synth-bly_fwd_xform`` and ``make run-synth-bly_inv_xform``). A forward transform is
+169,559 cells of row pass (16 adder trees of 3,522 and shared products) and 353,200 of column pass
+(16 lanes of 22,075). Forming five pairs needs three row outputs (DCT-II, DST-VII, DCT-VIII) and
+five column passes, which is about 2.05 million cells at 16 lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - datapath
+     - forward and inverse, cells
+     - 16x16 chain ends at
+     - note
+   * - one 16-lane lane for everything
+     - 2.59 million
+     - past 447
+     - the inverse transform needs 168 beats and the size changes in the last 220 counts
+   * - a 16-lane large lane and a 4x4 lane (chosen)
+     - 2.59 million plus about 0.16 million (estimate)
+     - 400
+     - the 4x4 lane runs its 48 TUs beside the large lane
+   * - two 16-lane lanes
+     - 5.18 million
+     - about 400
+     - no gain on the chain, which is set by the trellis
+   * - one 64-lane lane
+     - about 10.4 million
+     - about 330
+     - four times the column passes and adder trees
+
+The 16x16 chain is set by the trellis (128 cycles of quads and 53 of traceback) and not by the
+width, so wider lanes buy little. The 4x4 lane needs no column accumulation, because a 16-lane beat
+holds a whole 4x4 TU, and both its passes are constant-multiplier networks.
+
+MTS pairs
+"""""""""
+
+The forward transform runs rows first, so the row pass needs only the three horizontal kernels and
+the column pass forms the five pairs from them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - horizontal kernel (row pass)
+     - vertical kernel (column pass)
+     - column pass input
+   * - 0
+     - DCT-II
+     - DCT-II
+     - DCT-II rows
+   * - 1
+     - DST-VII
+     - DST-VII
+     - DST-VII rows
+   * - 2
+     - DCT-VIII
+     - DST-VII
+     - DCT-VIII rows
+   * - 3
+     - DST-VII
+     - DCT-VIII
+     - DST-VII rows
+   * - 4
+     - DCT-VIII
+     - DCT-VIII
+     - DCT-VIII rows
+
+The row pass of ``bly_mts_former`` shares the DCT-II products of one beat between sizes as in
+``bly_xform_rows`` and the sine products between DST-VII and DCT-VIII. Lane ``n`` of the mirrored
+DCT-VIII row needs the magnitudes of DST-VII column ``N - 1 - n``. At 8 points these are the
+lane's own, but lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points need up to 49
+constant multipliers more. The row pass has three adder trees per lane. The five column passes
+are built as in ``bly_xform_cols`` except for their hold registers (below).
+
+``bly_mts_former4`` does the same for one 4x4 TU per cycle. Its row pass makes three 4-point
+outputs per row and its column pass five per column, all from constant multipliers, in six
+register stages.
+
+In each column pass the hold registers sit outside the lanes. On the last beat they load all 256
+accumulators at once through a fixed permutation per TU size, so that depth ``d`` of output lane
+``o`` holds position ``o`` of the ``d``-th group to leave. The readout then gives one 4x4 group of
+all five pairs per cycle, from the last group of the scan down to group 0. The trellis receives
+the group it needs first, and the hold registers remain a shift chain that nothing indexes. The
+first group leaves 13 cycles after the last residual beat, and the ready rule of ``bly_fwd_xform``
+(twice the distance) still applies.
+
+``bly_mts_select`` sums ``|C_p|`` of every group for each pair, adds
+``(LS x mb(p)) >> (bd + n - 5)`` after the last group and returns the pair of lowest ``M(p)``,
+ties to the lower pair, six cycles after the last group. With ``mts_en`` clear or for a chroma TU
+it returns pair 0. Decide has one selector per lane.
+
+Predictors and MIP table reads
+""""""""""""""""""""""""""""""
+
+``bly_pred`` holds the request after a MIP block one cycle per table row plus one, and cannot wait
+for the table. Decide therefore has two predictors, each with its own part of the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - predictor
+     - requests
+     - spacing, worst case
+     - table copy
+     - reads per CTU
+   * - P0 (large lane)
+     - 16x16 candidates at 24, 49, 74, 8x8 candidates ``j`` at ``99 + 7j``
+     - 25 at 16x16, 7 at 8x8 (MIP)
+     - rows 16 to 79, ``bly_mip_table`` of 64 rows
+     - at most 48
+   * - P1 (4x4 lane)
+     - chroma ``m`` (``2c`` plus 1 for Cr) at ``24 + 4m``, 4x4 candidates ``i`` at ``48 + 3i``
+     - 4 at chroma, 3 at 4x4 (MIP)
+     - rows 0 to 15, ``bly_mip_table`` of 16 rows
+     - at most 48
+
+Candidate ``j`` of P0 is block ``16 + j / 3``, candidate ``j mod 3``, and candidate ``i`` of P1 is
+block ``i / 3``, candidate ``i mod 3``. Every request sits at the count of a MIP request, whatever
+its mode. A regular mode returns its rows earlier (7 cycles instead of 9, 10 or 16), and its beats
+wait in P0's prediction store or in P1's four-entry 4x4 register, so the transforms take every beat
+at a constant count. Both copies take every APB table write and keep the rows in their range. This
+replaces the single 80-row copy of decide and gives each predictor a port of its own.
+
+Coefficient feed and engines
+""""""""""""""""""""""""""""
+
+Until its pair is chosen a TU exists in five versions, and only the chosen one reaches an engine.
+
+- 16x16 TUs are written group by group into the 16x16 pair store (48 words of 1,280 bits, five pairs
+  of a group). A 16x16 slot reads one group every eight cycles, from the chosen pair, into its
+  group register.
+- 8x8 and chroma TUs pass through a delay line of ten groups, whose exit meets the choice. The
+  chosen pair's four groups go into the TU register (1,024 bits) of the TU's slot.
+- A 4x4 TU is one group. It passes through a delay line of seven groups into its slot's group
+  register.
+
+Every slot feeds its engine one quad per turn from its register. As the slot takes a group, a
+``bly_quant`` on the same group writes the scalar levels and the 16 signs (256 bits) into the level
+RAM of the path, at the group's index in the CTU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - slot 0
+     - slot 1
+   * - 0
+     - 16x16 candidate 0
+     - 16x16 candidate 1
+   * - 1
+     - 16x16 candidate 2
+     - 4x4 TUs ``i`` with ``i mod 5 = 4``
+   * - 2 to 5
+     - chroma and 8x8 TUs ``k`` with ``k mod 8 = 2(e - 2)``
+     - the same with ``k mod 8 = 2(e - 2) + 1``
+   * - 6, 7
+     - 4x4 TUs ``i`` with ``i mod 5 = 2(e - 6)``
+     - 4x4 TUs ``i`` with ``i mod 5 = 2(e - 6) + 1``
+
+``k`` numbers the six chroma TUs first and then the twelve 8x8 TUs. A slot starts an 8x8 TU at
+least 34 cycles after its previous one (32 needed) and a 4x4 TU at least 14 cycles after its
+previous one (12 needed). The turn is aligned at count 0, so slot 0 presents quads at even counts,
+and every first quad below is rounded up to the turn of its slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUs
+     - slot cycles each
+     - slot cycles in all
+   * - 16x16 luma, 3
+     - 128
+     - 384
+   * - 8x8 luma, 12
+     - 32
+     - 384
+   * - 4x4 luma, 48
+     - 8
+     - 384
+   * - 8x8 chroma, 6
+     - 32
+     - 192
+   * - all
+     -
+     - 1,344 of 7,168 (19%)
+
+Level paths
+"""""""""""
+
+An engine returns at most one group per cycle, and a slot returns one every second cycle at counts
+of its own parity. Decide has three level paths, each taking at most one group per cycle:
+
+- the 16x16 path takes engine 0 and slot 0 of engine 1. Candidates 0 and 1 share engine 0, and
+  candidate 2 traces back at counts 295 to 325, after candidate 0 has ended at 289.
+- the 8x8 path takes engines 2 to 5. TUs ``k`` and ``k + 2`` share a turn and start at least eight
+  cycles apart, so their four groups do not overlap.
+- the 4x4 path takes engines 6 and 7 and slot 1 of engine 1, one group per TU.
+
+A path reads the level RAM at the group's count, applies the sign to every nonzero level, adds the
+group's rate terms to the TU's rate and dequantizes the group with ``bly_dequant``. With dependent
+quantization off the path takes the scalar levels of the level RAM at the same counts, with every
+state 0, and ignores the engine. The 16x16 and 8x8 paths write their groups into a coefficient
+queue (a ``bly_plane_ram`` of 16-bit words, one aligned 4x4 block per write) from which the inverse
+transform reads one row or one 8x8 beat per cycle. The 4x4 path passes its group straight to
+``bly_inv_xform4``, because the group is the whole TU.
+
+Decide schedule
+^^^^^^^^^^^^^^^
+
+The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
+forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
+from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 6 and
+``bly_inv_xform4`` 6. Engine drains are the measured maxima (53, 29 and 47 cycles).
+
+Large lane
+""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - beats into the forward transform
+     - last group
+     - first quad
+     - ready at the inverse transform
+     - beats into the inverse transform
+   * - chroma ``m`` (0 to 5)
+     - ``34 + 4m`` to ``37 + 4m``
+     - ``53 + 4m``
+     - ``62 + 4m``, plus 1 for odd ``m``
+     - 128, 133, 136, 141, 144, 149
+     - from the ready count, back to back, 128 to 152
+   * - 16x16 candidate 0
+     - 58 to 73
+     - 101
+     - 110
+     - 296
+     - 296 to 311
+   * - 16x16 candidate 1
+     - 74 to 89
+     - 117
+     - 127
+     - 313
+     - 313 to 328
+   * - 16x16 candidate 2
+     - 93 to 108
+     - 136
+     - 146
+     - 332
+     - 332 to 347
+   * - 8x8 ``j`` (0 to 7)
+     - ``133 + 4j`` to ``136 + 4j``
+     - ``152 + 4j``
+     - ``161 + 4j``, plus 1 for even ``j``
+     - ``227 + 4j``, plus 1 for even ``j``
+     - 228 to 259
+   * - 8x8 ``j`` (8 to 11)
+     - 168, 175, 182, 189, four each
+     - 187, 194, 201, 208
+     - 196, 203, 210, 217
+     - 262, 269, 276, 283
+     - at the ready count, 262 to 286
+
+The 8x8 TUs start at 133 because the forward transform waits 24 cycles after a 16x16 TU. From
+``j = 8`` they wait for P0, which delivers an 8x8 MIP block every seven cycles. The inverse
+transform takes the 8x8 TUs before the 16x16 ones, so it only steps up in size after count 152
+and never waits on its ready rule.
+
+The 16x16 chain
+"""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - step of 16x16 candidate 2
+     - cycles
+     - ends at count
+   * - request to P0
+     -
+     - 74
+   * - MIP latency and 16 rows
+     - 16 + 15
+     - 105
+   * - store read, original and residual
+     - 3
+     - 108
+   * - five-pair forward transform, last group
+     - 13 + 15
+     - 136
+   * - pair choice
+     - 6
+     - 142
+   * - store read and first quad, on the turn of slot 0
+     - 4
+     - 146
+   * - 64 quads
+     - 126
+     - 272
+   * - step latency, end state and traceback of 16 groups
+     - 53
+     - 325
+   * - level path, dequantizer, coefficient queue
+     - 7
+     - 332
+   * - 16 rows into the inverse transform
+     - 15
+     - 347
+   * - inverse transform, last residual row
+     - 13 + 15
+     - 375
+   * - reconstruction, squared error, beat sum, ``J``
+     - 10
+     - 385
+   * - block cost, partition, chroma choice, decision record
+     - 15
+     - 400
+
+The decision buffer loads at 447, which leaves 47 cycles.
+
+4x4 lane
+""""""""
+
+.. list-table::
+   :header-rows: 1
+
+   * - step of 4x4 candidate ``i`` (0 to 47)
+     - ends at count
+   * - request to P1
+     - ``48 + 3i``
+   * - MIP beat, 4x4 register
+     - ``58 + 3i``
+   * - ``bly_mts_former4``, five-pair group
+     - ``64 + 3i``
+   * - pair choice
+     - ``70 + 3i``
+   * - first quad, rounded up to the turn of the slot
+     - ``73 + 3i`` or ``74 + 3i``
+   * - last group out of the engine, at most
+     - ``127 + 3i``
+   * - dequantizer and ``bly_inv_xform4``
+     - ``137 + 3i``
+   * - reconstruction, squared error, ``J``
+     - ``147 + 3i`` (288 for the last)
+
+Modes other than the worst case
+"""""""""""""""""""""""""""""""
+
+Every mode runs these counts. An empty candidate keeps its slot idle and gets a cost of all ones.
+In 4:0:0 the chroma TUs are not requested. With MTS off both selectors return pair 0, with MIP off
+the requests keep their MIP counts, and with dependent quantization off the levels come from the
+level RAMs. A frame whose tool switches change at a start of frame changes nothing but these
+choices, because each stage reads the switches from the frame context of its token.
+
+Storage
+^^^^^^^
+
+Every array read by index sits behind ``bly_sram_1r1w``. The macro counts follow the wrapper's
+choice of the fewest register-file macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - built as
+     - written, per cycle
+     - read, per cycle
+   * - search original store
+     - 4 x 768 and 2 x 768
+     - flops
+     - one quadrant or chroma block at counts 2 to 7
+     - one Hadamard job
+   * - search list banks, regular and MIP
+     - 8 banks of 5 x 132
+     - flops
+     - one update per bank
+     - one update per bank, and one block at ``421 + b``
+   * - search reduced sample buffer
+     - 16 banks of 2 x 384
+     - flops
+     - one position of 32 predictions
+     - 16 positions of four predictions
+   * - decide P0 prediction store
+     - 96 x 192
+     - 3 macros of 128 x 64
+     - one beat from P0
+     - one beat for the forward transform
+   * - decide 4x4 original store
+     - 16 x 192
+     - flops
+     - one 4x4 block from the copy at counts 6 to 21
+     - one block for the 4x4 lane
+   * - large lane park
+     - 120 x 384
+     - 6 macros of 128 x 64
+     - original and prediction of a beat at the forward input
+     - the same beat at the inverse output
+   * - 4x4 lane park
+     - 48 x 384
+     - 6 macros of 64 x 64
+     - as above, one TU
+     - as above
+   * - 16x16 pair store
+     - 48 x 1,280
+     - 20 macros of 64 x 64
+     - one group of five pairs
+     - one group, the chosen pair's 256 bits used
+   * - level RAMs, 16x16, 8x8 and 4x4 paths
+     - 48, 72 and 48 x 256
+     - 4 macros each
+     - one group at the feed
+     - one group at its traceback count
+   * - coefficient queues, 16x16 and 8x8
+     - plane maps of 48 and 16 rows, 16-bit words
+     - flops (768 and 256 bits a bank)
+     - one aligned 4x4 block
+     - one row or one 8x8 beat
+   * - decide MIP table copies
+     - 64 x 512 and 16 x 512
+     - ``bly_sram_sp``, two macros of 64 x 256 each
+     - one APB word merged into its row
+     - one row per cycle by P0 or P1
+
+The delay lines (10 and 7 groups of 1,280 bits) and the slot registers (about 11 kbit) are flops
+that nothing indexes. The prediction store, beat park and coefficient queue of today's decide are
+replaced by the arrays above. Decide's new arrays hold 47 register-file macros and about 55 kbit of
+flops.
+
+New units
+^^^^^^^^^
+
+Shared records go into a new package ``bly_tools_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - fields
+   * - ``bly_coef_group_t``
+     - 16 signed coefficients of ``COEF_W`` bits, scan position ``16g`` at index 0
+   * - ``bly_pair_group_t``
+     - ``bly_coef_group_t`` of each of the ``MTS_PAIRS`` (5) pairs, pair 0 at index 0
+   * - ``bly_mts_tu_t``
+     - TU number (7 bits, 0 to 68), size code, bit depth, chroma flag, MTS enable
+   * - ``bly_level_group_t``
+     - 16 level magnitudes of 15 bits, 16 signs, 16 quantizer states
+   * - ``bly_search_job_t``
+     - level, block, mode code, tag of one Hadamard job
+
+``bly_decide_table_pkg`` holds the constant table of decide (request, feed, slot, traceback and
+inverse counts of every TU) and is generated with its generator, which checks the slot spacing, one
+read per cycle on the pair store and one group per cycle on each level path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+     - main ports
+   * - ``bly_mts_select``
+     - pair choice of one TU
+     - ``stage_select_valid``, ``stage_select_first``, ``stage_select_last``, ``stage_select_tu``
+       (``bly_mts_tu_t``), ``stage_select_lambda`` (``LS``, 21 bits), ``stage_select_coef``
+       (``bly_pair_group_t``) in. ``select_stage_valid``, ``select_stage_tu``,
+       ``select_stage_pair`` (``bly_mts_t``), ``select_stage_cost`` (five ``M(p)`` of 25 bits) out
+   * - ``bly_mts_former``
+     - five-pair forward transform, 16 lanes
+     - ``stage_former_valid``, ``stage_former_first``, ``stage_former_tu``,
+       ``stage_former_residual`` (16 lanes of ``RESID_W``) in, ``former_stage_ready`` out.
+       ``former_stage_valid``, ``former_stage_first``, ``former_stage_last``,
+       ``former_stage_group`` (4 bits), ``former_stage_tu``, ``former_stage_coef``
+       (``bly_pair_group_t``) out
+   * - ``bly_mts_former4``
+     - five-pair forward transform of one 4x4 TU per cycle
+     - as ``bly_mts_former`` without the ready and the group index
+   * - ``bly_inv_xform4``
+     - 4x4 inverse transform of any pair, one TU per cycle
+     - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` in,
+       ``inv4_stage_valid``, ``inv4_stage_residual`` (16 lanes of ``RESID_W``) out
+   * - ``bly_trellis_feed``
+     - delay line or pair store, slot registers, scalar levels of one path
+     - former groups and choice in, the engine's pair inputs, ``stage_trellis_align`` and the
+       level RAM write out, the TU schedule from ``bly_decide_table_pkg``
+   * - ``bly_level_path``
+     - sign, rate, dequantization and coefficient queue write of one path
+     - engine groups and level RAM read in, ``bly_level_group_t`` to the rate unit, dequantized
+       group and TU rate out
+   * - ``bly_search_lane``
+     - four ``bly_pred``, gathers and the job issue
+     - request per instance and references in, ``bly_search_job_t`` and 64 residual samples out
+   * - ``bly_search_lists``
+     - list banks of both lanes, update and readout
+     - Hadamard results of both lanes in, ``bly_cand_list_t`` at ``421 + b`` out
+   * - ``bly_search_mip_cost``
+     - reduced sample buffer, upsampling and job issue of the MIP lane
+     - ``mip_search_*`` of ``bly_search_mip`` and the block boundaries in, a job to ``bly_satd`` out
+
+``bly_mip_table`` gets the parameters ``ROW_FIRST`` and ``ROWS`` for the two decide copies.
+
+Checkers
+^^^^^^^^
+
+The stage checkers assert the counts of the tables above:
+
+- every request finds its predictor ready and every beat of a TU is stored before the transform
+  reads it,
+- every pair choice, first quad and traceback group arrives at its count from
+  ``bly_decide_table_pkg``, and ``trellis_stage_ready`` is high at every first quad,
+- each level path takes at most one group per cycle, and neither coefficient queue overflows,
+- each search gather is taken before its instance writes it again, and no list word is updated
+  twice within three cycles,
+- the MIP list of block 0 is final by count 421, and the decision record by 447.
+
+Verification plan
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - status
+   * - ``unit-mts_select``
+     - ``bly_mts_select`` against a Python model of ``M(p)`` from the Encoder algorithm, every
+       size, bit depth and ``LS`` range, full-scale and tied costs, with input gaps
+     - see below
+   * - ``unit-mts_former``
+     - both formers against ``xform_model.py`` for all five pairs, group order and latency
+     - not yet written
+   * - ``unit-inv_xform4``
+     - ``bly_inv_xform4`` against ``xform_model.py``
+     - not yet written
+   * - ``unit-trellis_feed``
+     - feed, engines and level paths against the C model's trellis on the constant table
+     - not yet written
+   * - ``unit-search_lane``
+     - lane, lists and MIP cost unit against the C model's candidate lists
+     - not yet written
