@@ -9,7 +9,9 @@ microarchitecture only, before its RTL was written, and gave cases S1 to S14. Th
 and the worst-case decide schedule were read the same way and gave cases T1 to T16. The 4x4 loop
 with its trellis and the trellis timing of the TU engine were read against the requirements and
 the architecture before the loop's RTL changed, and gave cases L1 to L14. The MIP table copies
-and their write path were read the same way and gave cases W1 to W9. Each finding below was
+and their write path were read the same way and gave cases W1 to W9. The datapaths and schedules
+of search and decide with every tool were read against the requirements and the architecture
+before any of their stage RTL was written, and gave cases F1 to F4. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -517,4 +519,34 @@ covers it, or says that it does not exist yet.
      - The copies follow the byte order of the Decoding process, which is stated, and the memory
        table lists the six macros.
      - unit-pred, every row of each copy against a plain array after random-order loads
-
+   * - F1
+     - P0 and P1 each read the candidate buffer one cycle before a request, on its one read port,
+       and meet at counts 98, 119, 140 and 161 (block 16 against block 5 at 98).
+     - medium
+     - P0 loads the lists of blocks 16 to 20 into registers at counts 1 to 5, and P1 reads the list
+       of block ``b`` at ``47 + 9b`` and holds it for the three candidates. The checker asserts
+       one read per cycle.
+     - not yet: the decide checker assertion, and ``unit-trellis_feed`` with lists whose three
+       candidates differ in every block (not yet written)
+   * - F2
+     - From count 198 to 219 the search Hadamard unit is asked for two jobs in four cycles (16x16
+       step 2, chroma and 4x4 step 3). A delayed 16x16 job would put ``a2`` after the step 3
+       request at 220.
+     - high
+     - The lane's table serves 16x16 jobs first. A chroma job waits up to four cycles and a 4x4
+       job up to two in the four gathers of its instance, and ``a2`` is in the list by 218.
+     - not yet: ``unit-search_lane`` with the gather checker and an assertion on ``a2`` (not yet
+       written)
+   * - F3
+     - The staggered 16x16 instances update block 20's list every two cycles, but a bank update
+       reads and writes back over three, so one instance's mode would be lost.
+     - medium
+     - Block 20 has its own register, which inserts a cost in one cycle. The job orders of the
+       banks are stated, with the quadrant changing on every 4x4 job.
+     - not yet: ``unit-search_lane`` with a CTU whose best 16x16 mode of a round comes from I0,
+       against the C model's lists (not yet written)
+   * - F4
+     - The verification plan gave no status for ``unit-mts_select``.
+     - note
+     - The status is stated.
+     - none (documents)

@@ -49,9 +49,12 @@ Each instance writes its residual beats into four gather registers of 64 samples
 takes one gather entry of 16 samples from each instance, an 8x8 or chroma job one gather, and a
 16x16 instance fills two gathers at row 7 and two at row 15. The Hadamard unit (``bly_satd``)
 takes one job per cycle in the order of the lane's constant table. Within a level the stagger
-keeps the jobs apart. At a change of level two jobs can complete together, and the table issues
-the second one a cycle later. A gather is always taken before its instance writes it again,
-which the checker asserts.
+keeps the jobs apart. Where windows overlap, two jobs can complete in one cycle. The table then
+serves the 16x16 jobs first and the others oldest first. From 198 to 219 the 16x16 jobs of step 2
+meet the chroma jobs and step 3 at 4x4, so a chroma job waits up to four cycles and a 4x4 job up
+to two. An instance then holds at most three full gathers, and no 16x16 job waits, so ``a2`` is
+in the list by 218. A gather is always taken before its instance writes it again, which the
+checker asserts.
 
 Originals and references
 """"""""""""""""""""""""
@@ -111,7 +114,7 @@ update). The order of the windows below keeps every step behind the result it ne
      - step 3 at 8x8
    * - 220 and 222
      - I0, I1
-     - step 3 at 16x16, ``a2`` known at 219
+     - step 3 at 16x16, ``a2`` known at 218
    * - 254
      -
      - last regular result in the lists
@@ -164,10 +167,18 @@ Search lists
 
 Each lane keeps its own list of three per block, because both write in the same cycles. A list
 entry holds the three best modes and costs, plus ``a1`` and ``a2`` in the regular list. Blocks
-``4q + p`` and ``16 + p`` sit in bank ``p`` (a ``bly_sram_1r1w`` of 5 words of 132 bits, flops) and
-block 20 has its own register. An update reads the block's word, inserts the new cost by
-``JS`` and mode code and writes it back two cycles later. The job orders above revisit a block at
-most every four cycles in each lane. At count ``421 + b`` both lists of block ``b`` are read and
+``4q + p`` and ``16 + p`` sit in bank ``p`` (a ``bly_sram_1r1w`` of 5 words of 132 bits, flops). An
+update reads the block's word, inserts the new cost by ``JS`` and mode code and writes it back two
+cycles later, so a block in a bank must not be updated again within three cycles. The job orders
+keep this:
+
+- at 4x4 the quadrant changes with every job (step 1 sends mode ``m`` of quadrant ``q`` at
+  ``24 + 4m + q``),
+- at 8x8 block ``16 + i`` gets one job every four cycles,
+- the MIP lane takes the blocks of one transpose before the other.
+
+Block 20 is updated every two cycles by the staggered 16x16 instances, so it has its own register,
+which inserts a cost in one cycle. At count ``421 + b`` both lists of block ``b`` are read and
 merged into the three best of six, so the list leaves at ``424 + b`` as today. The four chroma
 costs are kept in registers and sorted at count 240.
 
@@ -294,7 +305,10 @@ for the table. Decide therefore has two predictors, each with its own part of th
      - at most 48
 
 Candidate ``j`` of P0 is block ``16 + j / 3``, candidate ``j mod 3``, and candidate ``i`` of P1 is
-block ``i / 3``, candidate ``i mod 3``. Every request sits at the count of a MIP request, whatever
+block ``i / 3``, candidate ``i mod 3``. The candidate buffer has one read port, so the predictors
+read it at counts apart. P0 loads the lists of blocks 20 and 16 to 19 into registers at counts 1
+to 5, and P1 reads the list of block ``b`` at ``47 + 9b``, a cycle before its first candidate, and
+holds it for all three. Every request sits at the count of a MIP request, whatever
 its mode. A regular mode returns its rows earlier (7 cycles instead of 9, 10 or 16), and its beats
 wait in P0's prediction store or in P1's four-entry 4x4 register, so the transforms take every beat
 at a constant count. Both copies take every APB table write and keep the rows in their range. This
@@ -686,8 +700,10 @@ The stage checkers assert the counts of the tables above:
 - every pair choice, first quad and traceback group arrives at its count from
   ``bly_decide_table_pkg``, and ``trellis_stage_ready`` is high at every first quad,
 - each level path takes at most one group per cycle, and neither coefficient queue overflows,
-- each search gather is taken before its instance writes it again, and no list word is updated
-  twice within three cycles,
+- each search gather is taken before its instance writes it again, no list word in a bank is
+  updated twice within three cycles, and ``a1`` and ``a2`` of block 20 are in its list by 181 and
+  218,
+- the candidate buffer is read at most once per cycle,
 - the MIP list of block 0 is final by count 421, and the decision record by 447.
 
 Verification plan
@@ -700,9 +716,12 @@ Verification plan
      - checks
      - status
    * - ``unit-mts_select``
-     - ``bly_mts_select`` against a Python model of ``M(p)`` from the Encoder algorithm, every
-       size, bit depth and ``LS`` range, full-scale and tied costs, with input gaps
-     - see below
+     - ``bly_mts_select`` against a Python model of ``M(p)`` written from the Encoder algorithm:
+       1,500 TUs of every size and bit depth, ``LS`` from the lowest to the highest base QP,
+       full-scale, sparse and zero groups, ties made on purpose, MTS off and chroma TUs, input
+       gaps, scrambled TU records after the first group, and a reset in the middle of a TU
+     - pass: 1,499 choices and costs equal, 188 of them with tied costs, every choice six cycles
+       after the last group
    * - ``unit-mts_former``
      - both formers against ``xform_model.py`` for all five pairs, group order and latency
      - not yet written
