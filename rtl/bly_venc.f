@@ -2,6 +2,7 @@ rtl/bly_pkg.sv
 rtl/ctrl/bly_ctrl_pkg.sv
 rtl/mem/bly_mem_pkg.sv
 rtl/xform/bly_xform_pkg.sv
+rtl/xform/bly_tools_pkg.sv
 rtl/ec/bly_ec_tables_pkg.sv
 rtl/quant/bly_trellis_pkg.sv
 rtl/ec/bly_ec_pkg.sv
@@ -88,6 +89,7 @@ rtl/search/bly_search_copy.sv
 rtl/search/bly_search_stage.sv
 rtl/xform/bly_fwd_xform.sv
 rtl/xform/bly_inv_xform.sv
+rtl/xform/bly_mts_select.sv
 rtl/xform/bly_xform_cols.sv
 rtl/xform/bly_xform_column.sv
 rtl/xform/bly_xform_delay.sv

@@ -21,3 +21,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/bly_venc_top.sv" -match "*ctubuf_deci
 // The trellis engine and its steps use these widths and latencies. Only the 4x4 loop of
 // reconstruct is in the design so far, and it takes the rate table and state rules alone.
 lint_off -rule UNUSEDPARAM -file "*rtl/quant/bly_trellis_pkg.sv"
+
+// The widths of the full tool set package serve bly_mts_select, which no stage instances yet.
+lint_off -rule UNUSEDPARAM -file "*rtl/xform/bly_tools_pkg.sv"

@@ -1,0 +1,27 @@
+// Records shared by the units of the full tool set in search and decide.
+package bly_tools_pkg;
+
+  import bly_pkg::*;
+
+  // WIDTHS
+  localparam int MTS_PAIRS = 5;
+  localparam int GROUP_SAMPLES = 16;  // one 4x4 coefficient group
+  localparam int TU_ID_W = 7;  // 63 luma and 6 chroma TUs of a CTU
+  localparam int SEARCH_LAMBDA_W = 21;  // LS up to 344 << 12
+  localparam int MTS_SUM_W = COEF_W + 8;  // 256 magnitudes of up to 2^15
+  localparam int MTS_COST_W = MTS_SUM_W + 1;
+
+  typedef logic signed [GROUP_SAMPLES-1:0][COEF_W-1:0] bly_coef_group_t;
+
+  // one coefficient group of every MTS pair, pair 0 at index 0
+  typedef bly_coef_group_t [MTS_PAIRS-1:0] bly_pair_group_t;
+
+  typedef struct packed {
+    logic [TU_ID_W-1:0] id;
+    logic [1:0]         log2_size_m2;  // 0, 1, 2 for 4, 8, 16
+    bly_depth_e         depth;
+    logic               chroma;
+    logic               mts_en;
+  } bly_mts_tu_t;
+
+endpackage
