@@ -175,10 +175,11 @@ module bly_mts_select
 
   bly_mts_t chosen;
 
+  // Exactly one pair wins, so the index is the OR of the winners.
   always_comb begin
     chosen = '0;
-    for (int pair = MTS_PAIRS - 1; pair >= 0; pair--) begin
-      if (wins[pair]) chosen = bly_mts_t'(pair);
+    for (int pair = 0; pair < MTS_PAIRS; pair++) begin
+      if (wins[pair]) chosen = chosen | bly_mts_t'(pair);
     end
     if (!tu_pipe[4].mts_en || tu_pipe[4].chroma) chosen = '0;
   end
