@@ -721,7 +721,7 @@ Verification plan
        full-scale, sparse and zero groups, ties made on purpose, MTS off and chroma TUs, input
        gaps, scrambled TU records after the first group, and a reset in the middle of a TU
      - pass: 1,499 choices and costs equal, 188 of them with tied costs, every choice six cycles
-       after the last group
+       after the last group. A copy with ties given to the higher pair fails it
    * - ``unit-mts_former``
      - both formers against ``xform_model.py`` for all five pairs, group order and latency
      - not yet written
@@ -734,3 +734,10 @@ Verification plan
    * - ``unit-search_lane``
      - lane, lists and MIP cost unit against the C model's candidate lists
      - not yet written
+
+``bly_mts_select`` was synthesized alone with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` at
+the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_select``, with a file
+list of its own four sources). It has 19,252 cells, 2,344 of them flops, in 2,684 square
+micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The other new
+units have been neither built nor synthesized, so the area figures above for them are estimates
+from the measured transforms.
