@@ -122,6 +122,12 @@ update). The order of the windows below keeps every step behind the result it ne
 The lane does 188 jobs, exactly the 12,032 samples of 15 modes at three levels and four chroma
 modes on two components, divided by 64.
 
+Against today's search, the lane adds three ``bly_pred`` instances, the gathers (about 13 kbit of
+flops) and the second list set, and the MIP lane adds its ``bly_search_mip_cost`` and a second
+``bly_satd``. The whole search stage measured 206,862 cells with one predictor and one Hadamard
+unit (``make run-synth-bly_search_stage``), but ``bly_pred`` alone has not been synthesized, so
+the cost of the lane is not yet known.
+
 Search MIP lane
 ^^^^^^^^^^^^^^^
 
