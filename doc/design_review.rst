@@ -11,7 +11,8 @@ with its trellis and the trellis timing of the TU engine were read against the r
 the architecture before the loop's RTL changed, and gave cases L1 to L14. The MIP table copies
 and their write path were read the same way and gave cases W1 to W9. The datapaths and schedules
 of search and decide with every tool were read against the requirements and the architecture
-before any of their stage RTL was written, and gave cases F1 to F4. Each finding below was
+before any of their stage RTL was written, and gave cases F1 to F4. Case F5 was found while that
+chapter was written. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -309,18 +310,23 @@ covers it, or says that it does not exist yet.
        per beat and eight independent reads.
      - medium
      - Five pairs stay in flops until the choice, and the chosen pair goes to a RAM in front of its
-       engine.
-     - not yet, the schedule is open
+       engine. With every tool, 16x16 TUs wait in a pair store of group words read by one slot at a
+       time, and 8x8 and 4x4 TUs in delay lines that meet the choice.
+     - not yet: ``unit-trellis_feed`` (not yet written)
    * - T8
      - One TU-wide level store had up to eight writers per cycle.
      - medium
-     - A level queue per engine, drained in the order of the constant table.
-     - not yet, the schedule is open
+     - A level queue per engine, drained in the order of the constant table. With every tool,
+       three level paths take the engines' groups, each at most one per cycle by the constant
+       table.
+     - not yet: ``unit-trellis_feed`` (not yet written)
    * - T9
      - The 64-lane datapath was named but not specified.
      - medium
-     - Listed as a need of the worst case, not yet specified.
-     - not yet
+     - Specified as a 16-lane large lane with five-pair forward transforms and a 4x4 lane, with
+       the area of each choice from the measured transforms.
+     - not yet: the formers and ``bly_inv_xform4`` are not built. ``unit-mts_select`` covers the
+       pair choice
    * - T10
      - Reconstruct cannot reuse decide's rate set, which is rebuilt for the next CTU.
      - medium
@@ -469,8 +475,9 @@ covers it, or says that it does not exist yet.
      - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
        16x16 predictions end at 95 and the trellis runs pass the cost deadline.
      - high
-     - Stated in the decide schedule. The schedule must be restated, or ``bly_mip`` must read the
-       next block's rows while the current one streams, before decide predicts MIP.
+     - Stated in the decide schedule. With every tool decide has two predictors, each with its
+       own rows of the table, and every request sits at the count of a MIP request, so the hold is
+       in the schedule.
      - not yet: decide predicts DC only
    * - W4
      - The write path ran from the APB pins through decode to six macros in three stages in one
@@ -550,3 +557,11 @@ covers it, or says that it does not exist yet.
      - note
      - The status is stated.
      - none (documents)
+   * - F5
+     - The search MIP pass was to read its first row at count 24, but the boundary of block 20
+       needs the row above, which the line store gives only at count 24, and must be substituted
+       and averaged before the lane can use it.
+     - medium
+     - The pass starts at 28 and the other 20 boundaries load at 28 to 47. The last reduced sample
+       leaves at 401 and block 0's MIP list is final at 415, six cycles before its readout.
+     - not yet: ``unit-search_lane`` (not yet written)
