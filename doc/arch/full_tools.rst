@@ -269,8 +269,9 @@ constant multipliers more. The row pass has three adder trees per lane. The five
 are built as in ``bly_xform_cols`` except for their hold registers (below).
 
 ``bly_mts_former4`` does the same for one 4x4 TU per cycle. Its row pass makes three 4-point
-outputs per row and its column pass five per column, all from constant multipliers, in six
-register stages.
+outputs per row and its column pass five per column, all from constant multipliers, in five
+register stages (input, row sums, first shift and clip, column sums, second shift and clip). It
+gives the group in scan order.
 
 In each column pass the hold registers sit outside the lanes. On the last beat they load all 256
 accumulators at once through a fixed permutation per TU size, so that depth ``d`` of output lane
@@ -408,7 +409,7 @@ Decide schedule
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
 forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
-from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 6 and
+from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 5 and
 ``bly_inv_xform4`` 6. Engine drains are the measured maxima (53, 29 and 47 cycles).
 
 Large lane
@@ -529,17 +530,17 @@ The decision buffer loads at 447, which leaves 47 cycles.
    * - MIP beat, 4x4 register
      - ``58 + 3i``
    * - ``bly_mts_former4``, five-pair group
-     - ``64 + 3i``
+     - ``63 + 3i``
    * - pair choice
-     - ``70 + 3i``
+     - ``69 + 3i``
    * - first quad, rounded up to the turn of the slot
-     - ``73 + 3i`` or ``74 + 3i``
+     - ``72 + 3i`` or ``73 + 3i``
    * - last group out of the engine, at most
-     - ``127 + 3i``
+     - ``126 + 3i``
    * - dequantizer and ``bly_inv_xform4``
-     - ``137 + 3i``
+     - ``136 + 3i``
    * - reconstruction, squared error, ``J``
-     - ``147 + 3i`` (288 for the last)
+     - ``146 + 3i`` (287 for the last)
 
 Modes other than the worst case
 """""""""""""""""""""""""""""""
@@ -671,7 +672,9 @@ read per cycle on the pair store and one group per cycle on each level path.
        (``bly_pair_group_t``) out
    * - ``bly_mts_former4``
      - five-pair forward transform of one 4x4 TU per cycle
-     - as ``bly_mts_former`` without the ready and the group index
+     - ``stage_former4_valid``, ``stage_former4_tu``, ``stage_former4_residual`` (16 lanes of
+       ``RESID_W``, raster order) in. ``former4_stage_valid``, ``former4_stage_tu``,
+       ``former4_stage_coef`` (``bly_pair_group_t`` in scan order) out, five cycles later
    * - ``bly_inv_xform4``
      - 4x4 inverse transform of any pair, one TU per cycle
      - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` in,
@@ -728,8 +731,15 @@ Verification plan
        gaps, scrambled TU records after the first group, and a reset in the middle of a TU
      - pass: 1,499 choices and costs equal, 188 of them with tied costs, every choice six cycles
        after the last group. A copy with ties given to the higher pair fails it
+   * - ``unit-mts_former4``
+     - ``bly_mts_former4`` against ``xform_model.py``: 3,000 TUs at 8, 10 and 12 bits with
+       random, small, full-scale, zero and 13-bit residuals and the full-scale sign patterns of
+       every pair's basis functions, back to back and with 30% gaps, and a reset with three TUs
+       in flight
+     - pass: 2,997 TUs equal in all five pairs, each five cycles after its input. A copy with the
+       kernels of pairs 2 and 3 swapped fails it
    * - ``unit-mts_former``
-     - both formers against ``xform_model.py`` for all five pairs, group order and latency
+     - ``bly_mts_former`` against ``xform_model.py`` for all five pairs, group order and latency
      - not yet written
    * - ``unit-inv_xform4``
      - ``bly_inv_xform4`` against ``xform_model.py``
