@@ -14,7 +14,8 @@ SIZE = 4
 
 def scan_order():
     """Up-right diagonal scan of a 4x4 group as (x, y), by x + y and then by x."""
-    return sorted(((x, y) for y in range(SIZE) for x in range(SIZE)), key=lambda p: (p[0] + p[1], p[0]))
+    positions = [(x, y) for y in range(SIZE) for x in range(SIZE)]
+    return sorted(positions, key=lambda p: (p[0] + p[1], p[0]))
 
 
 def residual_block(rng, depth):
