@@ -315,10 +315,10 @@ Candidate ``j`` of P0 is block ``16 + j / 3``, candidate ``j mod 3``, and candid
 block ``i / 3``, candidate ``i mod 3``. The candidate buffer has one read port, so the predictors
 read it at counts apart. P0 loads the lists of blocks 20 and 16 to 19 into registers at counts 1
 to 5, and P1 reads the list of block ``b`` at ``47 + 9b``, a cycle before its first candidate, and
-holds it for all three. Every request sits at the count of a MIP request, whatever
-its mode. A regular mode returns its rows earlier (7 cycles instead of 9, 10 or 16), and its beats
-wait in P0's prediction store or in P1's four-entry 4x4 register, so the transforms take every beat
-at a constant count. Both copies take every APB table write and keep the rows in their range. This
+holds it for all three. Every request sits at the count of a MIP request, whatever its mode. A
+regular mode returns its rows earlier (7 cycles instead of 9, 10 or 16), and its beats wait in
+P0's prediction store or in P1's four-entry 4x4 register, so the transforms take every beat at a
+constant count. Both copies take every APB table write and keep the rows in their range. This
 replaces the single 80-row copy of decide and gives each predictor a port of its own.
 
 Coefficient feed and engines
