@@ -754,6 +754,7 @@ Verification plan
 ``bly_mts_select`` was synthesized alone with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` at
 the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_select``, with a file
 list of its own four sources). It has 19,252 cells, 2,344 of them flops, in 2,684 square
-micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The other new
-units have been neither built nor synthesized, so the area figures above for them are estimates
-from the measured transforms.
+micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The same run
+of ``bly_mts_former4`` was stopped after an hour in the abc mapping on the shared machine, so it
+has no figures yet. The other new units have been neither built nor synthesized, so the area
+figures above for them are estimates from the measured transforms.
