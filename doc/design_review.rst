@@ -10,8 +10,10 @@ and the worst-case decide schedule were read the same way and gave cases T1 to T
 with its trellis and the trellis timing of the TU engine were read against the requirements and
 the architecture before the loop's RTL changed, and gave cases L1 to L14. The snapshot register,
 the rate tables and the trellis of reconstruct's TU engine were read the same way and gave cases Q1
-to Q6. The MIP table copies
-and their write path were read the same way and gave cases W1 to W9. Each finding below was
+to Q6. The MIP table copies and their write path were read the same way and gave cases W1 to W9.
+The datapaths and schedules of search and decide with every tool were read against the
+requirements and the architecture before any of their stage RTL was written, and gave cases F1 to
+F4. Case F5 was found while that chapter was written. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -309,18 +311,23 @@ covers it, or says that it does not exist yet.
        per beat and eight independent reads.
      - medium
      - Five pairs stay in flops until the choice, and the chosen pair goes to a RAM in front of its
-       engine.
-     - not yet, the schedule is open
+       engine. With every tool, 16x16 TUs wait in a pair store of group words read by one slot at a
+       time, and 8x8 and 4x4 TUs in delay lines that meet the choice.
+     - not yet: ``unit-trellis_feed`` (not yet written)
    * - T8
      - One TU-wide level store had up to eight writers per cycle.
      - medium
-     - A level queue per engine, drained in the order of the constant table.
-     - not yet, the schedule is open
+     - A level queue per engine, drained in the order of the constant table. With every tool,
+       three level paths take the engines' groups, each at most one per cycle by the constant
+       table.
+     - not yet: ``unit-trellis_feed`` (not yet written)
    * - T9
      - The 64-lane datapath was named but not specified.
      - medium
-     - Listed as a need of the worst case, not yet specified.
-     - not yet
+     - Specified as a 16-lane large lane with five-pair forward transforms and a 4x4 lane, with
+       the area of each choice from the measured transforms.
+     - not yet: the formers and ``bly_inv_xform4`` are not built. ``unit-mts_select`` covers the
+       pair choice
    * - T10
      - Reconstruct cannot reuse decide's rate set, which is rebuilt for the next CTU.
      - medium
@@ -470,8 +477,9 @@ covers it, or says that it does not exist yet.
      - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
        16x16 predictions end at 95 and the trellis runs pass the cost deadline.
      - high
-     - Stated in the decide schedule. The schedule must be restated, or ``bly_mip`` must read the
-       next block's rows while the current one streams, before decide predicts MIP.
+     - Stated in the decide schedule. With every tool decide has two predictors, each with its
+       own rows of the table, and every request sits at the count of a MIP request, so the hold is
+       in the schedule.
      - not yet: decide predicts DC only
    * - W4
      - The write path ran from the APB pins through decode to six macros in three stages in one
@@ -564,3 +572,42 @@ covers it, or says that it does not exist yet.
      - low
      - Given once in Prediction and transform units and referred to. The set is valid by count 20.
      - unit-recon_rates checks the tables from count 20
+   * - F1
+     - P0 and P1 each read the candidate buffer one cycle before a request, on its one read port,
+       and meet at counts 98, 119, 140 and 161 (block 16 against block 5 at 98).
+     - medium
+     - P0 loads the lists of blocks 16 to 20 into registers at counts 1 to 5, and P1 reads the list
+       of block ``b`` at ``47 + 9b`` and holds it for the three candidates. The checker asserts
+       one read per cycle.
+     - not yet: the decide checker assertion, and ``unit-trellis_feed`` with lists whose three
+       candidates differ in every block (not yet written)
+   * - F2
+     - From count 198 to 219 the search Hadamard unit is asked for two jobs in four cycles (16x16
+       step 2, chroma and 4x4 step 3). A delayed 16x16 job would put ``a2`` after the step 3
+       request at 220.
+     - high
+     - The lane's table serves 16x16 jobs first. A chroma job waits up to four cycles and a 4x4
+       job up to two in the four gathers of its instance, and ``a2`` is in the list by 218.
+     - not yet: ``unit-search_lane`` with the gather checker and an assertion on ``a2`` (not yet
+       written)
+   * - F3
+     - The staggered 16x16 instances update block 20's list every two cycles, but a bank update
+       reads and writes back over three, so one instance's mode would be lost.
+     - medium
+     - Block 20 has its own register, which inserts a cost in one cycle. The job orders of the
+       banks are stated, with the quadrant changing on every 4x4 job.
+     - not yet: ``unit-search_lane`` with a CTU whose best 16x16 mode of a round comes from I0,
+       against the C model's lists (not yet written)
+   * - F4
+     - The verification plan gave no status for ``unit-mts_select``.
+     - note
+     - The status is stated.
+     - none (documents)
+   * - F5
+     - The search MIP pass was to read its first row at count 24, but the boundary of block 20
+       needs the row above, which the line store gives only at count 24, and must be substituted
+       and averaged before the lane can use it.
+     - medium
+     - The pass starts at 28 and the other 20 boundaries load at 28 to 47. The last reduced sample
+       leaves at 401 and block 0's MIP list is final at 415, six cycles before its readout.
+     - not yet: ``unit-search_lane`` (not yet written)
