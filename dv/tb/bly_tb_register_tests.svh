@@ -929,7 +929,8 @@ task automatic test_registers_edges();
     line = stray_line($sformatf("clear-%0d", offset + 1), cycle + 20);
     fork
       run(line);
-      write_at(line.sof_at + event_delay + offset, counter_address(EVENT_NO_SOF_LINE), 0, 0,
+      write_at(longint'(line.sof_at) + event_delay + longint'(offset),
+               counter_address(EVENT_NO_SOF_LINE), 0, 0,
                "counter clear near the event");
     join
     check_line_timing(line);
