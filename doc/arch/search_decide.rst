@@ -266,7 +266,8 @@ halves the trellis work to 1,344 slot cycles, and the engines are about 19% occu
 issue in the predictor would move the whole chain earlier but is not needed.
 
 The worst-case schedule still rests on a 64-lane datapath that is not yet specified, so we take
-none of it into the RTL, and decide keeps the scalar quantizer until the items below exist.
+none of it into the RTL. It stays the target for the full tool set and is not claimed by the
+current RTL. Dependent quantization at the DC subset has a schedule of its own, given below.
 
 What the worst case needs besides the engines
 """""""""""""""""""""""""""""""""""""""""""""
@@ -343,16 +344,16 @@ at 16, which is enough for DC alone.
    * - 198 to 209
      - Hadamard reads, jobs of the three levels at 200 to 211
      -
-   * - 299
+   * - 359
      -
-     - every TU rated and measured (asserted at 300)
-   * - 301 to 325
+     - every TU rated and measured (asserted at 360)
+   * - 361 to 385
      -
      - block costs, one per cycle through a five-register pipeline
-   * - 327 to 334
+   * - 387 to 394
      -
      - partition choice, one addition per count
-   * - 335
+   * - 395
      -
      - decision record final
    * - 421 to 441
@@ -367,6 +368,205 @@ at 16, which is enough for DC alone.
    * - 447
      -
      - decision to the decision buffer
+
+Dependent quantization at the DC subset
+"""""""""""""""""""""""""""""""""""""""
+
+With ``dq_en`` set in the frame context, the levels of decide's 21 luma TUs come from the trellis
+of the Encoder algorithm instead of the scalar quantizer. The subset has one candidate per block
+and prices no chroma, so the trellis work of a CTU is 192 quads: 64 for the 16x16 TU, 64 for the
+four 8x8 TUs and 64 for the sixteen 4x4 TUs. The 16x16 TU alone holds a slot for 128 cycles, and a
+single engine would need about 256 cycles on each slot, which ends past the cost deadline. Decide
+therefore has two engines (``bly_trellis_engine`` with ``STEP_POSITIONS`` 4) in a new module,
+``bly_decide_trellis``, and gives each of the four slots about 128 cycles of work.
+
+Every slot has a feed that follows a constant table (``TRELLIS_FEED`` in ``bly_decide_pkg``). A
+feed reads one coefficient group of its TU every eight counts, from the last group in scan order
+down to group 0, and presents the group's four quads on the next four turns of its slot. Quad ``m``
+of a TU is presented at ``first read + 3 + 2m``. Both engines are aligned at count 0, so slot 0
+presents at odd counts and slot 1 at even counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - feed
+     - engine, slot
+     - blocks, in order
+     - first group read
+     - TU period
+     - first quad of TU ``i``
+     - last quad of TU ``i``
+     - levels stored by
+   * - 0
+     - 0, 0
+     - 20
+     - 80
+     - 128
+     - 83
+     - 209
+     - 262
+   * - 1
+     - 0, 1
+     - 16 to 19
+     - 97
+     - 32
+     - 100 + 32i
+     - 130 + 32i
+     - 159 + 32i
+   * - 2
+     - 1, 0
+     - 0 to 7
+     - 116
+     - 16
+     - 119 + 16i
+     - 125 + 16i
+     - 172 + 16i
+   * - 3
+     - 1, 1
+     - 8 to 15
+     - 125
+     - 16
+     - 128 + 16i
+     - 134 + 16i
+     - 181 + 16i
+
+The last column adds the longest drain that ``make unit-trellis`` measures for the four-position
+step (53 cycles for a 16x16 TU, 29 for an 8x8 TU and 47 for a 4x4 TU) to the last quad. The 8x8
+period of 32 equals the measured back-to-back period, and the 4x4 period of 16 is above the
+measured 12. The first reads are set by the coefficients:
+
+.. list-table::
+   :header-rows: 1
+
+   * - blocks
+     - last coefficient beat written, at most
+     - first group read
+   * - 20
+     - 79
+     - 80
+   * - 16 to 19
+     - 95 + 4i
+     - 97 + 32i
+   * - 0 to 7
+     - 111 + i
+     - 116 + 16i
+   * - 8 to 15
+     - 119 + i
+     - 125 + 16i
+
+These counts come from the unit test's run of the scalar path (``make unit-decide``), where the
+beats leave the forward transform at fixed counts because the predictor, the residual reader and
+the transform depend on nothing but the block sizes.
+
+Stores
+""""""
+
+The trellis needs the whole TU before its first quad, because coding starts at the last position,
+and it reads the TU by coefficient groups while the transform writes it by beats. The coefficient
+store is therefore a ``bly_plane_ram`` of 16 lanes with one 16x16 plane per partition level (3
+planes of 16 rows, magnitudes of 16 bits). Each beat is written as it leaves the forward
+transform, at ``BEAT_ADDRESS`` of its beat number (a row, an 8x8 beat or a 4x4 block), so every TU
+sits at its CTU position. A feed reads a group as one ``PLANE_BLOCK4`` access. The store has one
+read port, and the four feeds read at counts that differ modulo 8 (the first reads are 0, 1, 4 and
+5 modulo 8), so no two reads meet. A sign store of the same shape and one bit per lane keeps the
+coefficient signs for the levels.
+
+Each engine returns one group per cycle, with the level magnitude and the quantizer state of its
+16 positions. The groups are written at their CTU positions into a level store per engine, a
+``bly_plane_ram`` of 17-bit lanes. Engine 0 has the 16x16 and 8x8 planes, engine 1 the 4x4 plane.
+Every bank of the four stores holds at most 48 words, so the wrappers build them in flops (12,288
+bits of coefficients, 768 of signs and 13,056 of levels and states).
+
+Levels to the dequantizer
+"""""""""""""""""""""""""
+
+A level reader reads beat ``j`` of the work order from the level store and the sign store at count
+``LEVEL_READ_COUNT + j`` (263 + ``j``) and presents it three counts later to the dequantizer, with
+its sign, its Q1 flags (state 2 or 3) and the state group of every lane. The dequantizer runs with
+``dq_en`` set, and the coefficient queue, inverse transform and distortion are unchanged. The rate
+of the TU takes ``rho0`` of each lane's state group, and the zeros after the last position and the
+significance flag of the last position are priced in state 0, because the path stays in state 0
+until its first nonzero level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - blocks
+     - beats
+     - levels stored by
+     - read from the level store
+     - into the dequantizer
+   * - 20
+     - 0 to 15
+     - 262
+     - 263 to 278
+     - 263 + 3 to 278 + 3
+   * - 16 + i
+     - 16 + 4i to 19 + 4i
+     - 159 + 32i
+     - 279 + 4i to 282 + 4i
+     - three counts later
+   * - b = 0 to 7
+     - 32 + b
+     - 172 + 16b
+     - 295 + b
+     - three counts later
+   * - b = 8 to 15
+     - 32 + b
+     - 181 + 16(b - 8)
+     - 295 + b
+     - three counts later
+
+The 16x16 TU sets ``LEVEL_READ_COUNT``. Every other TU is stored at least 17 counts before it
+is read. The last beat enters the dequantizer at 313. In the scalar path the last TU is measured
+24 counts after its last level beat, so with the size changes of the inverse transform the last
+TU is expected to be rated and measured near 340, and the checker asserts it at ``COST_COUNT``.
+
+Costs and the end of the slot
+"""""""""""""""""""""""""""""
+
+``COST_COUNT`` moves from 300 to 360 for every frame, with or without dependent quantization,
+so the block costs, the partition choice and the decision record keep one set of counts. The
+decision record is final at 395, and the handoff stays at count 447 with 52 counts of
+margin. With ``dq_en`` clear the scalar quantizer feeds the dequantizer as before, the stores are
+not written and the feeds and the reader stay idle.
+
+Rate tables
+"""""""""""
+
+``bly_trellis_rates`` is started at count 0 with the snapshot ``ec_decide_ctx_states``, the
+lambda of the token's QP and the bit depth, so the set is valid from count 20 and stays valid
+until the next count 0. The first quad of the CTU is at 83, and the last TU leaves the engines
+by 293, so every quad and every traceback of a CTU uses the tables of its own snapshot.
+
+Relation to the worst case
+""""""""""""""""""""""""""
+
+This schedule is not the worst-case schedule above and does not replace it. The worst case
+transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane datapath and
+needs up to eight engines. Here one candidate per block runs through the 16-lane datapath, and
+two engines are enough. The 16x16 chain has the same shape in both: its slot is held for 128
+cycles, and the TU leaves the engine about 53 cycles after its last quad. In the subset that chain
+ends at 262 and the decision at 395, while the worst case puts the decision at 321 with the
+four-position step. Adding MIP, MTS or more candidates requires the worst-case schedule, not an
+extension of this one.
+
+Checks
+""""""
+
+``bly_decide_trellis_checker`` is bound to ``bly_decide_trellis`` and asserts:
+
+- the slot counts run 0 to 447 and wrap, so every CTU takes exactly 448 counts,
+- at most one feed reads the coefficient store in a cycle, and every feed presents only on its
+  slot's turn,
+- the rate set is valid before the first quad, and every TU start finds its slot ready,
+- the first group read of each TU comes after the last beat of its coefficients is written, and
+  each TU starts at the count of the table,
+- every TU's levels are stored by the count in the last column of the feed table, every beat read
+  by the level reader belongs to a stored TU, and all 21 TUs are stored by ``COST_COUNT``.
+
+``make unit-decide`` runs ``bly_decide_trellis`` alone against the C model's trellis through DPI
+(``bly_decide_trellis_tb``) before the stage test.
 
 Decide dataflow
 ^^^^^^^^^^^^^^^
@@ -435,7 +635,7 @@ than 29 by 11 bits. The 21 block costs stay in flops because the partition choic
 constant positions. The inverse transform holds its input for a few cycles between TUs of
 different sizes, so the dequantized beats wait in the coefficient queue in front of it. A beat
 skips the queue's RAM when nothing older is in it, and the queue's fill is asserted empty by
-count 300.
+count 360.
 
 Search storage
 ^^^^^^^^^^^^^^
@@ -515,6 +715,6 @@ The checkers are bound to the stages and assert:
 - candidate blocks are written in order, one per cycle, and never into the half that decide reads,
 - every first candidate that decide predicts is DC, the only luma mode the stage implements,
 - the reference reads and the beat reads never meet on the CTU copy's port,
-- every TU of decide is rated and measured and every beat has left the residual reader by count 300,
-  and the coefficient queue neither overflows nor underflows and is empty then,
+- every TU of decide is rated and measured and every beat has left the residual reader by count
+  360, and the coefficient queue neither overflows nor underflows and is empty then,
 - the decision record holds no mode or MTS entry at a position that starts no CU.
