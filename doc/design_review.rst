@@ -9,7 +9,8 @@ microarchitecture only, before its RTL was written, and gave cases S1 to S14. Th
 and the worst-case decide schedule were read the same way and gave cases T1 to T16. The 4x4 loop
 with its trellis and the trellis timing of the TU engine were read against the requirements and
 the architecture before the loop's RTL changed, and gave cases L1 to L14. The MIP table copies
-and their write path were read the same way and gave cases W1 to W9. Each finding below was
+and their write path were read the same way and gave cases W1 to W9. Decide's schedule with
+dependent quantization at the DC subset was read the same way and gave cases DQ1 and DQ2. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -517,4 +518,21 @@ covers it, or says that it does not exist yet.
      - The copies follow the byte order of the Decoding process, which is stated, and the memory
        table lists the six macros.
      - unit-pred, every row of each copy against a plain array after random-order loads
-
+   * - DQ1
+     - The level reader gives the 48 level beats back to back from 266 to 313, but the inverse
+       transform makes an 8x8 TU after the 16x16 TU wait 12 cycles and a 4x4 TU after an 8x8 TU
+       wait 3. The last TU is then measured near 352, not near 340, which leaves 8 counts to a
+       cost count of 360.
+     - medium
+     - The waits are stated in the schedule, and ``COST_COUNT`` is 370, which leaves 18 counts
+       after the last TU and puts the decision at 405.
+     - unit-decide with ``dq_en`` set, which reports the count of the last measured TU and the
+       queue's largest fill, with the checker's assertion at ``COST_COUNT``
+   * - DQ2
+     - The first group reads leave one or two counts after the last coefficient beats, which were
+       measured in one run of the scalar path.
+     - note
+     - None needed while the forward transform's output counts depend only on the block sizes.
+       A change of modes or sizes in front of the trellis must rebuild the table.
+     - the checker's assertion that each first group read follows the last beat of its TU, in
+       unit-decide with ``dq_en`` set

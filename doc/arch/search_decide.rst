@@ -344,16 +344,16 @@ at 16, which is enough for DC alone.
    * - 198 to 209
      - Hadamard reads, jobs of the three levels at 200 to 211
      -
-   * - 359
+   * - 369
      -
-     - every TU rated and measured (asserted at 360)
-   * - 361 to 385
+     - every TU rated and measured (asserted at 370)
+   * - 371 to 395
      -
      - block costs, one per cycle through a five-register pipeline
-   * - 387 to 394
+   * - 397 to 404
      -
      - partition choice, one addition per count
-   * - 395
+   * - 405
      -
      - decision record final
    * - 421 to 441
@@ -518,17 +518,20 @@ until its first nonzero level.
      - three counts later
 
 The 16x16 TU sets ``LEVEL_READ_COUNT``. Every other TU is stored at least 17 counts before it
-is read. The last beat enters the dequantizer at 313. In the scalar path the last TU is measured
-24 counts after its last level beat, so with the size changes of the inverse transform the last
-TU is expected to be rated and measured near 340, and the checker asserts it at ``COST_COUNT``.
+is read. The last beat enters the dequantizer at 313. The reader gives the 48 beats back to back,
+while the inverse transform makes an 8x8 TU after a 16x16 TU wait 12 cycles and a 4x4 TU after an
+8x8 TU wait 3, so the last 4x4 beat enters the inverse transform 15 cycles after the dequantizer
+delivers it, and up to 15 beats wait in the coefficient queue (32 words). In the scalar path the
+last TU is rated and measured 24 counts after its last level beat, so with dependent quantization
+it is measured near 313 + 15 + 24 = 352. The checker asserts it at ``COST_COUNT``.
 
 Costs and the end of the slot
 """""""""""""""""""""""""""""
 
-``COST_COUNT`` moves from 300 to 360 for every frame, with or without dependent quantization,
-so the block costs, the partition choice and the decision record keep one set of counts. The
-decision record is final at 395, and the handoff stays at count 447 with 52 counts of
-margin. With ``dq_en`` clear the scalar quantizer feeds the dequantizer as before, the stores are
+``COST_COUNT`` moves from 300 to 370 for every frame, with or without dependent quantization,
+so the block costs, the partition choice and the decision record keep one set of counts. That
+leaves 18 counts after the last TU is measured. The decision record is final at 405, and the
+handoff stays at count 447 with 42 counts of margin. With ``dq_en`` clear the scalar quantizer feeds the dequantizer as before, the stores are
 not written and the feeds and the reader stay idle.
 
 Rate tables
@@ -547,7 +550,7 @@ transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane
 needs up to eight engines. Here one candidate per block runs through the 16-lane datapath, and
 two engines are enough. The 16x16 chain has the same shape in both: its slot is held for 128
 cycles, and the TU leaves the engine about 53 cycles after its last quad. In the subset that chain
-ends at 262 and the decision at 395, while the worst case puts the decision at 321 with the
+ends at 262 and the decision at 405, while the worst case puts the decision at 321 with the
 four-position step. Adding MIP, MTS or more candidates requires the worst-case schedule, not an
 extension of this one.
 
@@ -566,7 +569,10 @@ Checks
   by the level reader belongs to a stored TU, and all 21 TUs are stored by ``COST_COUNT``.
 
 ``make unit-decide`` runs ``bly_decide_trellis`` alone against the C model's trellis through DPI
-(``bly_decide_trellis_tb``) before the stage test.
+(``bly_decide_trellis_tb``) before the stage test. The stage test then runs without and with
+``dq_en`` against the Python reference, whose trellis is written from the Encoder algorithm, and
+reports the count at which the last TU is rated and measured and the largest fill of the
+coefficient queue.
 
 Decide dataflow
 ^^^^^^^^^^^^^^^
@@ -635,7 +641,7 @@ than 29 by 11 bits. The 21 block costs stay in flops because the partition choic
 constant positions. The inverse transform holds its input for a few cycles between TUs of
 different sizes, so the dequantized beats wait in the coefficient queue in front of it. A beat
 skips the queue's RAM when nothing older is in it, and the queue's fill is asserted empty by
-count 360.
+count 370.
 
 Search storage
 ^^^^^^^^^^^^^^
@@ -716,5 +722,5 @@ The checkers are bound to the stages and assert:
 - every first candidate that decide predicts is DC, the only luma mode the stage implements,
 - the reference reads and the beat reads never meet on the CTU copy's port,
 - every TU of decide is rated and measured and every beat has left the residual reader by count
-  360, and the coefficient queue neither overflows nor underflows and is empty then,
+  370, and the coefficient queue neither overflows nor underflows and is empty then,
 - the decision record holds no mode or MTS entry at a position that starts no CU.
