@@ -21,6 +21,9 @@ package bly_decide_pkg;
   // Level classes of rho0: 0, 1, 2, 3, then 4 or more by parity.
   localparam int LEVEL_CLASSES = 6;
 
+  // Quantizer states {0, 1}, 2 and 3 have different contexts.
+  localparam int DQ_STATE_GROUPS = 3;
+
   function automatic logic [1:0] luma_position_class(input int x, input int y);
     if (x + y < 2) return 2'd0;
     if (x + y < 5) return 2'd1;
@@ -114,7 +117,7 @@ package bly_decide_pkg;
   localparam int RUN_READ_COUNT = 0;
   localparam int CAND_READ_COUNT = NBR_READY_COUNT - 1;
   localparam int BEAT_READ_COUNT = 32;
-  localparam int COST_COUNT = 300;
+  localparam int COST_COUNT = 370;
   localparam int PARTITION_COUNT = COST_COUNT + NUM_BLOCKS + 6;
   localparam int DECISION_COUNT = PARTITION_COUNT + 8;
 
@@ -191,6 +194,96 @@ package bly_decide_pkg;
   endfunction
 
   localparam bly_beat_addr_table_t BEAT_ADDRESS = build_beat_addresses();
+
+  // TRELLIS GEOMETRY
+  // Index along the up-right diagonal scan of an n x n grid, as x and y.
+  function automatic int diagonal_x(input int side, input int index);
+    int count;
+    count = 0;
+    for (int diagonal = 0; diagonal < 2 * side - 1; diagonal++) begin
+      for (int column = 0; column < side; column++) begin
+        if (diagonal - column >= 0 && diagonal - column < side) begin
+          if (count == index) return column;
+          count++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int diagonal_y(input int side, input int index);
+    int count;
+    count = 0;
+    for (int diagonal = 0; diagonal < 2 * side - 1; diagonal++) begin
+      for (int column = 0; column < side; column++) begin
+        if (diagonal - column >= 0 && diagonal - column < side) begin
+          if (count == index) return diagonal - column;
+          count++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Group g of a TU sits at GROUP_X, GROUP_Y in units of four samples, by size code.
+  typedef logic [2:0][15:0][1:0] bly_group_axis_t;
+
+  function automatic bly_group_axis_t build_group_axis(input logic vertical);
+    bly_group_axis_t entries;
+    entries = '0;
+    for (int size_code = 0; size_code < 3; size_code++) begin
+      for (int group = 0; group < (1 << (2 * size_code)); group++) begin
+        entries[size_code][group] = vertical ? 2'(diagonal_y(1 << size_code, group)) :
+            2'(diagonal_x(1 << size_code, group));
+      end
+    end
+    return entries;
+  endfunction
+
+  localparam bly_group_axis_t GROUP_X = build_group_axis(1'b0);
+  localparam bly_group_axis_t GROUP_Y = build_group_axis(1'b1);
+
+  // Raster lane of a 4x4 group that holds scan index i of the group.
+  typedef logic [15:0][3:0] bly_group_lanes_t;
+
+  function automatic bly_group_lanes_t build_group_lanes();
+    bly_group_lanes_t lanes;
+    for (int index = 0; index < 16; index++) begin
+      lanes[index] = 4'(4 * diagonal_y(4, index) + diagonal_x(4, index));
+    end
+    return lanes;
+  endfunction
+
+  localparam bly_group_lanes_t GROUP_LANE = build_group_lanes();
+
+  // Plane of each partition level in the coefficient and sign stores.
+  function automatic logic [1:0] level_plane(input logic [1:0] log2_size_m2);
+    return 2'd2 - log2_size_m2;
+  endfunction
+
+  // TRELLIS SCHEDULE
+  // Feed f drives slot f mod 2 of engine f / 2. Its TUs are the work orders first_order and up,
+  // one every period counts, and the group reads of TU i start at first_read + i x period.
+  localparam int TRELLIS_ENGINES = 2;
+  localparam int TRELLIS_FEEDS = 4;
+  localparam int FEED_READ_LEAD = 3;  // group read to its first quad
+
+  typedef struct packed {
+    logic [SLOT_COUNT_W-1:0] first_read;
+    logic [7:0]              period;
+    logic [4:0]              tus;
+    logic [WORK_ORDER_W-1:0] first_order;
+    logic [1:0]              log2_size_m2;
+  } bly_trellis_feed_t;
+
+  localparam bly_trellis_feed_t [TRELLIS_FEEDS-1:0] TRELLIS_FEED = '{
+      '{first_read: 9'd125, period: 8'd16, tus: 5'd8, first_order: 5'd13, log2_size_m2: SIZE_4},
+      '{first_read: 9'd116, period: 8'd16, tus: 5'd8, first_order: 5'd5, log2_size_m2: SIZE_4},
+      '{first_read: 9'd97, period: 8'd32, tus: 5'd4, first_order: 5'd1, log2_size_m2: SIZE_8},
+      '{first_read: 9'd80, period: 8'd128, tus: 5'd1, first_order: 5'd0, log2_size_m2: SIZE_16}
+  };
+
+  localparam int LEVEL_READ_COUNT = 263;  // beat j of the levels is read at this count + j
 
   // LAMBDA
   // Lambda with 8 fractional bits by QP', as the Decoding process tabulates it.
