@@ -21,6 +21,7 @@ rtl/decide/bly_decide_predict.sv
 rtl/decide/bly_decide_rate.sv
 rtl/decide/bly_decide_residual.sv
 rtl/decide/bly_decide_stage.sv
+rtl/decide/bly_decide_trellis.sv
 rtl/decide/bly_decision_buffer.sv
 rtl/ec/bly_ec_binarizer.sv
 rtl/ec/bly_ec_bin_output.sv
@@ -68,6 +69,11 @@ rtl/pred/bly_pred.sv
 rtl/pred/bly_ref_gather.sv
 rtl/quant/bly_dequant.sv
 rtl/quant/bly_quant.sv
+rtl/quant/bly_trellis_branch.sv
+rtl/quant/bly_trellis_engine.sv
+rtl/quant/bly_trellis_quad_step.sv
+rtl/quant/bly_trellis_rates.sv
+rtl/quant/bly_trellis_step.sv
 rtl/recon/bly_recon_chroma.sv
 rtl/recon/bly_recon_fallback.sv
 rtl/recon/bly_recon_fdct4.sv

@@ -2,6 +2,7 @@
 rtl/ctrl/bly_ctrl_checker.sv
 rtl/ctrl/bly_frame_ctx_checker.sv
 rtl/decide/bly_decide_checker.sv
+rtl/decide/bly_decide_trellis_checker.sv
 rtl/ec/bly_ec_coder_checker.sv
 rtl/ec/bly_ec_front_checker.sv
 rtl/ec/bly_ec_packer_checker.sv
@@ -11,6 +12,8 @@ rtl/nbr/bly_line_store_checker.sv
 rtl/pred/bly_mip_table_checker.sv
 rtl/pred/bly_pred_checker.sv
 rtl/recon/bly_recon_checker.sv
+rtl/quant/bly_trellis_checker.sv
+rtl/quant/bly_trellis_step_checker.sv
 rtl/recon/bly_recon_trellis4_checker.sv
 rtl/sched/bly_rate_ctrl_checker.sv
 rtl/sched/bly_seq_checker.sv

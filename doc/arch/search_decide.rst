@@ -521,9 +521,11 @@ The 16x16 TU sets ``LEVEL_READ_COUNT``. Every other TU is stored at least 17 cou
 is read. The last beat enters the dequantizer at 313. The reader gives the 48 beats back to back,
 while the inverse transform makes an 8x8 TU after a 16x16 TU wait 12 cycles and a 4x4 TU after an
 8x8 TU wait 3, so the last 4x4 beat enters the inverse transform 15 cycles after the dequantizer
-delivers it, and up to 15 beats wait in the coefficient queue (32 words). In the scalar path the
-last TU is rated and measured 24 counts after its last level beat, so with dependent quantization
-it is measured near 313 + 15 + 24 = 352. The checker asserts it at ``COST_COUNT``.
+delivers it, and the coefficient queue (32 words) fills up to 16. In the scalar path the last TU
+is rated and measured 24 counts after its last level beat, so with dependent quantization it is
+measured at 313 + 15 + 24 = 352. ``make unit-decide`` reports 352 and a largest fill of 16 on
+every run with ``dq_en`` set, and 154 and 1 without it. The checker asserts every TU done at
+``COST_COUNT``.
 
 Costs and the end of the slot
 """""""""""""""""""""""""""""
@@ -625,6 +627,14 @@ Decide stores its arrays in RAM wrappers:
      - 21 words of 120 bits each
      - by search
      - by the request side
+   * - coefficient and sign stores
+     - ``bly_plane_ram``, 3 planes of 16 rows, 16 and 1 bits per lane
+     - as each coefficient beat leaves the forward transform, with ``dq_en`` set
+     - by the trellis feeds, one group per read, and by the level reader
+   * - level stores
+     - ``bly_plane_ram``, 2 planes and 1 plane of 16 rows, 17 bits per lane
+     - by the two engines, one group per cycle each
+     - by the level reader, one beat per count
 
 The residual reader issues beat ``j`` to the CTU copy and the prediction store in the same cycle,
 once beat ``j`` is stored and a three-entry residual queue has room for it two cycles later. The

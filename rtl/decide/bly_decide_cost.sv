@@ -16,7 +16,7 @@ module bly_decide_cost
     input bly_ctx_states_t ec_decide_ctx_states,
 
     // rate tables of this CTU
-    output logic [LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] cost_rate_rho0,
+    output logic [DQ_STATE_GROUPS-1:0][LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] cost_rate_rho0,
     output logic [LUMA_CLASSES-1:0][   BIN_COST_W-1:0]            cost_rate_sig0,
     output logic [LUMA_CLASSES-1:0][   BIN_COST_W-1:0]            cost_rate_sig1,
     output logic [             2:0][   BIN_COST_W-1:0]            cost_rate_cbf0,
@@ -61,9 +61,10 @@ module bly_decide_cost
   // The snapshot is sampled once, at count 0, so that every rate of the CTU uses the same states
   // even if the context store moves on during the slot.
   typedef struct packed {
+    logic [DQ_STATE_GROUPS-1:0][LUMA_CLASSES-1:0][1:0][BIN_COST_W-1:0] sig;
     logic [LUMA_CLASSES-1:0][BIN_COST_W-1:0] sig0;
     logic [LUMA_CLASSES-1:0][BIN_COST_W-1:0] sig1;
-    logic [1:0][BIN_COST_W-1:0]              gt1;
+    logic [1:0][1:0][BIN_COST_W-1:0]         gt1;  // by e = state >> 1, then bin
     logic [1:0][BIN_COST_W-1:0]              par;
     logic [1:0][BIN_COST_W-1:0]              gt3;
     logic [2:0][BIN_COST_W-1:0]              cbf0;
@@ -82,9 +83,20 @@ module bly_decide_cost
       snapshot_costs.sig1[position_class] =
           bin_cost(ec_decide_ctx_states[bly_ec_tables_pkg::CTX_SIG_LUMA+3*position_class], 1'b1);
     end
+    for (int group = 0; group < DQ_STATE_GROUPS; group++) begin
+      for (int position_class = 0; position_class < LUMA_CLASSES; position_class++) begin
+        for (int bin = 0; bin < 2; bin++) begin
+          snapshot_costs.sig[group][position_class][bin] = bin_cost(
+              ec_decide_ctx_states[bly_ec_tables_pkg::CTX_SIG_LUMA+9*group+3*position_class],
+              1'(bin));
+        end
+      end
+    end
     for (int bin = 0; bin < 2; bin++) begin
-      snapshot_costs.gt1[bin] =
-          bin_cost(ec_decide_ctx_states[bly_ec_tables_pkg::CTX_GT1_LUMA], 1'(bin));
+      for (int e = 0; e < 2; e++) begin
+        snapshot_costs.gt1[e][bin] =
+            bin_cost(ec_decide_ctx_states[bly_ec_tables_pkg::CTX_GT1_LUMA+4*e], 1'(bin));
+      end
       snapshot_costs.par[bin] =
           bin_cost(ec_decide_ctx_states[bly_ec_tables_pkg::CTX_PAR_LUMA], 1'(bin));
       snapshot_costs.gt3[bin] =
@@ -114,22 +126,29 @@ module bly_decide_cost
   assign cost_rate_cbf0 = costs_q.cbf0;
   assign cost_rate_cbf1 = costs_q.cbf1;
 
-  // RATE TERMS OF STATE 0
+  // RATE TERMS BY STATE GROUP
+  // Groups are states {0, 1}, 2 and 3. Without dependent quantization only group 0 is read.
   always_ff @(posedge clk) begin
     if (at_count(slot_active, count, 1)) begin
-      for (int position_class = 0; position_class < LUMA_CLASSES; position_class++) begin
-        logic [RHO_W-1:0] significant;
-        significant = RHO_W'(costs_q.sig1[position_class]) + RHO_W'(16);
-        cost_rate_rho0[position_class][0] <= RHO_W'(costs_q.sig0[position_class]);
-        cost_rate_rho0[position_class][1] <= significant + RHO_W'(costs_q.gt1[0]);
-        cost_rate_rho0[position_class][2] <= significant + RHO_W'(costs_q.gt1[1]) +
-            RHO_W'(costs_q.par[0]) + RHO_W'(costs_q.gt3[0]);
-        cost_rate_rho0[position_class][3] <= significant + RHO_W'(costs_q.gt1[1]) +
-            RHO_W'(costs_q.par[1]) + RHO_W'(costs_q.gt3[0]);
-        cost_rate_rho0[position_class][4] <= significant + RHO_W'(costs_q.gt1[1]) +
-            RHO_W'(costs_q.par[0]) + RHO_W'(costs_q.gt3[1]);
-        cost_rate_rho0[position_class][5] <= significant + RHO_W'(costs_q.gt1[1]) +
-            RHO_W'(costs_q.par[1]) + RHO_W'(costs_q.gt3[1]);
+      for (int group = 0; group < DQ_STATE_GROUPS; group++) begin
+        for (int position_class = 0; position_class < LUMA_CLASSES; position_class++) begin
+          logic [RHO_W-1:0] significant;
+          logic [RHO_W-1:0] greater;
+          significant = RHO_W'(costs_q.sig[group][position_class][1]) + RHO_W'(16);
+          greater = significant + RHO_W'(costs_q.gt1[group!=0][1]);
+          cost_rate_rho0[group][position_class][0] <=
+              RHO_W'(costs_q.sig[group][position_class][0]);
+          cost_rate_rho0[group][position_class][1] <=
+              significant + RHO_W'(costs_q.gt1[group!=0][0]);
+          cost_rate_rho0[group][position_class][2] <=
+              greater + RHO_W'(costs_q.par[0]) + RHO_W'(costs_q.gt3[0]);
+          cost_rate_rho0[group][position_class][3] <=
+              greater + RHO_W'(costs_q.par[1]) + RHO_W'(costs_q.gt3[0]);
+          cost_rate_rho0[group][position_class][4] <=
+              greater + RHO_W'(costs_q.par[0]) + RHO_W'(costs_q.gt3[1]);
+          cost_rate_rho0[group][position_class][5] <=
+              greater + RHO_W'(costs_q.par[1]) + RHO_W'(costs_q.gt3[1]);
+        end
       end
     end
   end

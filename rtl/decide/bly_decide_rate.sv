@@ -1,4 +1,4 @@
-// Residual rate of luma TUs from their level beats, with quantizer state 0.
+// Residual rate of luma TUs from their level beats and the quantizer state of every lane.
 module bly_decide_rate
   import bly_pkg::*;
   import bly_xform_pkg::*;
@@ -9,7 +9,7 @@ module bly_decide_rate
     input logic rst_n,
 
     // costs of this CTU, stable while TUs flow
-    input logic [LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] table_rate_rho0,
+    input logic [DQ_STATE_GROUPS-1:0][LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] table_rate_rho0,
     input logic [LUMA_CLASSES-1:0][   BIN_COST_W-1:0]            table_rate_sig0,
     input logic [LUMA_CLASSES-1:0][   BIN_COST_W-1:0]            table_rate_sig1,
     input logic [             2:0][   BIN_COST_W-1:0]            table_rate_cbf0,
@@ -20,6 +20,7 @@ module bly_decide_rate
     input logic                                 quant_rate_last,
     input logic        [      1:0]              quant_rate_size,
     input logic signed [LANES-1:0][LEVEL_W-1:0] quant_rate_level,
+    input logic        [LANES-1:0][        1:0] quant_rate_group,  // state group, 0 without DQ
 
     output logic              rate_stage_valid,
     output logic [RATE_W-1:0] rate_stage_rate
@@ -136,7 +137,7 @@ module bly_decide_rate
         end else begin
           level_class = 3'(magnitude);
         end
-        s1_rho[lane] <= (RHO_W + 2)'(table_rate_rho0[position_class][level_class]) +
+        s1_rho[lane] <= (RHO_W + 2)'(table_rate_rho0[quant_rate_group[lane]][position_class][level_class]) +
             (level_class >= 3'd4 ? (RHO_W + 2)'({remainder_bins(
             magnitude
         ), 4'b0000}) : '0);

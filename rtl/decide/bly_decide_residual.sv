@@ -1,4 +1,4 @@
-// Residual beats, forward transform, quantizer, dequantizer and inverse transform of the decide stage.
+// Residual beats, forward transform, quantizers, dequantizer and inverse transform of the decide stage.
 module bly_decide_residual
   import bly_pkg::*;
   import bly_xform_pkg::*;
@@ -14,6 +14,7 @@ module bly_decide_residual
     input bly_slot_t  seq_decide_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input bly_depth_e frame_depth,
+    input logic       frame_dq_en,
 
     // original beats from the CTU copy
     output logic                              residual_copy_read,
@@ -32,12 +33,26 @@ module bly_decide_residual
     output logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_original,
     output logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_pred,
 
+    // coefficient beats to the trellis
+    output logic                                residual_coef_valid,
+    output logic signed [LANES-1:0][COEF_W-1:0] residual_coef_rows,
+
+    // trellis levels, used with dependent quantization
+    input logic                                trellis_level_valid,
+    input logic                                trellis_level_first,
+    input logic                                trellis_level_last,
+    input logic        [      1:0]             trellis_level_size,
+    input logic signed [LANES-1:0][LEVEL_W-1:0] trellis_level_rows,
+    input logic        [LANES-1:0]             trellis_level_q1,
+    input logic        [LANES-1:0][      1:0]  trellis_level_group,
+
     // quantized levels of every TU in the work order
     output logic                                residual_level_valid,
     output logic                                residual_level_first,
     output logic                                residual_level_last,
     output logic        [      1:0]             residual_level_size,
     output logic signed [LANES-1:0][LEVEL_W-1:0] residual_level_rows,
+    output logic        [LANES-1:0][      1:0]  residual_level_group,
 
     // reconstructed residual of every TU in the work order
     output logic                                 residual_inverse_valid,
@@ -171,6 +186,10 @@ module bly_decide_residual
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [LANES-1:0][COEF_W-1:0] coef_rows;
   bly_quant_tu_t quant_tu;
+  logic scalar_valid;
+  logic scalar_first;
+  logic scalar_last;
+  logic signed [LANES-1:0][LEVEL_W-1:0] scalar_rows;
 
   bly_fwd_xform #(
       .SAMPLES_PER_CYCLE(LANES)
@@ -206,16 +225,26 @@ module bly_decide_residual
       .stage_quant_last (coef_last),
       .stage_quant_tu   (quant_tu),
       .stage_quant_coef (coef_rows),
-      .quant_stage_valid(residual_level_valid),
-      .quant_stage_first(residual_level_first),
-      .quant_stage_last (residual_level_last),
-      .quant_stage_level(residual_level_rows)
+      .quant_stage_valid(scalar_valid),
+      .quant_stage_first(scalar_first),
+      .quant_stage_last (scalar_last),
+      .quant_stage_level(scalar_rows)
   );
 
-  // The quantizer returns no TU descriptor, so the level side counts TUs itself.
+  assign residual_coef_valid = coef_valid;
+  assign residual_coef_rows  = coef_rows;
+
+  // LEVEL SOURCE
+  // The scalar quantizer returns no TU descriptor, so the level side counts TUs itself.
   logic [WORK_ORDER_W-1:0] level_order;
 
-  assign residual_level_size = block_geometry(order_block(level_order)).log2_size_m2;
+  assign residual_level_valid = frame_dq_en ? trellis_level_valid : scalar_valid;
+  assign residual_level_first = frame_dq_en ? trellis_level_first : scalar_first;
+  assign residual_level_last  = frame_dq_en ? trellis_level_last : scalar_last;
+  assign residual_level_rows  = frame_dq_en ? trellis_level_rows : scalar_rows;
+  assign residual_level_group = frame_dq_en ? trellis_level_group : '0;
+  assign residual_level_size  = frame_dq_en ? trellis_level_size :
+      block_geometry(order_block(level_order)).log2_size_m2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,8 +279,8 @@ module bly_decide_residual
       .stage_dequant_first(residual_level_first),
       .stage_dequant_last (residual_level_last),
       .stage_dequant_tu   (dequant_tu),
-      .stage_dequant_dq_en(1'b0),
-      .stage_dequant_q1   ('0),
+      .stage_dequant_dq_en(frame_dq_en),
+      .stage_dequant_q1   (frame_dq_en ? trellis_level_q1 : '0),
       .stage_dequant_level(residual_level_rows),
       .dequant_stage_valid(dequant_valid),
       .dequant_stage_first(dequant_first),

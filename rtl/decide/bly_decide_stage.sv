@@ -42,12 +42,14 @@ module bly_decide_stage
   logic slot_start;
   bly_depth_e frame_depth;
   logic frame_chroma_420;
+  logic frame_dq_en;
 
   assign count = seq_decide_slot.count;
   assign slot_active = seq_decide_slot.busy;
   assign slot_start = slot_active && count == '0;
   assign frame_depth = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].depth;
   assign frame_chroma_420 = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].chroma_420;
+  assign frame_dq_en = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].dq_en;
 
   // CTU COPY
   // References are read at counts 0 to 5 and original beats from count 32, so the two readers
@@ -150,6 +152,16 @@ module bly_decide_stage
   logic level_last;
   logic [1:0] level_size;
   logic signed [LANES-1:0][LEVEL_W-1:0] level_rows;
+  logic [LANES-1:0][1:0] level_group;
+  logic coef_valid;
+  logic signed [LANES-1:0][COEF_W-1:0] coef_rows;
+  logic trellis_valid;
+  logic trellis_first;
+  logic trellis_last;
+  logic [1:0] trellis_size;
+  logic signed [LANES-1:0][LEVEL_W-1:0] trellis_rows;
+  logic [LANES-1:0] trellis_q1;
+  logic [LANES-1:0][1:0] trellis_group;
   logic inverse_valid;
   logic inverse_last;
   logic signed [LANES-1:0][RESID_W-1:0] inverse_rows;
@@ -161,6 +173,7 @@ module bly_decide_stage
       .rst_warn              (rst_warn),
       .seq_decide_slot       (seq_decide_slot),
       .frame_depth           (frame_depth),
+      .frame_dq_en           (frame_dq_en),
       .residual_copy_read    (residual_copy_read),
       .residual_copy_addr    (residual_copy_addr),
       .copy_residual_samples (copy_samples),
@@ -172,15 +185,62 @@ module bly_decide_stage
       .residual_park_beat    (park_beat),
       .residual_park_original(park_original),
       .residual_park_pred    (park_pred),
+      .residual_coef_valid   (coef_valid),
+      .residual_coef_rows    (coef_rows),
+      .trellis_level_valid   (trellis_valid),
+      .trellis_level_first   (trellis_first),
+      .trellis_level_last    (trellis_last),
+      .trellis_level_size    (trellis_size),
+      .trellis_level_rows    (trellis_rows),
+      .trellis_level_q1      (trellis_q1),
+      .trellis_level_group   (trellis_group),
       .residual_level_valid  (level_valid),
       .residual_level_first  (level_first),
       .residual_level_last   (level_last),
       .residual_level_size   (level_size),
       .residual_level_rows   (level_rows),
+      .residual_level_group  (level_group),
       .residual_inverse_valid(inverse_valid),
       .residual_inverse_last (inverse_last),
       .residual_inverse_rows (inverse_rows),
       .beats_pending         (beats_pending)
+  );
+
+  // DEPENDENT QUANTIZATION
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BEAT_INDEX_W:0] trellis_beats_written;
+  logic [TRELLIS_FEEDS-1:0][4:0] trellis_tus_started;
+  logic [TRELLIS_FEEDS-1:0][4:0] trellis_tus_done;
+  logic trellis_rates_ready;
+  logic [TRELLIS_FEEDS-1:0] trellis_start;
+  logic [TRELLIS_FEEDS-1:0] trellis_start_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bly_decide_trellis u_trellis (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rst_warn            (rst_warn),
+      .slot_count          (count),
+      .slot_active         (slot_active),
+      .dq_en               (frame_dq_en),
+      .tu_qp               (seq_decide_slot.token.qp),
+      .frame_depth         (frame_depth),
+      .ec_decide_ctx_states(ec_decide_ctx_states),
+      .coef_trellis_valid  (coef_valid),
+      .coef_trellis_rows   (coef_rows),
+      .trellis_level_valid (trellis_valid),
+      .trellis_level_first (trellis_first),
+      .trellis_level_last  (trellis_last),
+      .trellis_level_size  (trellis_size),
+      .trellis_level_rows  (trellis_rows),
+      .trellis_level_q1    (trellis_q1),
+      .trellis_level_group (trellis_group),
+      .coef_beats_written  (trellis_beats_written),
+      .feed_tus_started    (trellis_tus_started),
+      .feed_tus_done       (trellis_tus_done),
+      .rates_ready         (trellis_rates_ready),
+      .feed_start          (trellis_start),
+      .feed_start_ready    (trellis_start_ready)
   );
 
   // DISTORTION
@@ -205,7 +265,7 @@ module bly_decide_stage
   );
 
   // RATE
-  logic [LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] rho0;
+  logic [DQ_STATE_GROUPS-1:0][LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] rho0;
   logic [LUMA_CLASSES-1:0][BIN_COST_W-1:0] cost_sig0;
   logic [LUMA_CLASSES-1:0][BIN_COST_W-1:0] cost_sig1;
   logic [2:0][BIN_COST_W-1:0] cost_cbf0;
@@ -226,6 +286,7 @@ module bly_decide_stage
       .quant_rate_last (level_last),
       .quant_rate_size (level_size),
       .quant_rate_level(level_rows),
+      .quant_rate_group(level_group),
       .rate_stage_valid(tu_rate_valid),
       .rate_stage_rate (tu_rate)
   );

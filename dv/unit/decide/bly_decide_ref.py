@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Reference vectors for the search and decide unit test, written from the Encoder algorithm,
 the Decoding process and the Bitstream specification. Usage:
-    bly_decide_ref.py --seed N --out FILE [--ctus N] [--worst]
+    bly_decide_ref.py --seed N --out FILE [--ctus N] [--worst] [--dq]
 """
 
 import argparse
@@ -24,6 +24,7 @@ WORD_SPLIT16 = 474
 WORD_SPLIT8 = 475
 WORD_DISTORTION = 476
 WORD_RATE = 497
+WORD_DQ = 518
 
 NUM_CONTEXTS = 128
 CTX_SPLIT16 = 2
@@ -295,6 +296,86 @@ def dequantize(levels, size, qp, depth_bits):
              for level in row] for row in levels]
 
 
+# DEPENDENT QUANTIZATION (Decoding process, dependent dequantization; Encoder algorithm, Trellis)
+NEXT_STATE = [[0, 2], [2, 0], [1, 3], [3, 1]]
+LEVEL_MAX = 32767
+
+
+def dq_value(level, state, size, qp, depth_bits):
+    """Dequantized value of a signed level coded in a state."""
+    q = qp + 1
+    t = depth_bits + int(math.log2(size)) - 8
+    multiple = 2 * abs(level) - (1 if state >= 2 and level != 0 else 0)
+    multiple = -multiple if level < 0 else multiple
+    return clip(-32768, 32767,
+                (multiple * DEQUANT_SCALE[q % 6] * (1 << (q // 6)) + (1 << (t - 1))) >> t)
+
+
+def dequantize_dq(levels, states, size, qp, depth_bits):
+    return [[dq_value(levels[y][x], states[y][x], size, qp, depth_bits) for x in range(size)]
+            for y in range(size)]
+
+
+def coded_states(levels, size):
+    """State in which every position is coded, walking from the last scan index down."""
+    states = [[0] * size for _ in range(size)]
+    state = 0
+    for x, y in reversed(scan_order(size)):
+        states[y][x] = state
+        state = NEXT_STATE[state][abs(levels[y][x]) & 1]
+    return states
+
+
+def trellis(states_ctx, coefs, size, qp, depth_bits, lam):
+    n = int(math.log2(size))
+    q = qp + 1
+    shift_k = 2 * (depth_bits + n - 15)
+    k_plus = max(shift_k, 0)
+    k_minus = max(-shift_k, 0)
+    remainder_unit = (lam << k_minus) >> LAMBDA_FRAC
+    order = scan_order(size)
+    # per state: (cost, path of levels) with the tie rule of the Encoder algorithm
+    nodes = [(0, None, None)] + [None] * 3
+    history = []
+    for x, y in reversed(order):
+        magnitude = abs(coefs[y][x])
+        steps = (magnitude * QUANT_SCALE[q % 6]) >> (28 + q // 6 - depth_bits - n)
+        pc = position_class(x, y)
+        following = [None] * 4
+        for state in range(4):
+            if nodes[state] is None:
+                continue
+            base = steps >> 1 if state < 2 else (steps + 1) >> 1
+            seen = []
+            for candidate in (0, base, base + 1):
+                level = min(candidate, LEVEL_MAX)
+                if level in seen:
+                    continue
+                seen.append(level)
+                error = magnitude - dq_value(level, state, size, qp, depth_bits)
+                branch = (error * error) << k_plus
+                branch += ((lam * rho0_state(states_ctx, state, pc, level)) << k_minus) >> 12
+                if level >= 4:
+                    branch += remainder_bins((level - 4) >> 1) * remainder_unit
+                total = nodes[state][0] + branch
+                target = NEXT_STATE[state][level & 1]
+                held = following[target]
+                if (held is None or total < held[0] or
+                        (total == held[0] and (state < held[1] or
+                                               (state == held[1] and level < held[2])))):
+                    following[target] = (total, state, level)
+        history.append(following)
+        nodes = following
+    best = min((nodes[state][0], state) for state in range(4) if nodes[state] is not None)[1]
+    levels = [[0] * size for _ in range(size)]
+    state = best
+    for (x, y), step in zip(order, reversed(history)):
+        _, previous, level = step[state]
+        levels[y][x] = -level if coefs[y][x] < 0 else level
+        state = previous
+    return levels
+
+
 # RATE (Encoder algorithm, rate estimate and rate terms)
 def diagonal_order(side):
     order = []
@@ -335,20 +416,27 @@ def remainder_bins(value):
     return 4 + ones + 1 + k
 
 
-def rho(states, pc, level):
-    sig = CTX_SIG_LUMA + 3 * pc
+def rho0_state(states, state, pc, level):
+    d = max(0, state - 1)
+    e = state >> 1
+    sig = CTX_SIG_LUMA + 9 * d + 3 * pc
+    gt1 = CTX_GT1_LUMA + 4 * e
     if level == 0:
         return cost(states, sig, 0)
     if level == 1:
-        return cost(states, sig, 1) + cost(states, CTX_GT1_LUMA, 0) + 16
-    total = cost(states, sig, 1) + cost(states, CTX_GT1_LUMA, 1) + cost(states, CTX_PAR_LUMA, level & 1)
-    total += 16
-    if level < 4:
-        return total + cost(states, CTX_GT3_LUMA, 0)
-    return total + cost(states, CTX_GT3_LUMA, 1) + 16 * remainder_bins((level - 4) >> 1)
+        return cost(states, sig, 1) + cost(states, gt1, 0) + 16
+    total = cost(states, sig, 1) + cost(states, gt1, 1) + cost(states, CTX_PAR_LUMA, level & 1)
+    return total + 16 + cost(states, CTX_GT3_LUMA, 1 if level >= 4 else 0)
 
 
-def residual_rate(states, levels, size):
+def rho(states, pc, level, state=0):
+    total = rho0_state(states, state, pc, level)
+    if level >= 4:
+        total += 16 * remainder_bins((level - 4) >> 1)
+    return total
+
+
+def residual_rate(states, levels, size, dq=False):
     size_class = {4: 0, 8: 1, 16: 2}[size]
     cbf = CTX_CBF_LUMA + size_class
     order = scan_order(size)
@@ -361,9 +449,12 @@ def residual_rate(states, levels, size):
     total = cost(states, cbf, 1) + 32 * int(math.log2(size))
     lx, ly = order[last]
     total -= cost(states, CTX_SIG_LUMA + 3 * position_class(lx, ly), 1)
+    state = 0
     for index in range(last, -1, -1):
         x, y = order[index]
-        total += rho(states, position_class(x, y), abs(levels[y][x]))
+        level = abs(levels[y][x])
+        total += rho(states, position_class(x, y), level, state if dq else 0)
+        state = NEXT_STATE[state][level & 1]
     return total
 
 
@@ -389,16 +480,20 @@ def encode_ctu(ctu):
         original = sub_block(ctu["luma"], x0, y0, size)
         residual = [[original[y][x] - prediction[y][x] for x in range(size)] for y in range(size)]
         coefs = forward_transform(residual, size, depth_bits)
-        levels = quantize(coefs, size, qp, depth_bits)
-        recon_residual = inverse_transform(dequantize(levels, size, qp, depth_bits), size,
-                                           depth_bits)
+        if ctu["dq"]:
+            levels = trellis(states, coefs, size, qp, depth_bits, lam)
+            dequantized = dequantize_dq(levels, coded_states(levels, size), size, qp, depth_bits)
+        else:
+            levels = quantize(coefs, size, qp, depth_bits)
+            dequantized = dequantize(levels, size, qp, depth_bits)
+        recon_residual = inverse_transform(dequantized, size, depth_bits)
         top = (1 << depth_bits) - 1
         distortion = 0
         for y in range(size):
             for x in range(size):
                 recon = clip(0, top, prediction[y][x] + recon_residual[y][x])
                 distortion += (original[y][x] - recon) ** 2
-        rate = residual_rate(states, levels, size)
+        rate = residual_rate(states, levels, size, ctu["dq"])
         result["distortion"][block] = distortion
         result["rate"][block] = rate
         block_cost[block] = (distortion << (LAMBDA_FRAC + 4)) + lam * (16 * MODE_BITS_DC + rate)
@@ -419,7 +514,7 @@ def encode_ctu(ctu):
 
 
 # STIMULUS
-def make_ctu(rng, index, count, worst):
+def make_ctu(rng, index, count, worst, dq=False):
     depth_code = 2 if worst else rng.choice([0, 0, 1, 2])
     depth_bits = 8 + 2 * depth_code
     top = (1 << depth_bits) - 1
@@ -445,6 +540,7 @@ def make_ctu(rng, index, count, worst):
         "depth_code": depth_code,
         "depth_bits": depth_bits,
         "qp": 0 if worst else rng.randint(0, 51 + 6 * (depth_bits - 8)),
+        "dq": dq,
         "base_qp": rng.randint(0, 51 + 6 * (depth_bits - 8)),
         "above_available": rng.random() < 0.7,
         "left_available": index > 0 and rng.random() < 0.9,
@@ -453,6 +549,9 @@ def make_ctu(rng, index, count, worst):
         "left": [rng.randint(0, top) for _ in range(16)],
         "above": [rng.randint(0, top) for _ in range(48)],
     }
+    # With dependent quantization the first CTUs take the QP edges of their bit depth.
+    if dq and not worst and index < 4:
+        ctu["qp"] = [0, 51 + 6 * (depth_bits - 8), 1, 50 + 6 * (depth_bits - 8)][index]
     if rng.random() < 0.3:
         ctu["states"] = [64] * NUM_CONTEXTS
     else:
@@ -477,6 +576,7 @@ def record(ctu, result):
     words[WORD_SPLIT8] = result["split8"]
     words[WORD_DISTORTION:WORD_DISTORTION + 21] = [d & 0xFFFFFFFF for d in result["distortion"]]
     words[WORD_RATE:WORD_RATE + 21] = result["rate"]
+    words[WORD_DQ] = int(ctu["dq"])
     assert len(words) == RECORD_WORDS
     return words
 
@@ -487,13 +587,14 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--ctus", type=int, default=6)
     parser.add_argument("--worst", action="store_true", help="12-bit white noise at QP 0")
+    parser.add_argument("--dq", action="store_true", help="dependent quantization in every CTU")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     header = [0] * RECORD_WORDS
     header[0] = args.ctus
     lines = [f"{w:08x}" for w in header]
     for index in range(args.ctus):
-        ctu = make_ctu(rng, index, args.ctus, args.worst)
+        ctu = make_ctu(rng, index, args.ctus, args.worst, args.dq)
         lines += [f"{w:08x}" for w in record(ctu, encode_ctu(ctu))]
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")

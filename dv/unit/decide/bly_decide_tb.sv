@@ -20,6 +20,7 @@ module bly_decide_tb;
   localparam int WORD_SPLIT8 = 475;
   localparam int WORD_DISTORTION = 476;
   localparam int WORD_RATE = 497;
+  localparam int WORD_DQ = 518;
   localparam int WORD_CTUS = 0;  // word 0 of the file header record
   localparam int WATCHDOG_CYCLES = 448 * (MAX_CTUS + 4);
 
@@ -105,6 +106,7 @@ module bly_decide_tb;
     context_entry.depth = bly_depth_e'(word(ctu, WORD_DEPTH));
     context_entry.base_qp = QP_W'(word(ctu, WORD_BASE_QP));
     context_entry.chroma_420 = 1'b1;
+    context_entry.dq_en = word(ctu, WORD_DQ) != 0;
     return context_entry;
   endfunction
 
@@ -225,6 +227,20 @@ module bly_decide_tb;
       15
   };
 
+  // The latest count at which a TU is rated or measured, and the coefficient queue's fill.
+  int last_tu_count;
+  int queue_fill_max;
+
+  always @(posedge clk) begin
+    if (rst_n && decide_slot.busy && (u_decide.tu_rate_valid || u_decide.tu_distortion_valid) &&
+        int'(decide_slot.count) > last_tu_count) begin
+      last_tu_count = int'(decide_slot.count);
+    end
+    if (rst_n && int'(u_decide.u_residual.queue_fill) > queue_fill_max) begin
+      queue_fill_max = int'(u_decide.u_residual.queue_fill);
+    end
+  end
+
   always @(posedge clk) begin
     int block;
     int ctu;
@@ -278,6 +294,8 @@ module bly_decide_tb;
     end
     if (!$value$plusargs("gap=%d", gap_after)) gap_after = -1;
     errors = 0;
+    last_tu_count = 0;
+    queue_fill_max = 0;
     rates_checked = 0;
     distortions_checked = 0;
     search_slot = '0;
@@ -319,6 +337,8 @@ module bly_decide_tb;
                rates_checked, distortions_checked, ctus * NUM_BLOCKS);
       errors++;
     end
+    $display("last TU rated or measured at count %0d, coefficient queue fill up to %0d",
+             last_tu_count, queue_fill_max);
     if (errors == 0) $display("BLY_TB PASS %0d CTUs", ctus);
     else $display("BLY_TB FAIL %0d errors", errors);
     $finish;

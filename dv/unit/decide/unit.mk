@@ -1,14 +1,16 @@
-# Decide's coefficient queue on random traffic, then search and decide against the Python
-# reference, on fixed seeds.
+# Decide's coefficient queue on random traffic, its trellis against the C model's trellis, then
+# search and decide against the Python reference without and with dependent quantization, on
+# fixed seeds.
 DECIDE_UNIT_DIR   := $(BUILD)/unit/decide
 DECIDE_UNIT_SEEDS := 1 2 3 4 5
+DECIDE_DQ_SEEDS   := 11 12 13
 DECIDE_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
                      rtl/ec/bly_ec_tables_pkg.sv rtl/search/bly_search_pkg.sv \
-                     rtl/decide/bly_decide_pkg.sv \
+                     rtl/decide/bly_decide_pkg.sv rtl/quant/bly_trellis_pkg.sv \
                      $(filter-out rtl/mem/bly_mem_pkg.sv,$(wildcard rtl/mem/*.sv rtl/mem/model/*.sv)) \
                      $(wildcard rtl/pred/*.sv) \
                      $(filter-out rtl/xform/bly_xform_pkg.sv,$(wildcard rtl/xform/*.sv)) \
-                     $(wildcard rtl/quant/*.sv) \
+                     $(filter-out rtl/quant/bly_trellis_pkg.sv,$(wildcard rtl/quant/*.sv)) \
                      $(filter-out rtl/search/bly_search_pkg.sv,$(wildcard rtl/search/*.sv)) \
                      $(filter-out rtl/decide/bly_decide_pkg.sv,$(wildcard rtl/decide/*.sv))
 DECIDE_FIFO_SEEDS := 1 2 3
@@ -21,9 +23,39 @@ DECIDE_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_deci
                      -Mdir $(DECIDE_UNIT_DIR)/obj -o Vbly_decide_tb -Wno-fatal \
                      --x-assign unique --x-initial unique
 
-.PHONY: unit-decide
+DECIDE_TRELLIS_SEEDS := 1 2 3
+DECIDE_TRELLIS_C     := $(filter-out %_main.c,$(wildcard dv/model/*.c)) dv/unit/trellis/trellis_ref.c
+DECIDE_TRELLIS_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_decide_trellis_tb \
+                        -Mdir $(DECIDE_UNIT_DIR)/trellis_obj -o Vbly_decide_trellis_tb -Wno-fatal \
+                        --x-assign unique --x-initial unique -LDFLAGS -lm
+DECIDE_TRELLIS_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
+                        rtl/ec/bly_ec_tables_pkg.sv rtl/search/bly_search_pkg.sv \
+                        rtl/decide/bly_decide_pkg.sv rtl/quant/bly_trellis_pkg.sv \
+                        rtl/mem/bly_plane_ram.sv rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv \
+                        $(wildcard rtl/mem/model/*.sv) rtl/quant/bly_trellis_rates.sv \
+                        rtl/quant/bly_trellis_branch.sv rtl/quant/bly_trellis_step.sv \
+                        rtl/quant/bly_trellis_quad_step.sv rtl/quant/bly_trellis_engine.sv \
+                        rtl/quant/bly_trellis_checker.sv rtl/quant/bly_trellis_step_checker.sv \
+                        rtl/decide/bly_decide_trellis.sv rtl/decide/bly_decide_trellis_checker.sv
 
-unit-decide:
+.PHONY: unit-decide unit-decide-trellis
+
+unit-decide-trellis:
+	@mkdir -p $(DECIDE_UNIT_DIR)/c
+	@for source in $(DECIDE_TRELLIS_C); do \
+	  gcc -O2 -std=gnu11 -Wall -Idv/model -c $$source \
+	    -o $(DECIDE_UNIT_DIR)/c/$$(basename $$source .c).o || exit 1; \
+	done
+	ar rcs $(DECIDE_UNIT_DIR)/libtrellis_ref.a $(DECIDE_UNIT_DIR)/c/*.o
+	$(VERILATOR) $(DECIDE_TRELLIS_FLAGS) $(DECIDE_TRELLIS_RTL) dv/unit/decide/bly_decide_trellis_tb.sv \
+	  $(abspath $(DECIDE_UNIT_DIR)/libtrellis_ref.a)
+	@for seed in $(DECIDE_TRELLIS_SEEDS); do \
+	  $(DECIDE_UNIT_DIR)/trellis_obj/Vbly_decide_trellis_tb +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed +seed=$$seed | tee $(DECIDE_UNIT_DIR)/trellis_$$seed.log; \
+	  grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/trellis_$$seed.log || exit 1; \
+	done
+
+unit-decide: unit-decide-trellis
 	@mkdir -p $(DECIDE_UNIT_DIR)
 	$(VERILATOR) $(DECIDE_FIFO_FLAGS) $(DECIDE_FIFO_RTL) dv/unit/decide/bly_decide_fifo_tb.sv
 	@for seed in $(DECIDE_FIFO_SEEDS); do \
@@ -44,3 +76,15 @@ unit-decide:
 	$(DECIDE_UNIT_DIR)/obj/Vbly_decide_tb +verilator+rand+reset+2 +verilator+seed+100 \
 	  +vectors=$(DECIDE_UNIT_DIR)/vectors_worst.txt | tee $(DECIDE_UNIT_DIR)/run_worst.log
 	@grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/run_worst.log
+	@for seed in $(DECIDE_DQ_SEEDS); do \
+	  $(PYTHON) dv/unit/decide/bly_decide_ref.py --seed $$seed --ctus 8 --dq \
+	    --out $(DECIDE_UNIT_DIR)/vectors_dq_$$seed.txt || exit 1; \
+	  $(DECIDE_UNIT_DIR)/obj/Vbly_decide_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +gap=$$seed +vectors=$(DECIDE_UNIT_DIR)/vectors_dq_$$seed.txt | tee $(DECIDE_UNIT_DIR)/run_dq_$$seed.log; \
+	  grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/run_dq_$$seed.log || exit 1; \
+	done
+	$(PYTHON) dv/unit/decide/bly_decide_ref.py --seed 101 --ctus 4 --worst --dq \
+	  --out $(DECIDE_UNIT_DIR)/vectors_dq_worst.txt
+	$(DECIDE_UNIT_DIR)/obj/Vbly_decide_tb +verilator+rand+reset+2 +verilator+seed+101 \
+	  +vectors=$(DECIDE_UNIT_DIR)/vectors_dq_worst.txt | tee $(DECIDE_UNIT_DIR)/run_dq_worst.log
+	@grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/run_dq_worst.log
