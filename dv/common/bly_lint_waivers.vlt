@@ -18,6 +18,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bly_pkg.sv" -match "*MIP_TABLE_BYTES*"
 // until fetch drives only the stage copies.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bly_venc_top.sv" -match "*ctubuf_decide_entry*"
 
-// The trellis engine and its steps use these widths and latencies. Only the 4x4 loop of
-// reconstruct is in the design so far, and it takes the rate table and state rules alone.
+// Some widths and latencies of the trellis package serve only the two-position step, which no
+// engine of the design instances, or the unit tests.
 lint_off -rule UNUSEDPARAM -file "*rtl/quant/bly_trellis_pkg.sv"
+
+// The engine takes only the size from the TU record that its step returns.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/quant/bly_trellis_engine.sv" -match "*step_tu*"
