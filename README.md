@@ -51,9 +51,10 @@ The RTL runs end to end with the first-release tool set:
 The transforms multiply only by kernel constants at the operands' own widths, with DCT-II in
 even-odd form and one product set for DST-VII and DCT-VIII. Each of search, decide and reconstruct
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
-predictor (planar, 33 angles, MIP), the search MIP lane, the DST-VII and DCT-VIII kernels, the
-dependent dequantizer and the trellis engines are built and unit-tested, but the stages do not use
-them yet. The 4x4 loop of reconstruct has its own trellis inside its 20-cycle schedule, but frames
+predictor (planar, 33 angles, MIP), the search MIP lane and the DST-VII and DCT-VIII kernels are
+built and unit-tested, but the stages do not use them yet. With dependent quantization on, decide
+takes its levels from two trellis engines and dequantizes them by quantizer state, while the TU
+engine of reconstruct still quantizes scalar. The 4x4 loop of reconstruct has its own trellis inside its 20-cycle schedule, but frames
 with dependent quantization on do not match the model yet (see the known issues). The C encoder model and the C decoder cover the whole format, every
 tool included.
 
@@ -125,7 +126,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_ec_tu_head, on its own | 1,415 | 149 | +53 ps |
 | bly_input | 20,021 | 103,356 | +26 ps |
 | bly_search_stage | 206,862 | 27,946 | +439 ps |
-| bly_decide_stage, without transforms and predictor | 258,061 | 37,273 | -38 ps |
+| bly_decide_stage, without transforms and predictor, before its trellis engines | 258,061 | 37,273 | -38 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
 | bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
