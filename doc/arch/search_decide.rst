@@ -430,8 +430,9 @@ presents at odd counts and slot 1 at even counts.
      - 134 + 16i
      - 181 + 16i
 
-The last column adds the longest drain that ``make unit-trellis`` measures for the four-position
-step (53 cycles for a 16x16 TU, 29 for an 8x8 TU and 47 for a 4x4 TU) to the last quad. The 8x8
+The last column is the latest count in which the TU's last level group is written. It adds the
+longest drain that ``make unit-trellis`` measures for the four-position step (53 cycles for a
+16x16 TU, 29 for an 8x8 TU and 47 for a 4x4 TU) to the last quad. The 8x8
 period of 32 equals the measured back-to-back period, and the 4x4 period of 16 is above the
 measured 12. The first reads are set by the coefficients:
 
