@@ -1,5 +1,5 @@
 Control, sequencer and slot scheduler
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The control unit turns APB writes into frame contexts, starts rows, hands out tokens and sends every
 slice in its slot. It is built from seven modules:
@@ -17,7 +17,7 @@ The shared records are in ``bly_pkg``. The register map, the event numbering, th
 bank and the slot descriptors that only these modules use are in ``bly_ctrl_pkg``.
 
 Resets
-^^^^^^
+""""""
 
 ``bly_reset_sync`` samples its raw reset with two flops and delays the result by one more. None of
 the three flops has an asynchronous reset, so assertion reaches the logic on a clock edge as well
@@ -44,7 +44,7 @@ second. Release takes effect at the third edge after the raw input rises. ``rst_
 that no reset net is also read as data, which lint reports as a mixed use.
 
 Registers
-^^^^^^^^^
+"""""""""
 
 The read mux is registered in every cycle in which ``psel`` is high, so the access phase returns
 the value captured at the end of the cycle before it. ``pready`` is ``rst_gate`` of the register
@@ -86,7 +86,7 @@ the counters and ``IRQ_STATUS``. A counter write and an event of the same cycle 
 that stage. The add of each counter is the only arithmetic between that stage and the counter.
 
 Frame contexts
-^^^^^^^^^^^^^^
+""""""""""""""
 
 ``bly_frame_ctx`` answers ``input_ctrl_sof`` in the same cycle from registered state only: the
 ``used`` flags, ``ctrl_core_enable`` (``ENABLE`` and the register domain's ``rst_gate``) and the
@@ -96,7 +96,7 @@ The grant writes the entry at the edge of the start of frame, with ``time_ns`` a
 clears its ``used`` flag.
 
 Sequencer
-^^^^^^^^^
+"""""""""
 
 Ready rows enter a four-entry queue, each entry with its own wait counter. The counter covers
 ``D_READY`` less the two-cycle latency of the row-ready pulse and the cycle of the start decision,
@@ -137,7 +137,7 @@ for an open entry that is closed and has nothing outstanding, so a frame with no
 released in the cycle after its closure.
 
 Rate control
-^^^^^^^^^^^^
+""""""""""""
 
 Rate control keeps the last bit report of code, with a running sum that restarts at ``first_col``,
 the last bound of the commit with a count of fallback CTUs that also restarts at ``first_col``, and
@@ -161,7 +161,7 @@ the last complexity of search, each with the token of its stage. The fallback co
      - ``dqb(k)`` and ``QP(k)`` combinational on ``rc_seq_qp``
 
 Slot scheduler and slice buffer
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""""""""""
 
 The sequencer pushes a slot descriptor at every row start. The scheduler stamps it with a due time
 ``now + OFFSET - 2`` on a free-running 24-bit counter, which is the cycle that loads beat 0 into the
@@ -188,7 +188,7 @@ a half is written only between ``slot_end(n - 2)`` and ``slot_start(n)``, so no 
 needed.
 
 Signals of the unit
-^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""
 
 These connections are added to the unit signal table above.
 
@@ -239,7 +239,7 @@ contexts, ``row_late`` and ``frame_done`` by the sequencer, and ``slice_sent``, 
 ``slice_dropped`` and ``last_beat_stall`` by the slot scheduler.
 
 Timing that other units must meet
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""""""""""""
 
 - ``input_seq_row_ready`` is sampled at the second edge after the edge at which the completing beat
   is accepted, and ``input_seq_frame_close`` comes no earlier than the pulse of the frame's last
@@ -250,7 +250,7 @@ Timing that other units must meet
   payload length no later than ``T_FLUSH - 2`` cycles after its last slot of the row ends.
 
 Verification
-^^^^^^^^^^^^
+""""""""""""
 
 Two unit tests run under ``make test``.
 

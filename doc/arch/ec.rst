@@ -1,5 +1,5 @@
 Entropy coder
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The entropy coder is split across two slots. In the reconstruct slot the front end
 (``bly_ec_front``) binarizes CTU ``k`` as its levels arrive, forms the coder's group records,
@@ -42,7 +42,7 @@ Everything the two slots exchange is named by the CTU, so neither stage ever wai
      - carry resolution and 64-bit payload words to the slice buffer
 
 Front end in the reconstruct slot
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""""""""""""
 
 The binarizer emits, every cycle, up to eight context-coded bins followed by up to 16 bypass bins,
 in bin order. Bypass codes (QP delta, mode codes, last position suffixes, remainders, levels and
@@ -119,7 +119,7 @@ encoder model does not predict a fallback caused by time. The unit test counts e
 among those the model keeps as an error.
 
 Coefficient buffer
-^^^^^^^^^^^^^^^^^^
+""""""""""""""""""
 
 The levels of the CTU sit in a ``bly_plane_ram`` of one plane with 16-bit words, under the plane
 map of the Storage section: luma in rows 0 to 15, and chroma in rows 16 to 23 with Cb at ``x`` 0 to
@@ -167,7 +167,7 @@ They are cleared when a TU starts, so groups past the TU's last group, whose lev
 read as zero. Positions past the TU edge are masked by the group preparation.
 
 Context store
-^^^^^^^^^^^^^
+"""""""""""""
 
 The store holds three banks of 128 seven-bit states and two sets of bin counts:
 
@@ -182,7 +182,7 @@ the last CTU of a row) and the counts of the CTU just committed are frozen for t
 zero when it fell back.
 
 Code stage
-^^^^^^^^^^
+""""""""""
 
 The coder reads one record per cycle from count 1, each word in four successive cycles, and runs a
 five-stage pipeline: bin buffer read,
@@ -221,7 +221,7 @@ marked as the slice's last, and ``code_slot_done`` follows that entry.
      - last CTU of a row: termination, padding and the final words, then ``code_slot_done``
 
 Known limits
-^^^^^^^^^^^^
+""""""""""""
 
 - The front end checker asserts at count 431 that the binarizer is done, unless the CTU falls back
   whatever its remaining bins would add: its record count has already overflowed or its partial

@@ -1,5 +1,5 @@
 Search and decide with every tool
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 With every tool enabled, search evaluates up to 15 regular modes and every MIP matrix for each of
 the 21 blocks, and decide prices three candidates per block with five MTS pairs and the trellis.
@@ -15,7 +15,7 @@ QP or a candidate's mode. The Search and decide stages chapter keeps the schedul
 first-release tool set until the stages take these up.
 
 Search predictor lane
-^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""
 
 The lane holds four ``bly_pred`` instances at 16 samples per cycle (I0 to I3) without their MIP
 path, so it predicts 64 samples per cycle at every block size. How the four instances share the
@@ -57,7 +57,7 @@ in the list by 218. A gather is always taken before its instance writes it again
 checker asserts.
 
 Originals and references
-""""""""""""""""""""""""
+''''''''''''''''''''''''
 
 At counts 0 to 5 search reads the four luma quadrants and the Cb and Cr blocks from its copy in the
 ``PLANE_BEAT8`` shape into an original store (one ``bly_sram_1r1w`` of 4 words of 768 bits for
@@ -72,7 +72,7 @@ reference of every request is selected from these registers by a constant map, s
 no read after count 11.
 
 Schedule
-""""""""
+''''''''
 
 Step 2 of a block needs ``a1`` and step 3 needs ``a2``. A result is known about 16 cycles after
 its request at 4x4 and 8x8, and 32 cycles after its request at 16x16 (16 rows, the second
@@ -129,7 +129,7 @@ unit (``make run-synth-bly_search_stage``), but ``bly_pred`` alone has not been 
 the cost of the lane is not yet known.
 
 Search MIP lane
-^^^^^^^^^^^^^^^
+"""""""""""""""
 
 ``bly_search_mip`` reads the byte-order table copy as before (80 reads, 368 cycles), but the pass
 starts at count 28 instead of 24. The boundary of block 20 needs the row above, which the line
@@ -169,7 +169,7 @@ jobs apart. Block 0 is final in the MIP list at 415 and block 15 at 418, so the 
 six cycles to spare.
 
 Search lists
-^^^^^^^^^^^^
+""""""""""""
 
 Each lane keeps its own list of three per block, because both write in the same cycles. A list
 entry holds the three best modes and costs, plus ``a1`` and ``a2`` in the regular list. Blocks
@@ -189,7 +189,7 @@ merged into the three best of six, so the list leaves at ``424 + b`` as today. T
 costs are kept in registers and sorted at count 240.
 
 Decide lanes
-^^^^^^^^^^^^
+""""""""""""
 
 Decide's work in the worst case is 168 beats of 16 samples (144 luma, 24 chroma), each
 transformed with five pairs in the luma case, then quantized, dequantized and inverse transformed
@@ -228,7 +228,7 @@ width, so wider lanes buy little. The 4x4 lane needs no column accumulation, bec
 holds a whole 4x4 TU, and both its passes are constant-multiplier networks.
 
 MTS pairs
-"""""""""
+'''''''''
 
 The forward transform runs rows first, so the row pass needs only the three horizontal kernels and
 the column pass forms the five pairs from them:
@@ -287,7 +287,7 @@ ties to the lower pair, six cycles after the last group. With ``mts_en`` clear o
 it returns pair 0. Decide has one selector per lane.
 
 Predictors and MIP table reads
-""""""""""""""""""""""""""""""
+''''''''''''''''''''''''''''''
 
 ``bly_pred`` holds the request after a MIP block one cycle per table row plus one, and cannot wait
 for the table. Decide therefore has two predictors, each with its own part of the table:
@@ -322,7 +322,7 @@ constant count. Both copies take every APB table write and keep the rows in thei
 replaces the single 80-row copy of decide and gives each predictor a port of its own.
 
 Coefficient feed and engines
-""""""""""""""""""""""""""""
+''''''''''''''''''''''''''''
 
 Until its pair is chosen a TU exists in five versions, and only the chosen one reaches an engine.
 
@@ -385,7 +385,7 @@ and every first quad below is rounded up to the turn of its slot.
      - 1,344 of 7,168 (19%)
 
 Level paths
-"""""""""""
+'''''''''''
 
 An engine returns at most one group per cycle, and a slot returns one every second cycle at counts
 of its own parity. Decide has three level paths, each taking at most one group per cycle:
@@ -405,7 +405,7 @@ transform reads one row or one 8x8 beat per cycle. The 4x4 path passes its group
 ``bly_inv_xform4``, because the group is the whole TU.
 
 Decide schedule
-^^^^^^^^^^^^^^^
+"""""""""""""""
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
 forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
@@ -413,7 +413,7 @@ from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_
 ``bly_inv_xform4`` 6. Engine drains are the measured maxima (53, 29 and 47 cycles).
 
 Large lane
-""""""""""
+''''''''''
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +467,7 @@ transform takes the 8x8 TUs before the 16x16 ones, so it only steps up in size a
 and never waits on its ready rule.
 
 The 16x16 chain
-"""""""""""""""
+'''''''''''''''
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +518,7 @@ The 16x16 chain
 The decision buffer loads at 447, which leaves 47 cycles.
 
 4x4 lane
-""""""""
+''''''''
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +543,7 @@ The decision buffer loads at 447, which leaves 47 cycles.
      - ``146 + 3i`` (287 for the last)
 
 Modes other than the worst case
-"""""""""""""""""""""""""""""""
+'''''''''''''''''''''''''''''''
 
 Every mode runs these counts. An empty candidate keeps its slot idle and gets a cost of all ones.
 In 4:0:0 the chroma TUs are not requested. With MTS off both selectors return pair 0, with MIP off
@@ -552,7 +552,7 @@ level RAMs. A frame whose tool switches change at a start of frame changes nothi
 choices, because each stage reads the switches from the frame context of its token.
 
 Storage
-^^^^^^^
+"""""""
 
 Every array read by index sits behind ``bly_sram_1r1w``. The macro counts follow the wrapper's
 choice of the fewest register-file macros.
@@ -627,7 +627,7 @@ replaced by the arrays above. Decide's new arrays hold 47 register-file macros a
 flops.
 
 New units
-^^^^^^^^^
+"""""""""
 
 Shared records go into a new package ``bly_tools_pkg``:
 
@@ -700,7 +700,7 @@ read per cycle on the pair store and one group per cycle on each level path.
 ``bly_mip_table`` gets the parameters ``ROW_FIRST`` and ``ROWS`` for the two decide copies.
 
 Checkers
-^^^^^^^^
+""""""""
 
 The stage checkers assert the counts of the tables above:
 
@@ -716,7 +716,7 @@ The stage checkers assert the counts of the tables above:
 - the MIP list of block 0 is final by count 421, and the decision record by 447.
 
 Verification plan
-^^^^^^^^^^^^^^^^^
+"""""""""""""""""
 
 .. list-table::
    :header-rows: 1

@@ -1,5 +1,5 @@
 Input, fetch and line store
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The input unit (``bly_input``) takes the two pixel streams, checks every line and frame against the
 frame context, and writes complete CTU rows into a ping-pong row buffer. Fetch reads one CTU per
@@ -9,7 +9,7 @@ reconstruct, and the line store keeps the reconstructed row above for those thre
 the reset is released, and stay high from then on.
 
 Streams and line checks
-^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""
 
 A luma beat carries two samples and a chroma beat one Cb/Cr pair, so a line of width ``w`` needs
 ``ceil(w / 2)`` beats on either stream. Samples are taken from bits 11:0 of each lane and clipped to
@@ -33,7 +33,7 @@ follows in a later cycle, so the counters see every event. Up to three events of
 wait, which only lines of one or two beats on both streams can exceed.
 
 Frames and pairing
-^^^^^^^^^^^^^^^^^^
+""""""""""""""""""
 
 A luma beat with ``tuser[0]`` while ``ctrl_core_enable`` is high raises ``input_ctrl_sof`` in the
 cycle it is accepted, so the frame contexts sample ``time_ns`` with the beat itself. They answer in
@@ -84,7 +84,7 @@ number of rows that were made ready.
      - its unready rows are dropped with the luma frame
 
 Row buffer
-^^^^^^^^^^
+""""""""""
 
 The row buffer has two halves, each holding 16 luma lines and 8 chroma lines. Rows alternate
 between the halves and continue alternating across frames, so a frame's first row goes into the
@@ -113,7 +113,7 @@ one word per line and half (``bly_sram_1r1w``, flops). A record is written only 
 filled and read only from a ready half, so the two ports never meet on a word.
 
 Fetch
-^^^^^
+"""""
 
 Fetch (``bly_fetch``) reads the half named by the token's frame context and row parity. Rows past
 the picture's last line read that line again, and columns at or beyond a line's stored length take
@@ -147,7 +147,7 @@ Every slot sends its rows in order, so the sample leaving a register always belo
 being sent. They are pipeline registers of one slot's delay and are never read by index.
 
 Row stream and stage copies
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""""""
 
 Fetch sends one row per cycle on ``fetch_stage_row_valid`` and ``fetch_stage_row``
 (``bly_ctu_row_t``), which ``bly_input`` passes out to the three stages. Each stage writes the
@@ -180,7 +180,7 @@ search, decide or reconstruct was therefore loaded one, two or three loads befor
 and its entry is never the one fetch writes. The checker asserts this for every stage.
 
 Line store
-^^^^^^^^^^
+""""""""""
 
 The line store (``bly_line_store``) holds one reconstructed line of each component in one
 single-port array of 384-bit words. Word ``c`` contains the 16 luma, 8 Cb and 8 Cr samples of CTU
@@ -218,7 +218,7 @@ wrote each word and asserts that a stage with ``above_available`` reads only wor
 row above its own.
 
 Memories
-^^^^^^^^
+""""""""
 
 Every RAM sits behind ``bly_sram_sp`` (single port) or ``bly_sram_1r1w``. An array of at most 4,096
 bits is built from flops. A larger one is tiled from the ASAP7 macro shape that needs the fewest
@@ -265,7 +265,7 @@ frame wider than ``MAX_WIDTH`` would overwrite other lines. The configuration ch
 such a width at start of frame.
 
 Unit tests
-^^^^^^^^^^
+""""""""""
 
 The tests are self-checking Verilator testbenches with the bound checkers enabled, started from
 random initial state. The input and line store tests run at ``MAX_WIDTH`` 3840 and again at 1280

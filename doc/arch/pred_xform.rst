@@ -1,5 +1,5 @@
 Predictor, transforms and quantizer
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 These units have no slot of their own. Search, decide and reconstruct instance them and feed them
 at the counts of their own schedules, so we describe them by throughput and latency. All of them
@@ -71,7 +71,7 @@ The package ``bly_xform_pkg`` holds the shared records (``bly_pred_req_t``, ``bl
 ``bly_ref_avail_t``, ``bly_xform_tu_t``, ``bly_quant_tu_t``), the kernel table and the QP tables.
 
 Predictor
-^^^^^^^^^
+"""""""""
 
 A request carries the block size, the component class, the mode, the bit depth, the raw reference
 samples and one availability flag per run of four samples. The caller fills ``bly_ref_t`` from its
@@ -139,7 +139,7 @@ two-entry queue covers.
 
 
 MIP table copies
-^^^^^^^^^^^^^^^^
+""""""""""""""""
 
 Search, decide and reconstruct each hold their own copy of the 5,120-byte table, a ``bly_mip_table``
 of 80 rows of 64 bytes in one ``bly_sram_sp`` (two fakeram7_256x256 macros). Row ``r`` holds table
@@ -175,7 +175,7 @@ Chroma never reads the table, because the Bitstream specification resolves DM of
 regular mode.
 
 Search MIP lane
-"""""""""""""""
+'''''''''''''''
 
 ``bly_search_mip`` computes the reduced block of every matrix in both transposes for all 21 blocks
 of a CTU with 128 multipliers, grouped in 16 units of eight (two halves of four at 4x4). Search
@@ -216,7 +216,7 @@ samples a cycle for the lane's Hadamard unit. The pipeline has five register sta
 last reduced sample of a pass leaves 373 cycles after the start.
 
 Table writes
-""""""""""""
+''''''''''''
 
 The macros have no write mask, so a copy merges an APB word into its row by a read and a write.
 The registers give every MIP table write one wait state and drive the copies from flops:
@@ -250,7 +250,7 @@ stage reads a copy in those cycles. Each copy's checker asserts that a stage rea
 prepare or a write and that every write follows a prepare of the same word.
 
 Transforms
-^^^^^^^^^^
+""""""""""
 
 Both transforms are built from a row pass, ``bly_xform_rows``, which transforms along the lanes of
 each beat, and a column pass, ``bly_xform_cols``, which transforms across the beats of a TU. The
@@ -260,7 +260,7 @@ sample, a coefficient or a butterfly sum at its natural width, and no general mu
 than 16 x 8 bits.
 
 Row pass
-""""""""
+''''''''
 
 The row pass takes one beat per cycle, which is one 16-point row, two 8-point rows or four 4-point
 rows, in eight stages.
@@ -335,7 +335,7 @@ is inverted after the tree, which yields the rounding offset minus the sum witho
 The same signs carry the alternating input signs of the inverse DCT-VIII.
 
 Column pass
-"""""""""""
+'''''''''''
 
 For every beat, 256 multipliers each take a 16-bit coefficient and an 8-bit kernel entry that kernel,
 size, beat and position select. Multiplier ``(s, l)`` serves output row ``s`` of column ``l`` at
@@ -386,7 +386,7 @@ The inverse output is saturated to ``-4096 .. 4095``. Reconstruction clips ``pre
 sample range afterwards, so the narrowing never changes a reconstructed sample.
 
 Multipliers
-"""""""""""
+'''''''''''
 
 Constant multipliers are shift-add networks that synthesis builds from a fixed operand. The column
 pass multipliers take their kernel entry from a small table, so they are general 16 x 8 bit
@@ -412,7 +412,7 @@ multipliers.
      - none
 
 Synthesis
-"""""""""
+'''''''''
 
 ``make synth`` synthesizes ``bly_xform_tree`` and ``bly_xform_column`` once each and reads their
 netlists as black boxes in both transforms, and the transform netlists are black boxes in the
@@ -467,7 +467,7 @@ are 8,370 cells and -1.11 ns for ``bly_recon_fdct4`` and 9,233 cells and -0.78 n
 ``bly_recon_idct4``.
 
 Quantizer and dequantizer
-^^^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""""
 
 Both work lane by lane in four stages: the QP split and the operands, the multiply by the scale,
 the rounding add, then shift, clip and sign. QP is split into ``QP div 6`` and ``QP mod 6`` by
@@ -478,7 +478,7 @@ works on ``QP + 1`` with one more bit of shift. A net left shift skips the round
 the result is exact.
 
 Trellis
-^^^^^^^
+"""""""
 
 The dependent quantizer's trellis of the Encoder algorithm is built from the package
 ``bly_trellis_pkg`` and these modules:
@@ -514,7 +514,7 @@ prices those from the levels, as it does for the scalar quantizer, and an all-ze
 ordinary path through state 0.
 
 Step pipeline
-"""""""""""""
+'''''''''''''
 
 The metric loop has an add stage and a select stage, so the step keeps the metrics of two slots
 and interleaves two TUs. A pair of a slot may enter two cycles after the previous pair of the same
@@ -593,7 +593,7 @@ The bounds hold for the QP range of the Decoding process at each bit depth, beca
 K-`` stays below 2^31 there.
 
 Four-position step
-""""""""""""""""""
+''''''''''''''''''
 
 ``bly_trellis_quad_step`` advances a TU by four positions per turn, so a slot covers a 16x16 TU in
 128 cycles. The branch costs of the four positions come from ``bly_trellis_branch`` as in the
@@ -627,7 +627,7 @@ positions and, for every end state, ``s``, ``m`` and four candidate indices (116
 quads fill the same 464-bit group word as eight pairs.
 
 Rate tables
-"""""""""""
+'''''''''''
 
 The record ``bly_trellis_rates_t`` holds, for one component at one TU size, the term
 ``((lambda x rho0) << K-) >> 12`` for every position class, state group and level kind (0, 1, 2, 3,
@@ -646,7 +646,7 @@ level kind, 18 times per cycle. It changes only at the start pulse, so every rea
 stable flops, and the read has a stage of its own (stage 8).
 
 Engine
-""""""
+''''''
 
 The engine keeps the decisions in one ``bly_sram_1r1w`` of 96 words of 464 bits (a macro). A word
 holds the eight pairs of one coefficient group of 16 positions, and every pair holds the whole
@@ -704,7 +704,7 @@ A slot that follows a 16x16 TU with three short TUs waits for the 16x16 bank, so
 starts about 50 cycles after the third.
 
 Synthesis
-"""""""""
+'''''''''
 
 We synthesized ``bly_trellis_engine`` alone with two positions per step through ``syn/synth.tcl``
 and timed it with ``syn/sta.tcl`` at the slow corner.
@@ -728,7 +728,7 @@ remainder unit is now selected one stage ahead of the multiply, and this change 
 synthesized again. The four-position engine has not been synthesized.
 
 Ports
-"""""
+'''''
 
 ``bly_trellis_step``:
 
@@ -865,7 +865,7 @@ inputs carry ``STEP_POSITIONS`` positions:
 The signs stay with the caller, which applies each coefficient's sign to its nonzero level.
 
 Verification
-^^^^^^^^^^^^
+""""""""""""
 
 Each unit has a self-checking Verilator testbench. The expected values come from a Python
 reference written from the Decoding process (``dv/unit/xform/xform_model.py`` and

@@ -1,5 +1,5 @@
 Reconstruct stage
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 Reconstruct (``bly_recon_stage``) is the only stage in the CTU-to-CTU dependency loop. It repeats
 the decisions of decide on reconstructed references: it predicts each TU from the samples already
@@ -18,7 +18,7 @@ becomes the left column of the next CTU, and its bottom row goes to the line sto
 no array of the reconstructed CTU, so nothing else of it remains.
 
 Inputs at slot start
-^^^^^^^^^^^^^^^^^^^^
+""""""""""""""""""""
 
 Everything the stage needs is stable from count 0 except the row above:
 
@@ -34,7 +34,7 @@ no prediction starts before count 24. The fallback lane reads the 24 rows of the
 to 23 and sums its six 8x8 blocks from them.
 
 Storage
-^^^^^^^
+"""""""
 
 The stage instances its own copy of the CTU buffer (``bly_ctu_copy``, four entries in the plane
 map). Fetch writes it one row per cycle on ``fetch_recon_row``, and it wrote the entry named by the
@@ -116,7 +116,7 @@ and the chroma TU engine in 4 beats (``bly_sram_1r1w``, 192 bits a word, built a
 4x4 loop in one block register.
 
 Snapshot and rate tables
-^^^^^^^^^^^^^^^^^^^^^^^^
+""""""""""""""""""""""""
 
 Decide prices CTU ``k`` with the context states ``S(k - 1)`` that it takes from the context store at
 count 0 of its slot (``ec_decide_ctx_states``, which gives the initial states when the token has
@@ -150,7 +150,7 @@ TU for all 16 positions of a group. The builder also runs with ``dq_en`` clear, 
 it then.
 
 Schedule
-^^^^^^^^
+""""""""
 
 Every TU is issued at a fixed count that depends only on the partition. A TU must have its levels
 and its reconstruction written by the end of its window, which the checker asserts. The counts hold
@@ -218,7 +218,7 @@ planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues
      - left column kept, bottom row to the line store
 
 Luma lane
-^^^^^^^^^
+"""""""""
 
 The luma lane owns a 320-cycle window from count 24 to 344, cut into four quadrant windows of 80
 cycles in z-order. The decision fixes how each window is used:
@@ -257,7 +257,7 @@ waits in the engine's park and is read back beat by beat as the inverse transfor
 residual. Each rebuilt beat updates the boundary registers.
 
 4x4 loop
-^^^^^^^^
+""""""""
 
 The loop takes one 4x4 block from its issue to its rebuilt samples in exactly 20 cycles, the whole
 window, so only one block is ever in flight. All 16 samples move together, and every 1-D pass of
@@ -381,7 +381,7 @@ therefore exercised today by the unit test's reference check only, and by predic
 angular modes reach the lanes.
 
 Trellis of the 4x4 loop
-^^^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""""
 
 A trellis that steps two positions per cycle needs 8 cycles for the 16 positions of a 4x4 TU, and
 its branch costs need at least 4 cycles more, which leaves no room in the 20-cycle window. In the
@@ -488,7 +488,7 @@ add of two such costs and a four-way minimum, with the tie key appended below th
 subtraction decides each compare.
 
 Trellis in the TU engine
-^^^^^^^^^^^^^^^^^^^^^^^^
+""""""""""""""""""""""""
 
 With ``dq_en`` set the TU engine quantizes its 8x8 and 16x16 TUs with a trellis of its own
 (``bly_recon_trellis_tu``) in place of ``bly_quant``, and ``bly_dequant`` runs with
@@ -664,7 +664,7 @@ of 431. This is an estimate and has not been run. The front end checker's assert
 decides it in the top-level run with dependent quantization on.
 
 Chroma lane
-^^^^^^^^^^^
+"""""""""""
 
 In 4:2:0 each component has one 8x8 TU with DCT-II. The Cb TU is issued at count 24 and the Cr TU
 at 84. With ``dq_en`` clear each must be final 60 cycles after its issue. With ``dq_en`` set the Cb
@@ -680,7 +680,7 @@ specification defines it.
 In 4:0:0 the chroma lane issues nothing and announces no TU.
 
 Levels and TU notices
-^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""
 
 Levels go to the coefficient buffer one TU row per cycle on ``recon_ec_level_row``, with lane ``u``
 holding column ``x0 + u``. Each lane has a small queue that splits its level beats into rows. Luma
@@ -693,7 +693,7 @@ before the Cr notice waits in an eight-entry queue. In the worst case six 4x4 TU
 count 144, so the queue never fills.
 
 Fallback lane
-^^^^^^^^^^^^^
+"""""""""""""
 
 The fallback coding replaces the whole CTU by DC prediction of each component and one quantized DC
 offset per 8x8 block. The lane computes, for each of the four luma 8x8 blocks and the two chroma
@@ -733,7 +733,7 @@ clipped to the bit depth. It needs no buffer of its own. Only the six sample val
 the commit reads them in place of the normal reconstruction.
 
 Commit
-^^^^^^
+""""""
 
 At count ``COMMIT_COUNT`` (432) the entropy front end reports ``ec_recon_commit``. Its ``fallback``
 bit selects the reconstruction for the rest of the pipeline:
@@ -749,7 +749,7 @@ row still has to read the old above-left sample under it. The stage itself keeps
 count 433 except the left column, so a slot without a token leaves the state unchanged.
 
 Testbench observation
-^^^^^^^^^^^^^^^^^^^^^
+"""""""""""""""""""""
 
 The stage has no observation port. The testbench monitor ``bly_tb_recon_monitor`` follows the
 rebuilt beats of both lanes, the six flat values and the commit decision through hierarchical
@@ -759,7 +759,7 @@ any other, and the scoreboard compares only those inside the picture. Chroma is 
 only.
 
 Ports
-^^^^^
+"""""
 
 .. list-table::
    :header-rows: 1
@@ -830,7 +830,7 @@ Ports
      - committed bottom row at count 433
 
 Checker
-^^^^^^^
+"""""""
 
 ``bly_recon_checker`` is bound to ``bly_recon_stage`` and asserts:
 
@@ -854,7 +854,7 @@ Checker
 - every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
 
 First release
-^^^^^^^^^^^^^
+"""""""""""""
 
 The first release predicts DC only and uses DCT-II. The TU engine quantizes with the scalar
 quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled, on the rate
@@ -895,7 +895,7 @@ the park.
      - 20
 
 Edges and availability
-^^^^^^^^^^^^^^^^^^^^^^
+""""""""""""""""""""""
 
 Each lane hands the predictor the raw references of a TU with one availability flag per four
 samples. Substitution and smoothing are done by the predictor, which search and decide share, so
@@ -915,7 +915,7 @@ substitution of the Decoding process to its two DC sums directly: a missing side
 sample of the other side, and with neither side the DC is half the sample range.
 
 Unit test
-^^^^^^^^^
+"""""""""
 
 ``make unit-recon`` runs ``bly_recon_stage`` with its checker bound, against a Python reference
 written from the Decoding process and the Bitstream specification (``dv/unit/recon``). The reference

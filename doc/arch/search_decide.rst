@@ -1,5 +1,5 @@
 Search and decide stages
-~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^
 
 Search (``bly_search_stage``) and decide (``bly_decide_stage``) take the encoder's decisions from
 original samples and the reconstructed row above, as the Encoder algorithm defines them. Neither
@@ -11,7 +11,7 @@ frame context. A result that is not ready at its scheduled count is a design err
 stage checkers (``bly_search_checker``, ``bly_decide_checker``) report.
 
 Ports
-^^^^^
+"""""
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +70,7 @@ Ports
      - decision of the CTU in reconstruct, stable through its slot
 
 Candidate and decision buffers
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+""""""""""""""""""""""""""""""
 
 The candidate buffer (``bly_cand_buffer``) sits in decide and holds the lists of two CTUs in two
 halves. Each half is its own ``bly_sram_1r1w`` of 21 words of 120 bits (2,520 bits, a flop
@@ -91,7 +91,7 @@ decide count 447 and holds it through reconstruct's slot of the same CTU. Neithe
 slot without a token, so a gap in the token stream leaves the last record in place.
 
 Search schedule
-^^^^^^^^^^^^^^^
+"""""""""""""""
 
 The search has two lanes that share only the candidate lists. The predictor lane runs planar, DC
 and the angles through the predictor and the Hadamard unit at 64 samples per cycle, which is four
@@ -152,7 +152,7 @@ the order 4x4, 8x8, 16x16 within each step, every result that a step needs is at
 when it is issued, more than the lane's pipeline depth.
 
 Decide schedule
-^^^^^^^^^^^^^^^
+"""""""""""""""
 
 The worst case of decide is a 4:2:0 CTU with MIP, MTS and dependent quantization enabled and full
 candidate lists: three luma candidates for each of the 21 blocks and three chroma candidates. Every
@@ -196,7 +196,7 @@ coefficient per cycle across two interleaved TUs, which gives a 16x16 TU 512 cyc
 a slot, so the engine departs from that figure.
 
 The 16x16 chain
-"""""""""""""""
+'''''''''''''''
 
 A 16x16 candidate holds one engine slot for its whole forward pass, and its levels leave the
 engine about 50 cycles after its last step. The chain of the third 16x16 candidate is therefore the
@@ -270,7 +270,7 @@ none of it into the RTL. It stays the target for the full tool set and is not cl
 current RTL. Dependent quantization at the DC subset has a schedule of its own, given below.
 
 What the worst case needs besides the engines
-"""""""""""""""""""""""""""""""""""""""""""""
+'''''''''''''''''''''''''''''''''''''''''''''
 
 - A 64-lane forward and inverse transform with their ready rules across size changes, and a
   64-lane dequantizer.
@@ -370,7 +370,7 @@ at 16, which is enough for DC alone.
      - decision to the decision buffer
 
 Dependent quantization at the DC subset
-"""""""""""""""""""""""""""""""""""""""
+'''''''''''''''''''''''''''''''''''''''
 
 With ``dq_en`` set in the frame context, the levels of decide's 21 luma TUs come from the trellis
 of the Encoder algorithm instead of the scalar quantizer. The subset has one candidate per block
@@ -460,7 +460,7 @@ beats leave the forward transform at fixed counts because the predictor, the res
 the transform depend on nothing but the block sizes.
 
 Stores
-""""""
+''''''
 
 The trellis needs the whole TU before its first quad, because coding starts at the last position,
 and it reads the TU by coefficient groups while the transform writes it by beats. The coefficient
@@ -479,7 +479,7 @@ Every bank of the four stores holds at most 48 words, so the wrappers build them
 bits of coefficients, 768 of signs and 13,056 of levels and states).
 
 Levels to the dequantizer
-"""""""""""""""""""""""""
+'''''''''''''''''''''''''
 
 A level reader reads beat ``j`` of the work order from the level store and the sign store at count
 ``LEVEL_READ_COUNT + j`` (263 + ``j``) and presents it three counts later to the dequantizer, with
@@ -529,7 +529,7 @@ every run with ``dq_en`` set, and 154 and 1 without it. The checker asserts ever
 ``COST_COUNT``.
 
 Costs and the end of the slot
-"""""""""""""""""""""""""""""
+'''''''''''''''''''''''''''''
 
 ``COST_COUNT`` moves from 300 to 370 for every frame, with or without dependent quantization,
 so the block costs, the partition choice and the decision record keep one set of counts. That
@@ -538,7 +538,7 @@ handoff stays at count 447 with 42 counts of margin. With ``dq_en`` clear the sc
 not written and the feeds and the reader stay idle.
 
 Rate tables
-"""""""""""
+'''''''''''
 
 ``bly_trellis_rates`` is started at count 0 with the snapshot ``ec_decide_ctx_states``, the
 lambda of the token's QP and the bit depth, so the set is valid from count 20 and stays valid
@@ -546,7 +546,7 @@ until the next count 0. The first quad of the CTU is at 83, and the last TU leav
 by 293, so every quad and every traceback of a CTU uses the tables of its own snapshot.
 
 Relation to the worst case
-""""""""""""""""""""""""""
+''''''''''''''''''''''''''
 
 This schedule is not the worst-case schedule above and does not replace it. The worst case
 transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane datapath and
@@ -558,7 +558,7 @@ four-position step. Adding MIP, MTS or more candidates requires the worst-case s
 extension of this one.
 
 Checks
-""""""
+''''''
 
 ``bly_decide_trellis_checker`` is bound to ``bly_decide_trellis`` and asserts:
 
@@ -578,7 +578,7 @@ reports the count at which the last TU is rated and measured and the largest fil
 coefficient queue.
 
 Decide dataflow
-^^^^^^^^^^^^^^^
+"""""""""""""""
 
 Decide keeps no CTU-sized array in flops. Its own CTU copy (``bly_ctu_copy``, four entries) is
 written by fetch and read one beat, row or column per cycle with a latency of two, the entry being
@@ -655,7 +655,7 @@ skips the queue's RAM when nothing older is in it, and the queue's fill is asser
 count 370.
 
 Search storage
-^^^^^^^^^^^^^^
+""""""""""""""
 
 Search keeps its own copy of the CTU buffer (``bly_search_copy``) and no CTU-sized array outside the
 RAM wrappers. The copy has two entries, selected by bit 0 of the token's entry, so fetch writes the
@@ -719,7 +719,7 @@ with slots without a token and without a fetch, and compares every list and the 
 C model. It also checks every read and write shape of ``bly_wide_plane_ram`` against a plain array.
 
 Checkers
-^^^^^^^^
+""""""""
 
 The checkers are bound to the stages and assert:
 
