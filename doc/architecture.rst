@@ -102,10 +102,18 @@ can read any row, any column or any block of a beat in a single cycle. Sample ``
 - rows ``y`` and ``y + 1`` of eight samples for even ``y`` and ``x`` a multiple of 8 (one beat of an
   8x8 block).
 
-A read presents one word address per bank and returns the 16 banks one cycle later. A lane
-rotation by ``g`` and the beat's fixed permutation put the samples in beat order in the next cycle,
-so a read has a latency of two cycles. The module ``bly_plane_ram`` holds the banks, the address
-generation and the rotation, with the word width and the number of planes as parameters.
+A read forms one word address per bank, and these addresses are registered in the cycle of the
+request. The banks are read in the next cycle, and a lane rotation by ``g`` and the beat's fixed
+permutation follow the bank outputs, so a read has a latency of two cycles. The requester's address
+logic and the bank select therefore sit in different cycles. The module ``bly_plane_ram`` holds
+the banks, the address generation and the rotation, with the word width and the number of planes
+as parameters.
+
+Because the banks are read one cycle after the request, two rules follow:
+
+- a read sees a write made in the cycle of its request, as well as every earlier write,
+- the reset warning blocks the bank read of a request made in the cycle before it. That read's data
+  would arrive in the first cycle of reset, when no consumer takes it.
 
 Buffers
 ^^^^^^^
