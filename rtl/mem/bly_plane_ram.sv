@@ -72,20 +72,24 @@ module bly_plane_ram
 
   // BANKS
   // Every legal shape puts its lanes in distinct banks, so each bank takes the one lane aimed at it.
+  // The bank words of a read are registered in the cycle of the request and the banks read in the
+  // next, so the address logic of the requester never meets the bank select in one cycle. A read
+  // therefore also sees a write made in the cycle of its request.
   logic  [PLANE_LANES-1:0][WIDTH-1:0] bank_read_data;
-  logic  [PLANE_LANES-1:0][BANK_W-1:0] read_lane_bank_q;
+  word_t [PLANE_LANES-1:0]            bank_read_word;
+  word_t [PLANE_LANES-1:0]            bank_read_word_q;
+  logic                               read_enable_q;
 
   for (genvar bank = 0; bank < PLANE_LANES; bank++) begin : g_bank
     logic             bank_write;
     word_t            bank_write_word;
     logic [WIDTH-1:0] bank_write_data;
-    word_t            bank_read_word;
 
     always_comb begin
-      bank_write      = 1'b0;
-      bank_write_word = '0;
-      bank_write_data = '0;
-      bank_read_word  = '0;
+      bank_write           = 1'b0;
+      bank_write_word      = '0;
+      bank_write_data      = '0;
+      bank_read_word[bank] = '0;
       for (int lane = 0; lane < PLANE_LANES; lane++) begin
         if (write_lane_bank[lane] == BANK_W'(bank)) begin
           bank_write      = bank_write | write_mask[lane];
@@ -93,7 +97,7 @@ module bly_plane_ram
           bank_write_data = bank_write_data | write_data[lane];
         end
         if (read_lane_bank[lane] == BANK_W'(bank)) begin
-          bank_read_word = bank_read_word | read_lane_word[lane];
+          bank_read_word[bank] = bank_read_word[bank] | read_lane_word[lane];
         end
       end
     end
@@ -104,8 +108,8 @@ module bly_plane_ram
     ) u_bank (
         .clk          (clk),
         .rst_warn     (rst_warn),
-        .read_enable  (read_enable),
-        .read_address (bank_read_word),
+        .read_enable  (read_enable_q),
+        .read_address (bank_read_word_q[bank]),
         .read_data    (bank_read_data[bank]),
         .write_enable (write_enable && bank_write),
         .write_address(bank_write_word),
@@ -113,19 +117,23 @@ module bly_plane_ram
     );
   end
 
-  // LANE ORDER
-  logic read_enable_q;
+  // READ PIPELINE
+  logic [PLANE_LANES-1:0][BANK_W-1:0] read_lane_bank_q1;
+  logic [PLANE_LANES-1:0][BANK_W-1:0] read_lane_bank_q2;
 
   always_ff @(posedge clk) begin
     read_enable_q <= read_enable;
-    if (read_enable) read_lane_bank_q <= read_lane_bank;
+    if (read_enable) begin
+      bank_read_word_q  <= bank_read_word;
+      read_lane_bank_q1 <= read_lane_bank;
+    end
+    if (read_enable_q) read_lane_bank_q2 <= read_lane_bank_q1;
   end
 
-  always_ff @(posedge clk) begin
-    if (read_enable_q) begin
-      for (int lane = 0; lane < PLANE_LANES; lane++) begin
-        read_data[lane] <= bank_read_data[read_lane_bank_q[lane]];
-      end
+  // LANE ORDER
+  always_comb begin
+    for (int lane = 0; lane < PLANE_LANES; lane++) begin
+      read_data[lane] = bank_read_data[read_lane_bank_q2[lane]];
     end
   end
 

@@ -96,6 +96,7 @@ module bly_plane_tb;
   int            reads_checked = 0;
   int            shapes_checked = 0;
   int            writes_blocked = 0;
+  int            reads_dropped = 0;
 
   function automatic void lane_position(input bly_plane_addr_t addr, input int lane, output int x,
                                         output int y);
@@ -178,6 +179,15 @@ module bly_plane_tb;
     reads_checked++;
   endfunction
 
+  // The banks are read in the cycle after the request, so the warning also drops the read of the
+  // cycle before it, whose data would arrive in reset.
+  task automatic drop_read_before_warning(ref pending_t pending[$]);
+    if (pending.size() != 0 && pending[$].due == cycle + 1) begin
+      void'(pending.pop_back());
+      reads_dropped++;
+    end
+  endtask
+
   always @(negedge clk) begin
     while (plane_pending.size() != 0 && plane_pending[0].due == cycle) begin
       check_lanes(plane_pending.pop_front(), read_data);
@@ -221,6 +231,7 @@ module bly_plane_tb;
     read_plane   = 2'(rplane);
     read_addr    = raddr;
     written      = '{default: 1'b0};
+    if (warn) drop_read_before_warning(plane_pending);
     if (do_write && wplane == rplane) begin
       for (int lane = 0; lane < PLANE_LANES; lane++) begin
         int x;
@@ -419,6 +430,7 @@ module bly_plane_tb;
     left_read       = do_left;
     left_entry      = 2'(lentry);
     left_row        = PLANE_ROW_W'(lrow);
+    if (warn) drop_read_before_warning(copy_pending);
     if (do_read && !warn) begin
       entry.due = cycle + PLANE_READ_LATENCY;
       entry.care = '1;
@@ -493,8 +505,9 @@ module bly_plane_tb;
       $display("BLY_TB ERROR reads left unchecked");
       errors++;
     end
-    $display("BLY_TB INFO %0d reads checked, %0d shapes, %0d writes blocked by the reset warning",
-             reads_checked, shapes_checked, writes_blocked);
+    $display({"BLY_TB INFO %0d reads checked, %0d shapes, %0d writes blocked and %0d reads ",
+              "dropped by the reset warning"}, reads_checked, shapes_checked, writes_blocked,
+             reads_dropped);
     if (errors == 0) $display("BLY_TB PASS plane");
     else $display("BLY_TB FAIL %0d errors", errors);
     $finish;
