@@ -59,11 +59,25 @@ module bly_ec_binarizer
   } state_e;
 
   // SLOT
+  // Binarization runs from count 0 to COMMIT_COUNT - 2. Past count 0 the flag comes from a register
+  // that takes the next count's value, which holds because the slot counter steps by one. The bin
+  // output sees only that register, so the slot input reaches the bypass accumulator through the
+  // slot start alone, and every register there is cleared by the slot start at count 0.
   logic slot_start;
   logic active;  // binarization stops before the commit
+  logic active_after_start;
 
   assign slot_start = seq_recon_slot.start && seq_recon_slot.busy;
-  assign active = seq_recon_slot.busy && (seq_recon_slot.count < SLOT_COUNT_W'(COMMIT_COUNT - 1));
+  assign active = slot_start || active_after_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_after_start <= 1'b0;
+    end else begin
+      active_after_start <= seq_recon_slot.busy &&
+          (seq_recon_slot.count < SLOT_COUNT_W'(COMMIT_COUNT - 2));
+    end
+  end
 
   // REGISTERS
   state_e state;
@@ -591,7 +605,7 @@ module bly_ec_binarizer
       .clk(clk),
       .rst_n(rst_n),
       .slot_start(slot_start),
-      .active(active),
+      .active(active_after_start),
       .sequencer_output_ctx_valid(ctx_emit),
       .sequencer_output_ctx_count(ctx_emit_count),
       .sequencer_output_ctx_id(ctx_emit_id),

@@ -23,8 +23,16 @@ module bly_ec_front_checker
     input logic        [               3:0] coef_read_group,
     input logic                             coef_take,
     input bly_comp_e                        coef_take_comp,
-    input logic        [               3:0] coef_take_group
+    input logic        [               3:0] coef_take_group,
+    input logic                             binarizer_active
 );
+
+  // BINARIZER WINDOW
+  // The binarizer registers its flag from the count of the cycle before.
+  a_binarizer_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      binarizer_active == (seq_recon_slot.busy &&
+      seq_recon_slot.count < SLOT_COUNT_W'(COMMIT_COUNT - 1)));
 
   // COMMIT
   a_commit_at_count :
@@ -119,5 +127,6 @@ bind bly_ec_front bly_ec_front_checker u_checker (
     .coef_read_group({binarizer_coef_read_group_y, binarizer_coef_read_group_x}),
     .coef_take(binarizer_coef_take),
     .coef_take_comp(binarizer_coef_comp),
-    .coef_take_group({binarizer_coef_group_y, binarizer_coef_group_x})
+    .coef_take_group({binarizer_coef_group_y, binarizer_coef_group_x}),
+    .binarizer_active(u_binarizer.active)
 );
