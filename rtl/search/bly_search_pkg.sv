@@ -46,12 +46,14 @@ package bly_search_pkg;
   // A beat holds 16 samples of a block in raster order: four rows of a 4x4 block, two rows of
   // an 8x8 block or one row of a 16x16 block.
   function automatic int beat_x(input logic [1:0] log2_size_m2, input int lane);
-    return lane % (4 << log2_size_m2);
+    return lane & ((4 << log2_size_m2) - 1);
   endfunction
 
+  // Size code 3 is not a block size and puts every lane in row 0.
   function automatic int beat_y(input logic [1:0] log2_size_m2, input logic [3:0] beat,
                                 input int lane);
-    return int'(beat) * (4 >> log2_size_m2) + lane / (4 << log2_size_m2);
+    if (log2_size_m2 == 2'd3) return 0;
+    return ((int'(beat) << 2) >> log2_size_m2) + (lane >> (log2_size_m2 + 2));
   endfunction
 
   // WORK ORDER
@@ -70,13 +72,13 @@ package bly_search_pkg;
 
   function automatic logic [WORK_ORDER_W-1:0] beat_order(input int beat);
     if (beat < 16) return '0;
-    if (beat < 32) return WORK_ORDER_W'(1 + (beat - 16) / 4);
+    if (beat < 32) return WORK_ORDER_W'(1 + ((beat - 16) >> 2));
     return WORK_ORDER_W'(QUADRANTS + 1 + beat - 32);
   endfunction
 
   function automatic logic [3:0] beat_in_block(input int beat);
     if (beat < 16) return 4'(beat);
-    if (beat < 32) return 4'((beat - 16) % 4);
+    if (beat < 32) return 4'((beat - 16) & 3);
     return 4'd0;
   endfunction
 
