@@ -83,6 +83,7 @@ rtl/sched/bly_seq.sv
 rtl/sched/bly_seq_slot.sv
 rtl/sched/bly_slice_buffer.sv
 rtl/sched/bly_slot_sched.sv
+rtl/search/bly_block_pred.sv
 rtl/search/bly_satd.sv
 rtl/search/bly_search_copy.sv
 rtl/search/bly_search_stage.sv

@@ -122,7 +122,6 @@ module bly_decide_predict
   logic [WORK_ORDER_W-1:0] request_index;
   logic [BLOCK_ID_W-1:0] request_block;
   logic request_accept;
-  bly_pred_req_t pred_request;
   logic pred_ready;
 
   assign request_block = order_block(request_index);
@@ -137,14 +136,6 @@ module bly_decide_predict
       predict_cand_read  = 1'b1;
       predict_cand_block = order_block(request_index + 1'b1);
     end
-  end
-
-  always_comb begin
-    pred_request = '0;
-    pred_request.log2_size_m2 = block_geometry(request_block).log2_size_m2;
-    pred_request.chroma = 1'b0;
-    pred_request.mode = cand_predict_list[0].mode;
-    pred_request.depth = frame_depth;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,17 +180,17 @@ module bly_decide_predict
       .table_pred_weights (table_pred_weights)
   );
 
-  bly_pred #(
-      .SAMPLES_PER_CYCLE(LANES)
-  ) u_pred (
+  bly_block_pred u_block_pred (
       .clk               (clk),
       .rst_n             (rst_n),
       .stage_pred_valid  (request_pending),
-      .stage_pred_req    (pred_request),
+      .stage_pred_block  (request_block),
+      .stage_pred_mode   (cand_predict_list[0].mode),
+      .stage_pred_depth  (frame_depth),
+      .stage_pred_token  (seq_decide_slot.token),
       .stage_pred_ref    (run_reference(
           request_block, run_rows, run_columns, left_column, nbr_decide_above
       )),
-      .stage_pred_avail  (luma_availability(request_block, seq_decide_slot.token)),
       .pred_stage_ready  (pred_ready),
       .pred_table_read   (pred_table_read),
       .pred_table_row    (pred_table_row),

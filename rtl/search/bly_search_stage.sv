@@ -286,7 +286,6 @@ module bly_search_stage
   // PREDICTOR
   logic pred_request;
   logic [BLOCK_ID_W-1:0] pred_block;
-  bly_pred_req_t pred_request_fields;
   logic pred_valid;
   logic pred_last;
   bly_sample_t [SEARCH_SAMPLES_PER_CYCLE-1:0] pred_samples;
@@ -302,25 +301,19 @@ module bly_search_stage
   assign pred_request = gather_valid_pipe[3];
   assign pred_block   = gather_block_pipe[3];
 
-  always_comb begin
-    pred_request_fields = '0;
-    pred_request_fields.log2_size_m2 = block_geometry(pred_block).log2_size_m2;
-    pred_request_fields.chroma = 1'b0;
-    pred_request_fields.mode = LUMA_DC;
-    pred_request_fields.depth = frame_ctx.depth;
-  end
-
-  bly_pred #(
+  bly_block_pred #(
       .SAMPLES_PER_CYCLE(SEARCH_SAMPLES_PER_CYCLE)
-  ) u_pred (
+  ) u_block_pred (
       .clk(clk),
       .rst_n(rst_n),
       .stage_pred_valid(pred_request),
-      .stage_pred_req(pred_request_fields),
+      .stage_pred_block(pred_block),
+      .stage_pred_mode(LUMA_DC),
+      .stage_pred_depth(frame_ctx.depth),
+      .stage_pred_token(token),
       .stage_pred_ref(block_reference(
           pred_block, row_above, column_left, left_column, nbr_search_above.luma
       )),
-      .stage_pred_avail(luma_availability(pred_block, token)),
       .pred_stage_ready(pred_ready),
       .pred_table_read(pred_table_read),
       .pred_table_row(pred_table_row),
