@@ -103,17 +103,20 @@ can read any row, any column or any block of a beat in a single cycle. Sample ``
   8x8 block).
 
 A read forms one word address per bank, and these addresses are registered in the cycle of the
-request. The banks are read in the next cycle, and a lane rotation by ``g`` and the beat's fixed
-permutation follow the bank outputs, so a read has a latency of two cycles. The requester's address
-logic and the bank select therefore sit in different cycles. The module ``bly_plane_ram`` holds
-the banks, the address generation and the rotation, with the word width and the number of planes
-as parameters.
+request. The banks are flop arrays. In the next cycle they are read directly by the registered
+addresses, a lane rotation by ``g`` and the beat's fixed permutation follow, and the beat is
+registered at the end of that cycle. A read therefore has a latency of two cycles, every consumer
+gets its beat from flops, and the requester's address logic and the bank select sit in different
+cycles. The module ``bly_plane_ram`` holds the banks, the address generation and the rotation,
+with the word width and the number of planes as parameters. Its banks use ``bly_sram_1r1w`` with
+the direct read, which the wrapper allows only within the flop limit.
 
-Because the banks are read one cycle after the request, two rules follow:
+Because the banks are read one cycle after the request, three rules follow:
 
 - a read sees a write made in the cycle of its request, as well as every earlier write,
-- the reset warning blocks the bank read of a request made in the cycle before it. That read's data
-  would arrive in the first cycle of reset, when no consumer takes it.
+- a read misses a write made in the cycle after its request,
+- the reset warning drops a read requested in the cycle before it, whose beat would arrive in the
+  first cycle of reset, when no consumer takes it.
 
 Buffers
 ^^^^^^^

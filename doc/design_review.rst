@@ -9,7 +9,8 @@ microarchitecture only, before its RTL was written, and gave cases S1 to S14. Th
 and the worst-case decide schedule were read the same way and gave cases T1 to T16. The 4x4 loop
 with its trellis and the trellis timing of the TU engine were read against the requirements and
 the architecture before the loop's RTL changed, and gave cases L1 to L14. The MIP table copies
-and their write path were read the same way and gave cases W1 to W9. Each finding below was
+and their write path were read the same way and gave cases W1 to W9. The read pipeline of the plane RAM
+was read the same way and gave cases P1 and P2. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -517,4 +518,20 @@ covers it, or says that it does not exist yet.
      - The copies follow the byte order of the Decoding process, which is stated, and the memory
        table lists the six macros.
      - unit-pred, every row of each copy against a plain array after random-order loads
-
+   * - P1
+     - With the bank addresses registered, the text did not say where the read data is registered.
+       If the rotation followed registered bank outputs, it would run in the consumer's cycle, and
+       the 4x4 loop of reconstruct counts on its second cycle starting from flops.
+     - medium
+     - The banks are flop arrays read directly in the cycle after the request, and the rotated beat
+       is registered at the end of that cycle, so every consumer gets flops two cycles after the
+       request.
+     - unit-recon, every 4x4 block at 20 cycles. The beat is a register output in the RTL, which no
+       assertion checks
+   * - P2
+     - The text said that a read sees a write of its request cycle, but not that it misses a write
+       of the next cycle, although the flop banks give exactly that.
+     - low
+     - Both rules are stated in the Microarchitecture, Storage section.
+     - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
+       and random traffic compared exactly

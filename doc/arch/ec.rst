@@ -113,6 +113,12 @@ rate the worst CTUs of the unit test are done by count 393.
    * - 447
      - handoff of the half and the record count; the store moves its banks
 
+The binarizer's window flag is a register, loaded in each cycle with the window test of the
+following count, which the slot counter reaches by one step. At count 0 the slot start stands in
+for it. The bypass accumulator is gated by the
+register alone, because the slot start clears it anyway, so the slot input reaches the accumulator
+only through that clear. The front end checker asserts that the flag equals the count window.
+
 A CTU whose binarization is not finished at count 431 falls back, and so does one whose record
 count reaches 432. The fallback is the specification's, so the slice stays decodable, but the
 encoder model does not predict a fallback caused by time. The unit test counts every such CTU

@@ -224,8 +224,10 @@ Every RAM sits behind ``bly_sram_sp`` (single port) or ``bly_sram_1r1w``. An arr
 bits is built from flops. A larger one is tiled from the ASAP7 macro shape that needs the fewest
 macros, and of those the least area, with the word split across macros side by side and the depth
 split by address. Read data is valid in the cycle after the read and undefined otherwise, because
-the fakeram macros do not hold their output. Every enable is forced low while the reset warning
-(``rst_warn``) is high, so no macro sees an access in the cycle its clock domain enters reset.
+the fakeram macros do not hold their output. An array within the flop limit can instead be read
+directly, in the cycle of its address, as the plane RAM banks are. Every enable is forced low
+while the reset warning (``rst_warn``) is high, so no macro sees an access in the cycle its clock
+domain enters reset.
 The register files are used with both clocks tied to ``clk`` and the write mask tied high.
 
 .. list-table::

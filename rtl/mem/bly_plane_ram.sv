@@ -72,9 +72,9 @@ module bly_plane_ram
 
   // BANKS
   // Every legal shape puts its lanes in distinct banks, so each bank takes the one lane aimed at it.
-  // The bank words of a read are registered in the cycle of the request and the banks read in the
-  // next, so the address logic of the requester never meets the bank select in one cycle. A read
-  // therefore also sees a write made in the cycle of its request.
+  // The bank words of a read are registered in the cycle of the request. The banks are flop arrays
+  // read directly in the next cycle, and the lanes are put in order in that same cycle, so the
+  // requester's address logic never meets the bank select and every reader gets its beat from flops.
   logic  [PLANE_LANES-1:0][WIDTH-1:0] bank_read_data;
   word_t [PLANE_LANES-1:0]            bank_read_word;
   word_t [PLANE_LANES-1:0]            bank_read_word_q;
@@ -103,8 +103,9 @@ module bly_plane_ram
     end
 
     bly_sram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH          (DEPTH),
+        .WIDTH          (WIDTH),
+        .REGISTERED_READ(1'b0)
     ) u_bank (
         .clk          (clk),
         .rst_warn     (rst_warn),
@@ -117,23 +118,25 @@ module bly_plane_ram
     );
   end
 
-  // READ PIPELINE
-  logic [PLANE_LANES-1:0][BANK_W-1:0] read_lane_bank_q1;
-  logic [PLANE_LANES-1:0][BANK_W-1:0] read_lane_bank_q2;
+  // READ ADDRESS REGISTER
+  logic [PLANE_LANES-1:0][BANK_W-1:0] read_lane_bank_q;
 
   always_ff @(posedge clk) begin
     read_enable_q <= read_enable;
     if (read_enable) begin
-      bank_read_word_q  <= bank_read_word;
-      read_lane_bank_q1 <= read_lane_bank;
+      bank_read_word_q <= bank_read_word;
+      read_lane_bank_q <= read_lane_bank;
     end
-    if (read_enable_q) read_lane_bank_q2 <= read_lane_bank_q1;
   end
 
   // LANE ORDER
-  always_comb begin
-    for (int lane = 0; lane < PLANE_LANES; lane++) begin
-      read_data[lane] = bank_read_data[read_lane_bank_q2[lane]];
+  // The capture follows the rule of the RAM enables, so the reset warning drops the read of the
+  // cycle before it, whose beat would arrive in reset.
+  always_ff @(posedge clk) begin
+    if (read_enable_q && !rst_warn) begin
+      for (int lane = 0; lane < PLANE_LANES; lane++) begin
+        read_data[lane] <= bank_read_data[read_lane_bank_q[lane]];
+      end
     end
   end
 

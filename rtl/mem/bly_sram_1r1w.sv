@@ -1,8 +1,9 @@
 // One-read one-write RAM wrapper, tiled from ASAP7 register files above the flop limit.
 module bly_sram_1r1w #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH           = 64,
+    parameter  int WIDTH           = 64,
+    parameter  bit REGISTERED_READ = 1'b1,  // 0 gives the word in the cycle of its address
+    localparam int ADDR_W          = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              rst_warn,       // blocks both ports in the cycle before reset
@@ -30,10 +31,23 @@ module bly_sram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (write_access) storage[write_address] <= write_data;
-      if (read_access) read_data <= storage[read_address];
+    end
+
+    // A direct read is a multiplexer on the flops and sees no write of its own cycle. It accesses
+    // no macro, so neither the enable nor the reset warning applies to it.
+    if (REGISTERED_READ) begin : g_read_register
+      always_ff @(posedge clk) begin
+        if (read_access) read_data <= storage[read_address];
+      end
+    end else begin : g_read_direct
+      assign read_data = storage[read_address];
     end
 
   end else begin : g_macros
+
+    if (!REGISTERED_READ) begin : g_no_direct_read
+      $error("bly_sram_1r1w: a direct read needs an array within the flop limit");
+    end
 
     localparam int MACRO_WORDS = rf_words(SHAPE);
     localparam int MACRO_BITS = rf_bits(SHAPE);

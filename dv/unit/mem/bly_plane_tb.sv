@@ -212,14 +212,13 @@ module bly_plane_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // PLANE RAM ACCESSES
-  // Each call drives one cycle. The read sees the arrays before this cycle's write, and lanes that
-  // this cycle writes are not compared.
+  // Each call drives one cycle. The banks are read in the cycle after the request, so a read sees
+  // the write of its own cycle and misses the write of the next.
   task automatic plane_cycle(input logic do_write, input int wplane, input bly_plane_addr_t waddr,
                              input mask_t wmask, input lanes_t wdata, input logic do_read,
                              input int rplane, input bly_plane_addr_t raddr, input mask_t rcare,
                              input logic warn);
     pending_t entry;
-    logic     written[PLANE_ROWS][PLANE_LANES];
     @(negedge clk);
     rst_warn     = warn;
     write_enable = do_write;
@@ -230,14 +229,16 @@ module bly_plane_tb;
     read_enable  = do_read;
     read_plane   = 2'(rplane);
     read_addr    = raddr;
-    written      = '{default: 1'b0};
     if (warn) drop_read_before_warning(plane_pending);
-    if (do_write && wplane == rplane) begin
+    if (do_write) begin
       for (int lane = 0; lane < PLANE_LANES; lane++) begin
         int x;
         int y;
         lane_position(waddr, lane, x, y);
-        if (wmask[lane]) written[y][x] = 1'b1;
+        if (wmask[lane]) begin
+          if (warn) writes_blocked++;
+          else plane_model[wplane][y][x] = wdata[lane];
+        end
       end
     end
     if (do_read && !warn) begin
@@ -249,24 +250,9 @@ module bly_plane_tb;
         int x;
         int y;
         lane_position(raddr, lane, x, y);
-        entry.expected[lane] = '0;
-        if (rcare[lane]) begin
-          entry.expected[lane] = plane_model[rplane][y][x];
-          if (written[y][x]) entry.care[lane] = 1'b0;
-        end
+        entry.expected[lane] = rcare[lane] ? plane_model[rplane][y][x] : '0;
       end
       plane_pending.push_back(entry);
-    end
-    if (do_write) begin
-      for (int lane = 0; lane < PLANE_LANES; lane++) begin
-        int x;
-        int y;
-        lane_position(waddr, lane, x, y);
-        if (wmask[lane]) begin
-          if (warn) writes_blocked++;
-          else plane_model[wplane][y][x] = wdata[lane];
-        end
-      end
     end
   endtask
 
@@ -334,6 +320,32 @@ module bly_plane_tb;
           shapes_checked++;
         end
       end
+    end
+    plane_drain();
+  endtask
+
+  // Every legal shape is written and read in one cycle, then written again while it is read once
+  // more, so the first read must return the first write and the second read the second.
+  task automatic test_read_write_order();
+    bly_plane_addr_t shapes[$];
+    for (int y = 0; y < PLANE_ROWS; y++) shapes.push_back(address(PLANE_ROW, $urandom_range(15), y));
+    for (int y = 0; y < PLANE_ROWS; y += 4) begin
+      for (int x = 0; x < PLANE_LANES; x++) shapes.push_back(address(PLANE_COLUMN, x, y));
+    end
+    for (int y = 0; y < PLANE_ROWS; y += 4) begin
+      for (int x = 0; x < PLANE_LANES; x += 4) shapes.push_back(address(PLANE_BLOCK4, x, y));
+    end
+    for (int y = 0; y < PLANE_ROWS; y += 2) begin
+      for (int x = 0; x < PLANE_LANES; x += 8) shapes.push_back(address(PLANE_BEAT8, x, y));
+    end
+    foreach (shapes[index]) begin
+      int plane;
+      plane = $urandom_range(PLANES - 2);
+      plane_cycle(1'b1, plane, shapes[index], in_plane(shapes[index]), random_lanes(), 1'b1, plane,
+                  shapes[index], in_plane(shapes[index]), 1'b0);
+      plane_cycle(1'b1, plane, shapes[index], in_plane(shapes[index]), random_lanes(), 1'b1, plane,
+                  shapes[index], in_plane(shapes[index]), 1'b0);
+      shapes_checked++;
     end
     plane_drain();
   endtask
@@ -440,8 +452,8 @@ module bly_plane_tb;
         int x;
         int y;
         lane_position(raddr, lane, x, y);
-        entry.expected[lane] = copy_model[rentry][y][x];
-        if (do_write && wentry == rentry && wrow == y) entry.care[lane] = 1'b0;
+        entry.expected[lane] = (do_write && wentry == rentry && wrow == y) ? samples[x] :
+            copy_model[rentry][y][x];
       end
       copy_pending.push_back(entry);
     end
@@ -497,6 +509,7 @@ module bly_plane_tb;
     left_read     = 1'b0;
     test_fill();
     test_every_shape();
+    test_read_write_order();
     test_random_traffic();
     test_reset_warning();
     test_illegal_shapes();
