@@ -19,7 +19,10 @@ module bly_sram_1r1w #(
 
   localparam int SHAPE = pick_rf_shape(DEPTH, WIDTH);
 
+  // A direct read uses neither the read enable nor the warning.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic read_access;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic write_access;
 
   assign read_access  = read_enable & ~rst_warn;

@@ -9,12 +9,12 @@ module bly_block_pred
     input logic clk,
     input logic rst_n,
 
-    // Only the availability flags of the token are read.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    stage_pred_valid,
     input  logic   [BLOCK_ID_W-1:0] stage_pred_block,
     input  bly_luma_mode_t          stage_pred_mode,
     input  bly_depth_e              stage_pred_depth,
+    // Only the availability flags of the token are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bly_token_t              stage_pred_token,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bly_ref_t                stage_pred_ref,
