@@ -92,7 +92,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows. In the last complete run, 25 killed, M09 proved equivalent by eqy, M05 and M11 waived. Since then M10 and M24 were proved equivalent by eqy with the committed configurations and M38 was killed by `chroma_lead`, each in a run by hand, and M14 still survives. The run before this version had finished 11 rows at the landing | `make mutants` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage misses by 38 ps, the entropy front end by 119 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps and the entropy front end by 119 ps before the fixes named in the known issues, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
@@ -125,7 +125,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_ec_tu_head, on its own | 1,415 | 149 | +53 ps |
 | bly_input | 20,021 | 103,356 | +26 ps |
 | bly_search_stage | 206,862 | 27,946 | +439 ps |
-| bly_decide_stage, without transforms and predictor | 258,061 | 37,273 | -38 ps |
+| bly_decide_stage, without transforms and predictor, before the plane RAM change | 258,061 | 37,273 | -38 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
 | bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
@@ -190,13 +190,14 @@ failing CI while they are still counted as failed.
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
-  unit, the search stage and both transforms meet it before placement. The decide stage misses by
-  38 ps on the read address of its CTU copy, which comes from the slot count in the same cycle as
-  the bank read. Registering the bank word of each read inside `bly_plane_ram`, with the lanes put
-  in order after the bank outputs, would take that path off and keep the read latency at two. It
-  is not in the RTL because it has been neither synthesized nor run at the top level. The entropy
-  front end misses by 119 ps on the paths from its slot input through the push gate of the bypass
-  accumulator. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
+  unit, the search stage and both transforms meet it before placement. The decide stage missed by
+  38 ps on the read address of its CTU copy, which came from the slot count in the same cycle as
+  the bank read. `bly_plane_ram` now registers the bank words of each read and reads its flop
+  banks in the next cycle, with the read latency still two, but decide has not been synthesized
+  again since, so its figure in the table is from before the change. The entropy front end missed
+  by 119 ps on the paths from its slot input through the push gate of the bypass accumulator. The
+  binarizer now gates the accumulator with a registered flag, and the front end has not been
+  timed again either. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
   buffering. Since then the level rows of reconstruct no longer index a beat by a product of two
   signals, and its luma lane registers the TU of each window a cycle ahead, so the decision record
   drives only those registers. Reconstruct has not been timed whole since, because its run needs
@@ -221,10 +222,14 @@ failing CI while they are still counted as failed.
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
   other passing top-level tests show 21 of the 22. The last one, a row started by each term of the
   row start, is shown only by `row_start`. `make coverage` itself has not been run since.
-- M14 survives (`make mutants`). It is equivalent by reasoning, but its eqy configuration stops
-  with a partition conflict, so none is committed. M10 and M24 are proved equivalent by eqy in
-  about two minutes each since the rate unit of decide no longer divides by the TU width. M38 runs
-  against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
+- M14 survives (`make mutants`). It is equivalent by reasoning, and no eqy configuration for it is
+  committed. The partition conflict comes from the arrays of `bly_mip`, which eqy sees as memories
+  whose write ports repeat bits. With `memory_map` after `prep` in both designs the partition
+  completes, in 11 minutes on a loaded machine, but the upsampler gives 256 partitions that took
+  about 45 s each with the `sat` strategy at depth 2, so the proof does not finish within the
+  30-minute limit of a mutant row. It was stopped and is undecided. M10 and M24 are proved
+  equivalent by eqy in about two minutes each since the rate unit of decide no longer divides by
+  the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
   `make mutants` has not completed since these changes.
 - The time of `.ci/run` on a 2-core machine is not measured. Each mutant row rebuilds its unit
