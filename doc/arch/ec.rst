@@ -237,9 +237,13 @@ Known limits
   model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
-- Before placement the front end misses 480 MHz by 119 ps, on the paths from the slot input
-  through the push gate into the bypass accumulator. Between its own registers it has 135 ps to
-  spare, and its worst such path runs through the group preparation.
+- Before placement the front end misses 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
+  ``make run-sta-bly_ec_front``). The failing paths start at the decision record input
+  (``decide_recon_decision``), which the constraints give 30% of the period, and run through the
+  prediction syntax and the push codes into the bypass accumulator. The decision record is stable
+  from count 0, so registering the fields that the binarizer reads would take these paths off,
+  but that is not in the RTL. The paths from the slot input through the push gate, which missed by
+  119 ps, are gone since the window flag is registered.
 - The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
   done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
   up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.

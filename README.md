@@ -92,7 +92,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows. In the last complete run, 25 killed, M09 proved equivalent by eqy, M05 and M11 waived. Since then M10 and M24 were proved equivalent by eqy with the committed configurations and M38 was killed by `chroma_lead`, each in a run by hand, and M14 still survives. The run before this version had finished 11 rows at the landing | `make mutants` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps and the entropy front end by 119 ps before the fixes named in the known issues, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end misses by 100 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model, every tool | at least 95%, no slice over budget | 48.7% mean over 57 slots (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.20% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
@@ -118,7 +118,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_line_store | 19,091 | 8,411 | +1,142 ps |
 | bly_ec_ctx_store | 56,372 | 7,799 | +47 ps |
 | bly_ec_coder | 17,327 | 3,121 | +334 ps |
-| bly_ec_front | 139,718 | 16,308 | -119 ps |
+| bly_ec_front | 142,767 | 16,424 | -100 ps |
 | bly_ec_group_bins, with bly_ec_group_prep, on its own | 63,334 | 6,661 | -726 ps, port to port |
 | bly_ec_cu_syntax, on its own | 2,442 | 283 | -667 ps, port to port |
 | bly_ec_bin_output, on its own | 3,259 | 377 | +272 ps |
@@ -139,17 +139,22 @@ context input, with the 30% input delay of the constraints, to the frame close q
 `bly_input_frame`. The worst path of the search stage runs inside the predictor, from the
 registered reference of the gather to the DC group sums (`group_sum_s3`). The read of the search
 copy from the slot count comes next, at +468 ps including the input delay, and ends at the bank
-registers of the copy. The same path is the worst of the decide stage, from the slot count
-through the read address of its CTU copy to the bank registers, and misses by 38 ps (total
-negative slack 538 ps) because its copy has four entries and 96 words per bank.
+registers of the copy. The same path was the worst of the decide stage, from the slot count
+through the read address of its CTU copy to the bank registers, and missed by 38 ps (total
+negative slack 538 ps) because its copy has four entries and 96 words per bank. Since then the
+plane RAM registers the bank words of a read before the banks are read. Neither stage has been
+synthesized again.
 
 The entropy front end measured 122,982 cells, 14,422 square micrometres and -599 ps with the same
 scripts before its binarizer got the registers described in the Microarchitecture document and its
-grouper a stage for the bound lookup. Its remaining failing paths run from the slot input
+grouper a stage for the bound lookup, and -119 ps after them, on paths from the slot input
 (`seq_recon_slot`, which the constraints give 30% of the period) through the push gate of the
-bypass accumulator into the accumulator, at -119 ps on 121 endpoints. The worst path between its
-own registers has +135 ps, from the first scan position of the group through the preparation into
-the prepared group register. The binarizer's modules on their own spend the 30% input and output
+bypass accumulator. With the binarizer's window flag registered, the run on the current RTL
+(`make run-synth-bly_ec_front`, 54 minutes at 1.1 GB on a loaded machine, and
+`make run-sta-bly_ec_front`) gives the figures of the table. Its worst path now starts at the
+decision record input (`decide_recon_decision`, also given 30% of the period) and ends in the
+accumulator (`acc`) at -100 ps. The ten worst paths all start at that input, so the worst path
+between the front end's own registers was not listed by that run. The binarizer's modules on their own spend the 30% input and output
 budgets on both ends of their combinational port-to-port paths, so their negative slack does not
 occur inside the front end.
 
@@ -196,8 +201,11 @@ failing CI while they are still counted as failed.
   banks in the next cycle, with the read latency still two, but decide has not been synthesized
   again since, so its figure in the table is from before the change. The entropy front end missed
   by 119 ps on the paths from its slot input through the push gate of the bypass accumulator. The
-  binarizer now gates the accumulator with a registered flag, and the front end has not been
-  timed again either. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
+  binarizer now gates the accumulator with a registered flag, and those paths are gone, but the
+  front end still misses by 100 ps (total negative slack 4.71 ns), now on paths from the decision
+  record input through the prediction syntax and the push codes into the accumulator. The record
+  is stable from count 0, so registering the fields that the binarizer reads would take them off.
+  That is not in the RTL. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
   buffering. Since then the level rows of reconstruct no longer index a beat by a product of two
   signals, and its luma lane registers the TU of each window a cycle ahead, so the decision record
   drives only those registers. Reconstruct has not been timed whole since, because its run needs
