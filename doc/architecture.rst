@@ -238,7 +238,8 @@ Units
      - ``bly_line_store``
    * - 3 predictor, 4 MIP engine
      - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, ``bly_search_mip``, instanced inside
-       the stages
+       the stages. Search and decide hold their predictor in ``bly_block_pred``, which builds the
+       request and the availability of a block of the work order
    * - 5 rough search
      - ``bly_search_stage``
    * - 6 transforms, 7 quantizer, 8 RD decision
