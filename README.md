@@ -126,6 +126,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_input | 20,021 | 103,356 | +26 ps |
 | bly_search_stage | 206,862 | 27,946 | +439 ps |
 | bly_decide_stage, without transforms and predictor, before the plane RAM change | 258,061 | 37,273 | -38 ps |
+| bly_ctu_copy, four entries as in decide and reconstruct, on its own | 127,239 | 16,971 | +725 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
 | bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
@@ -143,7 +144,10 @@ registers of the copy. The same path was the worst of the decide stage, from the
 through the read address of its CTU copy to the bank registers, and missed by 38 ps (total
 negative slack 538 ps) because its copy has four entries and 96 words per bank. Since then the
 plane RAM registers the bank words of a read before the banks are read. Neither stage has been
-synthesized again.
+synthesized again. The CTU copy of decide on its own (`make run-synth-bly_ctu_copy` and
+`make run-sta-bly_ctu_copy`, 7 minutes) meets the clock by 725 ps. Its ten worst paths run from
+the read address input, with the 30% input delay, to the registered bank words, and the bank read
+with the lane order into the output beat is not among them.
 
 The entropy front end measured 122,982 cells, 14,422 square micrometres and -599 ps with the same
 scripts before its binarizer got the registers described in the Microarchitecture document and its
