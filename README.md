@@ -237,9 +237,12 @@ failing CI while they are still counted as failed.
 - M14 survives (`make mutants`). It is equivalent by reasoning, and no eqy configuration for it is
   committed. The partition conflict comes from the arrays of `bly_mip`, which eqy sees as memories
   whose write ports repeat bits. With `memory_map` after `prep` in both designs the partition
-  completes, in 11 minutes on a loaded machine, but the upsampler gives 256 partitions that took
-  about 45 s each with the `sat` strategy at depth 2, so the proof does not finish within the
-  30-minute limit of a mutant row. It was stopped and is undecided. M10 and M24 are proved
+  completes, in 1 to 11 minutes depending on the load, but the upsampler gives 256 partitions that
+  took about 45 s each with the `sat` strategy at depth 2, more than the 30-minute limit of a
+  mutant row. With the upsampler outputs collected into one partition and the `sby` strategy with
+  `abc pdr`, 81 of the 122 partitions were proved in about 2 s each. The upsampler partition,
+  which eqy runs before the partition of the changed line, was still open after 13 minutes. Both
+  runs were stopped, so the proof is undecided. M10 and M24 are proved
   equivalent by eqy in about two minutes each since the rate unit of decide no longer divides by
   the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
