@@ -124,7 +124,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_ec_bin_output, on its own | 3,259 | 377 | +272 ps |
 | bly_ec_tu_head, on its own | 1,415 | 149 | +53 ps |
 | bly_input | 20,021 | 103,356 | +26 ps |
-| bly_search_stage | 206,862 | 27,946 | +439 ps |
+| bly_search_stage | 208,975 | 27,576 | +475 ps |
 | bly_decide_stage, without transforms and predictor, before the plane RAM change | 258,061 | 37,273 | -38 ps |
 | bly_ctu_copy, four entries as in decide and reconstruct, on its own | 127,239 | 16,971 | +725 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
@@ -137,13 +137,16 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 The input unit was about 157,600 cells before its CTU buffer moved into the stages. Its area is
 nearly all the 30 row buffer macros (fakeram7_2048x39). Its worst path runs from the frame
 context input, with the 30% input delay of the constraints, to the frame close queue of
-`bly_input_frame`. The worst path of the search stage runs inside the predictor, from the
-registered reference of the gather to the DC group sums (`group_sum_s3`). The read of the search
-copy from the slot count comes next, at +468 ps including the input delay, and ends at the bank
-registers of the copy. The same path was the worst of the decide stage, from the slot count
+`bly_input_frame`. The search stage was run again after the plane RAM change and the shared block
+predictor (`make run-synth-bly_search_stage`, 18 minutes at 1.0 GB, and
+`make run-sta-bly_search_stage`). Its worst path now runs from the slot input to the complexity
+valid output, through both 30% port budgets, at +475 ps, and the next ones start in the
+predictor's gather. Before the change its worst path ran from the gather into the DC group sums,
+and the read of the search copy from the slot count came next at +468 ps. The same read path was
+the worst of the decide stage, from the slot count
 through the read address of its CTU copy to the bank registers, and missed by 38 ps (total
 negative slack 538 ps) because its copy has four entries and 96 words per bank. Since then the
-plane RAM registers the bank words of a read before the banks are read. Neither stage has been
+plane RAM registers the bank words of a read before the banks are read. Decide has not been
 synthesized again. The CTU copy of decide on its own (`make run-synth-bly_ctu_copy` and
 `make run-sta-bly_ctu_copy`, 7 minutes) meets the clock by 725 ps. Its ten worst paths run from
 the read address input, with the 30% input delay, to the registered bank words, and the bank read
@@ -240,9 +243,10 @@ failing CI while they are still counted as failed.
   completes, in 1 to 11 minutes depending on the load, but the upsampler gives 256 partitions that
   took about 45 s each with the `sat` strategy at depth 2, more than the 30-minute limit of a
   mutant row. With the upsampler outputs collected into one partition and the `sby` strategy with
-  `abc pdr`, 81 of the 122 partitions were proved in about 2 s each. The upsampler partition,
-  which eqy runs before the partition of the changed line, was still open after 13 minutes. Both
-  runs were stopped, so the proof is undecided. M10 and M24 are proved
+  `abc pdr`, 81 of the 122 partitions were proved in about 2 s each, the upsampler partition in
+  15 minutes and the first of the eight partitions of the changed array in about a minute. That
+  run had not finished when this version was made, and it would take about as long as the limit
+  of a mutant row, so no configuration is committed and the proof is undecided. M10 and M24 are proved
   equivalent by eqy in about two minutes each since the rate unit of decide no longer divides by
   the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
