@@ -102,10 +102,21 @@ can read any row, any column or any block of a beat in a single cycle. Sample ``
 - rows ``y`` and ``y + 1`` of eight samples for even ``y`` and ``x`` a multiple of 8 (one beat of an
   8x8 block).
 
-A read presents one word address per bank and returns the 16 banks one cycle later. A lane
-rotation by ``g`` and the beat's fixed permutation put the samples in beat order in the next cycle,
-so a read has a latency of two cycles. The module ``bly_plane_ram`` holds the banks, the address
-generation and the rotation, with the word width and the number of planes as parameters.
+A read forms one word address per bank, and these addresses are registered in the cycle of the
+request. The banks are flop arrays. In the next cycle they are read directly by the registered
+addresses, a lane rotation by ``g`` and the beat's fixed permutation follow, and the beat is
+registered at the end of that cycle. A read therefore has a latency of two cycles, every consumer
+gets its beat from flops, and the requester's address logic and the bank select sit in different
+cycles. The module ``bly_plane_ram`` holds the banks, the address generation and the rotation,
+with the word width and the number of planes as parameters. Its banks use ``bly_sram_1r1w`` with
+the direct read, which the wrapper allows only within the flop limit.
+
+Because the banks are read one cycle after the request, three rules follow:
+
+- a read sees a write made in the cycle of its request, as well as every earlier write,
+- a read misses a write made in the cycle after its request,
+- the reset warning drops a read requested in the cycle before it, whose beat would arrive in the
+  first cycle of reset, when no consumer takes it.
 
 Buffers
 ^^^^^^^
@@ -227,7 +238,8 @@ Units
      - ``bly_line_store``
    * - 3 predictor, 4 MIP engine
      - ``bly_pred``, ``bly_ref_gather``, ``bly_mip_table``, ``bly_search_mip``, instanced inside
-       the stages
+       the stages. Search and decide hold their predictor in ``bly_block_pred``, which builds the
+       request and the availability of a block of the work order
    * - 5 rough search
      - ``bly_search_stage``
    * - 6 transforms, 7 quantizer, 8 RD decision

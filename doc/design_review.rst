@@ -14,7 +14,8 @@ to Q6. The MIP table copies and their write path were read the same way and gave
 Decide's schedule with dependent quantization at the DC subset was read the same way and gave
 cases DQ1 and DQ2. The datapaths and schedules of search and decide with every tool were read
 against the requirements and the architecture before any of their stage RTL was written, and gave
-cases F1 to F4. Case F5 was found while that chapter was written. Each finding below was
+cases F1 to F4. Case F5 was found while that chapter was written. The read pipeline of the plane
+RAM was read the same way and gave cases P1 and P2. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -630,3 +631,20 @@ covers it, or says that it does not exist yet.
        A change of modes or sizes in front of the trellis must rebuild the table.
      - the checker's assertion that each first group read follows the last beat of its TU, in
        unit-decide with ``dq_en`` set
+   * - P1
+     - With the bank addresses registered, the text did not say where the read data is registered.
+       If the rotation followed registered bank outputs, it would run in the consumer's cycle, and
+       the 4x4 loop of reconstruct counts on its second cycle starting from flops.
+     - medium
+     - The banks are flop arrays read directly in the cycle after the request, and the rotated beat
+       is registered at the end of that cycle, so every consumer gets flops two cycles after the
+       request.
+     - unit-recon, every 4x4 block at 20 cycles. The beat is a register output in the RTL, which no
+       assertion checks
+   * - P2
+     - The text said that a read sees a write of its request cycle, but not that it misses a write
+       of the next cycle, although the flop banks give exactly that.
+     - low
+     - Both rules are stated in the Microarchitecture, Storage section.
+     - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
+       and random traffic compared exactly

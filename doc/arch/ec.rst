@@ -113,6 +113,12 @@ rate the worst CTUs of the unit test are done by count 393.
    * - 447
      - handoff of the half and the record count; the store moves its banks
 
+The binarizer's window flag is a register, loaded in each cycle with the window test of the
+following count, which the slot counter reaches by one step. At count 0 the slot start stands in
+for it. The bypass accumulator is gated by the
+register alone, because the slot start clears it anyway, so the slot input reaches the accumulator
+only through that clear. The front end checker asserts that the flag equals the count window.
+
 A CTU whose binarization is not finished at count 431 falls back, and so does one whose record
 count reaches 432. The fallback is the specification's, so the slice stays decodable, but the
 encoder model does not predict a fallback caused by time. The unit test counts every such CTU
@@ -231,9 +237,13 @@ Known limits
   model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
-- Before placement the front end misses 480 MHz by 119 ps, on the paths from the slot input
-  through the push gate into the bypass accumulator. Between its own registers it has 135 ps to
-  spare, and its worst such path runs through the group preparation.
+- Before placement the front end misses 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
+  ``make run-sta-bly_ec_front``). The failing paths start at the decision record input
+  (``decide_recon_decision``), which the constraints give 30% of the period, and run through the
+  prediction syntax and the push codes into the bypass accumulator. The decision record is stable
+  from count 0, so registering the fields that the binarizer reads would take these paths off,
+  but that is not in the RTL. The paths from the slot input through the push gate, which missed by
+  119 ps, are gone since the window flag is registered.
 - The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
   done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
   up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.

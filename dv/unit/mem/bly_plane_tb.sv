@@ -96,6 +96,7 @@ module bly_plane_tb;
   int            reads_checked = 0;
   int            shapes_checked = 0;
   int            writes_blocked = 0;
+  int            reads_dropped = 0;
 
   function automatic void lane_position(input bly_plane_addr_t addr, input int lane, output int x,
                                         output int y);
@@ -178,6 +179,15 @@ module bly_plane_tb;
     reads_checked++;
   endfunction
 
+  // The banks are read in the cycle after the request, so the warning also drops the read of the
+  // cycle before it, whose data would arrive in reset.
+  task automatic drop_read_before_warning(ref pending_t pending[$]);
+    if (pending.size() != 0 && pending[$].due == cycle + 1) begin
+      void'(pending.pop_back());
+      reads_dropped++;
+    end
+  endtask
+
   always @(negedge clk) begin
     while (plane_pending.size() != 0 && plane_pending[0].due == cycle) begin
       check_lanes(plane_pending.pop_front(), read_data);
@@ -202,14 +212,13 @@ module bly_plane_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // PLANE RAM ACCESSES
-  // Each call drives one cycle. The read sees the arrays before this cycle's write, and lanes that
-  // this cycle writes are not compared.
+  // Each call drives one cycle. The banks are read in the cycle after the request, so a read sees
+  // the write of its own cycle and misses the write of the next.
   task automatic plane_cycle(input logic do_write, input int wplane, input bly_plane_addr_t waddr,
                              input mask_t wmask, input lanes_t wdata, input logic do_read,
                              input int rplane, input bly_plane_addr_t raddr, input mask_t rcare,
                              input logic warn);
     pending_t entry;
-    logic     written[PLANE_ROWS][PLANE_LANES];
     @(negedge clk);
     rst_warn     = warn;
     write_enable = do_write;
@@ -220,13 +229,16 @@ module bly_plane_tb;
     read_enable  = do_read;
     read_plane   = 2'(rplane);
     read_addr    = raddr;
-    written      = '{default: 1'b0};
-    if (do_write && wplane == rplane) begin
+    if (warn) drop_read_before_warning(plane_pending);
+    if (do_write) begin
       for (int lane = 0; lane < PLANE_LANES; lane++) begin
         int x;
         int y;
         lane_position(waddr, lane, x, y);
-        if (wmask[lane]) written[y][x] = 1'b1;
+        if (wmask[lane]) begin
+          if (warn) writes_blocked++;
+          else plane_model[wplane][y][x] = wdata[lane];
+        end
       end
     end
     if (do_read && !warn) begin
@@ -238,24 +250,9 @@ module bly_plane_tb;
         int x;
         int y;
         lane_position(raddr, lane, x, y);
-        entry.expected[lane] = '0;
-        if (rcare[lane]) begin
-          entry.expected[lane] = plane_model[rplane][y][x];
-          if (written[y][x]) entry.care[lane] = 1'b0;
-        end
+        entry.expected[lane] = rcare[lane] ? plane_model[rplane][y][x] : '0;
       end
       plane_pending.push_back(entry);
-    end
-    if (do_write) begin
-      for (int lane = 0; lane < PLANE_LANES; lane++) begin
-        int x;
-        int y;
-        lane_position(waddr, lane, x, y);
-        if (wmask[lane]) begin
-          if (warn) writes_blocked++;
-          else plane_model[wplane][y][x] = wdata[lane];
-        end
-      end
     end
   endtask
 
@@ -323,6 +320,32 @@ module bly_plane_tb;
           shapes_checked++;
         end
       end
+    end
+    plane_drain();
+  endtask
+
+  // Every legal shape is written and read in one cycle, then written again while it is read once
+  // more, so the first read must return the first write and the second read the second.
+  task automatic test_read_write_order();
+    bly_plane_addr_t shapes[$];
+    for (int y = 0; y < PLANE_ROWS; y++) shapes.push_back(address(PLANE_ROW, $urandom_range(15), y));
+    for (int y = 0; y < PLANE_ROWS; y += 4) begin
+      for (int x = 0; x < PLANE_LANES; x++) shapes.push_back(address(PLANE_COLUMN, x, y));
+    end
+    for (int y = 0; y < PLANE_ROWS; y += 4) begin
+      for (int x = 0; x < PLANE_LANES; x += 4) shapes.push_back(address(PLANE_BLOCK4, x, y));
+    end
+    for (int y = 0; y < PLANE_ROWS; y += 2) begin
+      for (int x = 0; x < PLANE_LANES; x += 8) shapes.push_back(address(PLANE_BEAT8, x, y));
+    end
+    foreach (shapes[index]) begin
+      int plane;
+      plane = $urandom_range(PLANES - 2);
+      plane_cycle(1'b1, plane, shapes[index], in_plane(shapes[index]), random_lanes(), 1'b1, plane,
+                  shapes[index], in_plane(shapes[index]), 1'b0);
+      plane_cycle(1'b1, plane, shapes[index], in_plane(shapes[index]), random_lanes(), 1'b1, plane,
+                  shapes[index], in_plane(shapes[index]), 1'b0);
+      shapes_checked++;
     end
     plane_drain();
   endtask
@@ -419,6 +442,7 @@ module bly_plane_tb;
     left_read       = do_left;
     left_entry      = 2'(lentry);
     left_row        = PLANE_ROW_W'(lrow);
+    if (warn) drop_read_before_warning(copy_pending);
     if (do_read && !warn) begin
       entry.due = cycle + PLANE_READ_LATENCY;
       entry.care = '1;
@@ -428,8 +452,8 @@ module bly_plane_tb;
         int x;
         int y;
         lane_position(raddr, lane, x, y);
-        entry.expected[lane] = copy_model[rentry][y][x];
-        if (do_write && wentry == rentry && wrow == y) entry.care[lane] = 1'b0;
+        entry.expected[lane] = (do_write && wentry == rentry && wrow == y) ? samples[x] :
+            copy_model[rentry][y][x];
       end
       copy_pending.push_back(entry);
     end
@@ -485,6 +509,7 @@ module bly_plane_tb;
     left_read     = 1'b0;
     test_fill();
     test_every_shape();
+    test_read_write_order();
     test_random_traffic();
     test_reset_warning();
     test_illegal_shapes();
@@ -493,8 +518,9 @@ module bly_plane_tb;
       $display("BLY_TB ERROR reads left unchecked");
       errors++;
     end
-    $display("BLY_TB INFO %0d reads checked, %0d shapes, %0d writes blocked by the reset warning",
-             reads_checked, shapes_checked, writes_blocked);
+    $display({"BLY_TB INFO %0d reads checked, %0d shapes, %0d writes blocked and %0d reads ",
+              "dropped by the reset warning"}, reads_checked, shapes_checked, writes_blocked,
+             reads_dropped);
     if (errors == 0) $display("BLY_TB PASS plane");
     else $display("BLY_TB FAIL %0d errors", errors);
     $finish;

@@ -95,7 +95,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows. In the last complete run, 25 killed, M09 proved equivalent by eqy, M05 and M11 waived. Since then M10 and M24 were proved equivalent by eqy with the committed configurations and M38 was killed by `chroma_lead`, each in a run by hand, and M14 still survives. The run before this version had finished 11 rows at the landing | `make mutants` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage misses by 38 ps, the entropy front end by 119 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end misses by 100 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model | at least 95%, no slice over budget | 65.1% mean over 57 slots with every tool and 68.8% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.47% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
@@ -121,14 +121,15 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_line_store | 19,091 | 8,411 | +1,142 ps |
 | bly_ec_ctx_store | 56,372 | 7,799 | +47 ps |
 | bly_ec_coder | 17,327 | 3,121 | +334 ps |
-| bly_ec_front | 139,718 | 16,308 | -119 ps |
+| bly_ec_front | 142,767 | 16,424 | -100 ps |
 | bly_ec_group_bins, with bly_ec_group_prep, on its own | 63,334 | 6,661 | -726 ps, port to port |
 | bly_ec_cu_syntax, on its own | 2,442 | 283 | -667 ps, port to port |
 | bly_ec_bin_output, on its own | 3,259 | 377 | +272 ps |
 | bly_ec_tu_head, on its own | 1,415 | 149 | +53 ps |
 | bly_input | 20,021 | 103,356 | +26 ps |
-| bly_search_stage | 206,862 | 27,946 | +439 ps |
-| bly_decide_stage, without transforms and predictor, before its trellis engines | 258,061 | 37,273 | -38 ps |
+| bly_search_stage | 208,975 | 27,576 | +475 ps |
+| bly_decide_stage, without transforms and predictor, before its trellis engines and the plane RAM change | 258,061 | 37,273 | -38 ps |
+| bly_ctu_copy, four entries as in decide and reconstruct, on its own | 127,239 | 16,971 | +725 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
 | bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
@@ -139,20 +140,31 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 The input unit was about 157,600 cells before its CTU buffer moved into the stages. Its area is
 nearly all the 30 row buffer macros (fakeram7_2048x39). Its worst path runs from the frame
 context input, with the 30% input delay of the constraints, to the frame close queue of
-`bly_input_frame`. The worst path of the search stage runs inside the predictor, from the
-registered reference of the gather to the DC group sums (`group_sum_s3`). The read of the search
-copy from the slot count comes next, at +468 ps including the input delay, and ends at the bank
-registers of the copy. The same path is the worst of the decide stage, from the slot count
-through the read address of its CTU copy to the bank registers, and misses by 38 ps (total
-negative slack 538 ps) because its copy has four entries and 96 words per bank.
+`bly_input_frame`. The search stage was run again after the plane RAM change and the shared block
+predictor (`make run-synth-bly_search_stage`, 18 minutes at 1.0 GB, and
+`make run-sta-bly_search_stage`). Its worst path now runs from the slot input to the complexity
+valid output, through both 30% port budgets, at +475 ps, and the next ones start in the
+predictor's gather. Before the change its worst path ran from the gather into the DC group sums,
+and the read of the search copy from the slot count came next at +468 ps. The same read path was
+the worst of the decide stage, from the slot count
+through the read address of its CTU copy to the bank registers, and missed by 38 ps (total
+negative slack 538 ps) because its copy has four entries and 96 words per bank. Since then the
+plane RAM registers the bank words of a read before the banks are read. Decide has not been
+synthesized again. The CTU copy of decide on its own (`make run-synth-bly_ctu_copy` and
+`make run-sta-bly_ctu_copy`, 7 minutes) meets the clock by 725 ps. Its ten worst paths run from
+the read address input, with the 30% input delay, to the registered bank words, and the bank read
+with the lane order into the output beat is not among them.
 
 The entropy front end measured 122,982 cells, 14,422 square micrometres and -599 ps with the same
 scripts before its binarizer got the registers described in the Microarchitecture document and its
-grouper a stage for the bound lookup. Its remaining failing paths run from the slot input
+grouper a stage for the bound lookup, and -119 ps after them, on paths from the slot input
 (`seq_recon_slot`, which the constraints give 30% of the period) through the push gate of the
-bypass accumulator into the accumulator, at -119 ps on 121 endpoints. The worst path between its
-own registers has +135 ps, from the first scan position of the group through the preparation into
-the prepared group register. The binarizer's modules on their own spend the 30% input and output
+bypass accumulator. With the binarizer's window flag registered, the run on the current RTL
+(`make run-synth-bly_ec_front`, 54 minutes at 1.1 GB on a loaded machine, and
+`make run-sta-bly_ec_front`) gives the figures of the table. Its worst path now starts at the
+decision record input (`decide_recon_decision`, also given 30% of the period) and ends in the
+accumulator (`acc`) at -100 ps. The ten worst paths all start at that input, so the worst path
+between the front end's own registers was not listed by that run. The binarizer's modules on their own spend the 30% input and output
 budgets on both ends of their combinational port-to-port paths, so their negative slack does not
 occur inside the front end.
 
@@ -196,13 +208,17 @@ failing CI while they are still counted as failed.
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
-  unit, the search stage and both transforms meet it before placement. The decide stage misses by
-  38 ps on the read address of its CTU copy, which comes from the slot count in the same cycle as
-  the bank read. Registering the bank word of each read inside `bly_plane_ram`, with the lanes put
-  in order after the bank outputs, would take that path off and keep the read latency at two. It
-  is not in the RTL because it has been neither synthesized nor run at the top level. The entropy
-  front end misses by 119 ps on the paths from its slot input through the push gate of the bypass
-  accumulator. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
+  unit, the search stage and both transforms meet it before placement. The decide stage missed by
+  38 ps on the read address of its CTU copy, which came from the slot count in the same cycle as
+  the bank read. `bly_plane_ram` now registers the bank words of each read and reads its flop
+  banks in the next cycle, with the read latency still two, but decide has not been synthesized
+  again since, so its figure in the table is from before the change. The entropy front end missed
+  by 119 ps on the paths from its slot input through the push gate of the bypass accumulator. The
+  binarizer now gates the accumulator with a registered flag, and those paths are gone, but the
+  front end still misses by 100 ps (total negative slack 4.71 ns), now on paths from the decision
+  record input through the prediction syntax and the push codes into the accumulator. The record
+  is stable from count 0, so registering the fields that the binarizer reads would take them off.
+  That is not in the RTL. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
   buffering. Since then the level rows of reconstruct no longer index a beat by a product of two
   signals, and its luma lane registers the TU of each window a cycle ahead, so the decision record
   drives only those registers. Reconstruct has not been timed whole since, because its run needs
@@ -227,10 +243,18 @@ failing CI while they are still counted as failed.
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
   other passing top-level tests show 21 of the 22. The last one, a row started by each term of the
   row start, is shown only by `row_start`. `make coverage` itself has not been run since.
-- M14 survives (`make mutants`). It is equivalent by reasoning, but its eqy configuration stops
-  with a partition conflict, so none is committed. M10 and M24 are proved equivalent by eqy in
-  about two minutes each since the rate unit of decide no longer divides by the TU width. M38 runs
-  against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
+- M14 survives (`make mutants`). It is equivalent by reasoning, and no eqy configuration for it is
+  committed. The partition conflict comes from the arrays of `bly_mip`, which eqy sees as memories
+  whose write ports repeat bits. With `memory_map` after `prep` in both designs the partition
+  completes, in 1 to 11 minutes depending on the load, but the upsampler gives 256 partitions that
+  took about 45 s each with the `sat` strategy at depth 2, more than the 30-minute limit of a
+  mutant row. With the upsampler outputs collected into one partition and the `sby` strategy with
+  `abc pdr`, 81 of the 122 partitions were proved in about 2 s each, the upsampler partition in
+  15 minutes and the first of the eight partitions of the changed array in about a minute. That
+  run had not finished when this version was made, and it would take about as long as the limit
+  of a mutant row, so no configuration is committed and the proof is undecided. M10 and M24 are proved
+  equivalent by eqy in about two minutes each since the rate unit of decide no longer divides by
+  the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
   `make mutants` has not completed since these changes.
 - The time of `.ci/run` on a 2-core machine is not measured. Each mutant row rebuilds its unit
