@@ -411,7 +411,9 @@ the setup phase when there is no wait state.
      - ``STATUS``
      - RO
      - 0
-     - see below
+     - see below. The reset values form a legal configuration, so ``SHADOW_VALID`` rises after
+       ``preset_n``, and a read that completes at the tenth edge after ``preset_n`` rises or later
+       returns it set
    * - 0x00C
      - ``FRAME_NUMBER``
      - RO
