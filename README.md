@@ -69,9 +69,9 @@ make -k lint elab test
 ```
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
-whose own tests pass. In the last run before this version, `make -k lint elab test` took 25 minutes
-on 8 cores shared with a synthesis run, and `make mutants` had finished 11 of its 32 rows after
-20 minutes, so the whole run was not timed. It has not been timed on 2 cores. Other targets are `make formal`,
+whose own tests pass. It builds every testbench through ccache (`OBJCACHE=ccache`), so a mutant
+row recompiles only the C++ files that its changed line touches. The CI run of the previous version
+passed in 4,722 s on the CI machine, which has 2 cores. (CI_THIS) Other targets are `make formal`,
 `make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
 top level. Each check leaves a log and a result under `build/results/` and the run closes with a
 line `N passed, N failed`.
@@ -188,22 +188,28 @@ buffers nor sizes, and have not been repeated. Two small units measured both way
 The same list, for the checks that fail, is in `dv/tests/known_issues.txt`, which keeps them from
 failing CI while they are still counted as failed.
 
-- Planar, angular, MIP, MTS, the dependent quantizer and the full rough search are not used by the
-  stages. The predictor, MIP engine, every transform kernel and the dependent dequantizer are built
-  and unit-tested, but frames with MIP, MTS or dependent quantization enabled do not match the
-  model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
+- Planar, angular, MIP, MTS and the full rough search are not used by the stages, and the
+  dependent quantizer only in decide and in the 4x4 loop of reconstruct. The predictor, MIP
+  engine and every transform kernel are built and unit-tested, but frames with MIP, MTS or
+  dependent quantization enabled do not match the model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
   `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason, and so do
   `dq_depths`, `dq_corners` and `dq_switch`, which compare dependent quantization with the
   stages' own DC and DCT-II decisions.
-- The trellis engines are built and match the C model's trellis (`make unit-trellis`), but
-  decide does not use them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
-  trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
-  cases T2 and T4). The 4x4 loop of reconstruct has its own 16-position trellis, which equals the
-  model's trellis on its own (`make unit-trellis4`), but it reads a zero rate table because the
-  context snapshot does not travel to reconstruct yet. With dependent quantization on, the 8x8 and
-  16x16 TUs of reconstruct are still quantized and dequantized as scalar while the header carries
-  the flag, so a decoder would drift on them. The 4x4 loop has no 20-cycle schedule yet for
+- With dependent quantization on, decide takes the levels of its luma TUs from two trellis
+  engines with the four-position step on the stages' DC subset, and matches its reference
+  (`make unit-decide`). The 4x4 loop of reconstruct runs its own trellis on rate tables that
+  reconstruct builds from the snapshot decide used, but the TU engine of reconstruct has no trellis
+  yet: its 8x8, 16x16 and chroma TUs are still quantized and dequantized as scalar while the header
+  carries the flag, so a decoder would drift on them. Its design is in the Microarchitecture
+  document and was reviewed (cases Q1 to Q6), and `unit-recon_dq` fails until it is built. The
+  datapath of decide and search with every tool is specified in the Microarchitecture document
+  (Search and decide with every tool), with the MTS pair selector and the 4x4 five-pair transform
+  built and unit-tested, and the rest not built. The 4x4 loop has no 20-cycle schedule yet for
   planar, angular, MIP, DST-VII or DCT-VIII.
+- Decide with its trellis engines has not been synthesized, so the area of the two engines and
+  their stores (about 26 kbit of flops) in the stage is not measured. The engine alone measured
+  98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) was stopped after an hour of
+  mapping without a figure.
 - The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
@@ -235,14 +241,19 @@ failing CI while they are still counted as failed.
   18,657 cells and +51 ps of setup slack at the slow corner. Detailed routing was stopped twice
   while other builds shared the machine: once killed out of memory at 10%, and once stopped at 80%
   of its first pass, after 45 minutes at 6.0 GB with 3,688 open violations, to free memory for
-  synthesis. The earlier run on the line store stopped in detailed
+  synthesis. A third run on the same block was killed out of memory at 90% of the first pass of
+  detailed routing, after 56 minutes at 6.8 GB, while testbench builds shared the machine. The
+  earlier run on the line store stopped in detailed
   routing after one hour. The gate-level check from X in Icarus has not been run.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
   against 90%. Every cover point of the test plan now has a recording, and the logs of the
   other passing top-level tests show 21 of the 22. The last one, a row started by each term of the
-  row start, is shown only by `row_start`. `make coverage` itself has not been run since.
+  row start, is shown only by `row_start`. `make coverage` itself has not been run since. A run
+  on the previous version stopped in its testbench build at the build's limit of 30 minutes on a
+  loaded machine (now one hour, as for the top-level build), and a second was stopped to free
+  memory.
 - M14 survives (`make mutants`). It is equivalent by reasoning, and no eqy configuration for it is
   committed. The partition conflict comes from the arrays of `bly_mip`, which eqy sees as memories
   whose write ports repeat bits. With `memory_map` after `prep` in both designs the partition
@@ -257,9 +268,11 @@ failing CI while they are still counted as failed.
   the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
   `make mutants` has not completed since these changes.
-- The time of `.ci/run` on a 2-core machine is not measured. Each mutant row rebuilds its unit
-  testbench (up to 6 minutes for decide on a shared machine) and M38 the top-level testbench, so
-  `make mutants` run one row at a time may come close to the 120-minute limit.
+- `.ci/run` of the previous version passed in CI in 4,722 s (79 minutes) of its 120 on the CI
+  machine, which has 2 cores. This version adds the top-level tests `dq_depths`, `dq_corners`,
+  `dq_switch`, `registers_edges` and `overrun_skew` and the unit targets `unit-recon_rates`,
+  `unit-recon_dq`, `unit-mts_select` and `unit-mts_former4`, so its time on 2 cores will be
+  higher. Each mutant row rebuilds its unit testbench and M38 the top-level testbench.
 - The slot fill target is missed on the C model: 65.1% with every tool and 68.8% with the
   first-release tools, against 95% at 2 bits per pixel. Rate control now sets the QP from the
   complexity of each CTU and raises it after every fallback, which brings noise, edges and texture
@@ -270,7 +283,8 @@ failing CI while they are still counted as failed.
   fill was 87.1% and 90.4%. The floor is therefore at `QP_BASE - 6`, with 2.47%. The third row of the text image holds only white lines and padding and codes 100 to
   220 bits at any QP, so the target cannot be reached on these images even with every other slot
   full. A search lambda that follows the QP would lift the first limit. The figures are taken on
-  the model, whose decisions the stages will make once they run every tool.
+  the model, whose decisions the stages will make once they run every tool. The new rule falls
+  back on more CTUs than the old one: 102 of the 717 CTUs of the images against about 61.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
 - The binarizer's commit deadline is asserted by the front end checker in every unit and
   top-level test, so it is shown for the CTUs of those tests and not in general.
