@@ -285,6 +285,19 @@ failing CI while they are still counted as failed.
   full. A search lambda that follows the QP would lift the first limit. The figures are taken on
   the model, whose decisions the stages will make once they run every tool. The new rule falls
   back on more CTUs than the old one: 102 of the 717 CTUs of the images against about 61.
+- The register tests from the top do not pass whole. `registers_edges` shows three groups of
+  errors: `STATUS.SHADOW_VALID` is still old in a read five edges after a shadow write, where the
+  Interface specification gives four cycles; a counter clear one edge before an event leaves the
+  counter at 0, and the specification does not give the edge at which an event is counted; and a
+  start of frame that waits through a core reset with a committed bank is taken nine edges earlier
+  than the test expects, after which no slice of that frame is seen. The last may be a fault of
+  the RTL (a frame lost across a core reset), and has not been traced. The specification also
+  leaves open whether lines after an overrun closes a frame count as `NO_SOF_LINE`, whether
+  `m_slice_tvalid` may be high in the warning cycle of `rst_n`, and whether `FRAME_NUMBER` wraps.
+  Chroma falling behind luma cannot be made by the ISP model, and no test saturates a counter,
+  because no port can preset one.
+- The reference of `unit-recon` reads lambda and the cost bound from the text of the
+  specification, so a change of those tables' layout breaks it.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
 - The binarizer's commit deadline is asserted by the front end checker in every unit and
   top-level test, so it is shown for the CTUs of those tests and not in general.
