@@ -241,9 +241,15 @@ failing CI while they are still counted as failed.
   18,657 cells and +51 ps of setup slack at the slow corner. Detailed routing was stopped twice
   while other builds shared the machine: once killed out of memory at 10%, and once stopped at 80%
   of its first pass, after 45 minutes at 6.0 GB with 3,688 open violations, to free memory for
-  synthesis. A third run on the same block was killed out of memory at 90% of the first pass of
-  detailed routing, after 56 minutes at 6.8 GB, while testbench builds shared the machine. The
-  earlier run on the line store stopped in detailed
+  synthesis. A third run on the same block, on this version's predecessor, was killed out of
+  memory at 90% of the first pass of detailed routing while testbench builds shared the machine,
+  and completed when resumed from global route: 20,670 instances, every net routed with no router
+  DRC or antenna violation after three passes (65 minutes and 7.8 GB for detailed routing), no
+  setup violation at the slow corner (worst slack +70.6 ps), but 14 hold violations at the fast
+  corner, worst -2.7 ps and total -16.9 ps, all on the read addresses of the bin buffer's
+  register-file macros. A hold margin for the flow's repair (HOLD_SLACK_MARGIN) is the next
+  attempt and has not been run. The layout is therefore missed on hold by 2.7 ps after three
+  attempts on this block. The earlier run on the line store stopped in detailed
   routing after one hour. The gate-level check from X in Icarus has not been run.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
