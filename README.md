@@ -71,7 +71,10 @@ make -k lint elab test
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
 whose own tests pass. It builds every testbench through ccache (`OBJCACHE=ccache`), so a mutant
 row recompiles only the C++ files that its changed line touches. The CI run of the previous version
-passed in 4,722 s on the CI machine, which has 2 cores. (CI_THIS) Other targets are `make formal`,
+passed in 4,722 s on the CI machine, which has 2 cores. This version's `.ci/run` on a clean clone
+with an empty HOME, before ccache was added, took 47 minutes for `make -k lint elab test` on this
+8-core machine shared with a layout run, and its mutant rows 31 more minutes to the last row but
+one. It has not been timed on 2 cores. Other targets are `make formal`,
 `make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
 top level. Each check leaves a log and a result under `build/results/` and the run closes with a
 line `N passed, N failed`.
@@ -94,7 +97,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 308 s on 8 shared cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
-| mutants killed | 30, at most two waived | 32 rows. In the last complete run, 25 killed, M09 proved equivalent by eqy, M05 and M11 waived. Since then M10 and M24 were proved equivalent by eqy with the committed configurations and M38 was killed by `chroma_lead`, each in a run by hand, and M14 still survives. The run before this version had finished 11 rows at the landing | `make mutants` |
+| mutants killed | 30, at most two waived | 32 rows. In this version's run, 25 killed, M09, M10 and M24 proved equivalent by eqy (M24 on its line's new text, which indexes the rate table by state group), M05 and M11 waived, M14 survives with no proof, and M38 (against `chroma_lead`, which killed it in a run by hand) was still building the top-level testbench at the landing | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end misses by 100 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model | at least 95%, no slice over budget | 65.1% mean over 57 slots with every tool and 68.8% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.47% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
