@@ -269,9 +269,9 @@ failing CI while they are still counted as failed.
   completes, in 1 to 11 minutes depending on the load, but the upsampler gives 256 partitions that
   took about 45 s each with the `sat` strategy at depth 2, more than the 30-minute limit of a
   mutant row. With the upsampler outputs collected into one partition and the `sby` strategy with
-  `abc pdr`, 81 of the 122 partitions were proved in about 2 s each, the upsampler partition in
-  15 minutes and the first of the eight partitions of the changed array in about a minute. That
-  run had not finished when this version was made, and it would take about as long as the limit
+  `abc pdr`, 108 of the 122 partitions were proved and none failed, among them the upsampler
+  partition in 15 minutes and three of the eight partitions of the changed array, when the run was
+  stopped. That run had not finished when this version was made, and it would take about as long as the limit
   of a mutant row, so no configuration is committed and the proof is undecided. M10 and M24 are proved
   equivalent by eqy in about two minutes each since the rate unit of decide no longer divides by
   the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
