@@ -3,6 +3,8 @@ module bly_mts_former4
   import bly_pkg::*;
   import bly_xform_pkg::*;
   import bly_tools_pkg::*;
+  import bly_ec_bin_pkg::SCAN4_X;
+  import bly_ec_bin_pkg::SCAN4_Y;
 (
     input logic clk,
     input logic rst_n,
@@ -31,44 +33,6 @@ module bly_mts_former4
   typedef logic signed [COLUMN_SUM_W-1:0] column_sum_t;
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  // Up-right diagonal scan of a 4x4 group: position j is (x, y) = (SCAN_X[j], SCAN_Y[j]).
-  localparam logic [1:0] SCAN_X[GROUP_SAMPLES] = '{
-      2'd0,
-      2'd0,
-      2'd1,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd0,
-      2'd1,
-      2'd2,
-      2'd3,
-      2'd1,
-      2'd2,
-      2'd3,
-      2'd2,
-      2'd3,
-      2'd3
-  };
-  localparam logic [1:0] SCAN_Y[GROUP_SAMPLES] = '{
-      2'd0,
-      2'd1,
-      2'd0,
-      2'd2,
-      2'd1,
-      2'd0,
-      2'd3,
-      2'd2,
-      2'd1,
-      2'd0,
-      2'd3,
-      2'd2,
-      2'd1,
-      2'd3,
-      2'd2,
-      2'd3
-  };
-
   function automatic coef_t clip_coef(input logic signed [COLUMN_SUM_W-1:0] value);
     if (value > COLUMN_SUM_W'(COEF_HIGH)) return coef_t'(COEF_HIGH);
     if (value < COLUMN_SUM_W'(COEF_LOW)) return coef_t'(COEF_LOW);
@@ -76,23 +40,25 @@ module bly_mts_former4
   endfunction
 
   // SIDEBAND
-  logic        [STAGES-1:0] valid_pipe;
-  bly_mts_tu_t [STAGES-1:0] tu_pipe;
+  localparam int TU_W = $bits(bly_mts_tu_t);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_pipe <= '0;
-    end else begin
-      valid_pipe <= {valid_pipe[STAGES-2:0], stage_former4_valid};
-    end
-  end
+  logic                   valid_pipe   [STAGES];
+  logic        [TU_W-1:0] sideband_pipe[STAGES];
+  bly_mts_tu_t            tu_s2;
 
-  always_ff @(posedge clk) begin
-    if (stage_former4_valid) tu_pipe[0] <= stage_former4_tu;
-    for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_pipe[stage-1]) tu_pipe[stage] <= tu_pipe[stage-1];
-    end
-  end
+  bly_xform_delay #(
+      .STAGES(STAGES),
+      .WIDTH (TU_W)
+  ) u_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (stage_former4_valid),
+      .pass_delay_sideband(stage_former4_tu),
+      .delay_pass_valid   (valid_pipe),
+      .delay_pass_sideband(sideband_pipe)
+  );
+
+  assign tu_s2 = bly_mts_tu_t'(sideband_pipe[1]);
 
   // INPUT
   logic signed [GROUP_SAMPLES-1:0][RESID_W-1:0] residual_s1;
@@ -134,7 +100,7 @@ module bly_mts_former4
         for (int y = 0; y < SIDE; y++) begin
           for (int k = 0; k < SIDE; k++) begin
             row_sum_t shifted;
-            case (tu_pipe[1].depth)
+            case (tu_s2.depth)
               DEPTH_10: shifted = (row_sum_s2[kernel][y][k] + row_sum_t'(4)) >>> 3;
               DEPTH_12: shifted = (row_sum_s2[kernel][y][k] + row_sum_t'(16)) >>> 5;
               default:  shifted = (row_sum_s2[kernel][y][k] + row_sum_t'(1)) >>> 1;
@@ -174,13 +140,13 @@ module bly_mts_former4
       for (int pair = 0; pair < MTS_PAIRS; pair++) begin
         for (int position = 0; position < GROUP_SAMPLES; position++) begin
           former4_stage_coef[pair][position] <=
-              clip_coef(column_sum_s4[pair][SCAN_Y[position]][SCAN_X[position]] >>> SECOND_SHIFT);
+              clip_coef(column_sum_s4[pair][SCAN4_Y[position]][SCAN4_X[position]] >>> SECOND_SHIFT);
         end
       end
     end
   end
 
   assign former4_stage_valid = valid_pipe[STAGES-1];
-  assign former4_stage_tu = tu_pipe[STAGES-1];
+  assign former4_stage_tu = bly_mts_tu_t'(sideband_pipe[STAGES-1]);
 
 endmodule

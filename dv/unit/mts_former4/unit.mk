@@ -1,6 +1,7 @@
 # 4x4 five-pair forward transform at every bit depth against the Python transform model.
 MTS_FORMER4_UNIT_DIR   := $(BUILD)/unit/mts_former4
 MTS_FORMER4_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/bly_tools_pkg.sv \
+                          rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv rtl/xform/bly_xform_delay.sv \
                           rtl/xform/bly_mts_former4.sv
 MTS_FORMER4_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_mts_former4 \
                           -Mdir $(MTS_FORMER4_UNIT_DIR)/obj -o Vtb_bly_mts_former4 -Wno-fatal \
