@@ -56,6 +56,38 @@ package bly_recon_pkg;
     logic [2*CTU_SIZE-1:0]        left_available;
   } bly_recon_refs_t;
 
+  // TU TRELLIS
+  localparam int TU_STEPS_W = 17;  // whole steps, capped at 65536
+  localparam int TU_STEPS_CAP = 65536;
+  localparam int GROUP_PATH_STATES = 7;  // inner pair boundaries of a coefficient group
+  localparam int GROUP_COST_W = 38;  // 16 positions
+
+  // Values of a TU that every group of its trellis uses.
+  typedef struct packed {
+    logic [14:0]           quant_scale;
+    logic [6:0]            level_scale;
+    logic [4:0]            steps_shift;
+    logic [3:0]            right_shift;
+    logic [2:0]            left_shift;
+    logic [7:0]            rounding;       // 2^(r - 1) - 1
+    logic [TU_STEPS_W-1:0] clip_multiple;  // first multiple whose value is clipped
+    logic                  square_shift;   // K of 2
+    logic                  chroma;
+  } bly_recon_trellis_scale_t;
+
+  // What the path needs of one position to give its level.
+  typedef struct packed {
+    logic                  negative;
+    logic [2:0]            even_wins;  // by state group
+    logic [TU_STEPS_W-1:0] steps;
+  } bly_recon_pick_t;
+
+  // Cheapest path over a group from one start state to one end state.
+  typedef struct packed {
+    logic [GROUP_COST_W-1:0]           cost;
+    logic [GROUP_PATH_STATES-1:0][1:0] path;  // [i] is the state before step 2i + 2
+  } bly_recon_group_entry_t;
+
   function automatic int unsigned tu_size(input logic [1:0] log2_size_m2);
     return 4 << log2_size_m2;
   endfunction
