@@ -80,6 +80,8 @@ rtl/recon/bly_recon_luma.sv
 rtl/recon/bly_recon_rates.sv
 rtl/recon/bly_recon_stage.sv
 rtl/recon/bly_recon_trellis4.sv
+rtl/recon/bly_recon_trellis_group.sv
+rtl/recon/bly_recon_trellis_tu.sv
 rtl/recon/bly_recon_tu.sv
 rtl/sched/bly_rate_ctrl.sv
 rtl/sched/bly_seq.sv

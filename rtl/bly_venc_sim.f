@@ -12,6 +12,7 @@ rtl/pred/bly_mip_table_checker.sv
 rtl/pred/bly_pred_checker.sv
 rtl/recon/bly_recon_checker.sv
 rtl/recon/bly_recon_trellis4_checker.sv
+rtl/recon/bly_recon_trellis_tu_checker.sv
 rtl/sched/bly_rate_ctrl_checker.sv
 rtl/sched/bly_seq_checker.sv
 rtl/sched/bly_slice_buffer_checker.sv

@@ -514,18 +514,24 @@ group of 16 positions at a time, and chains the groups:
 - A chain carries the four path costs (42 bits) from group to group. It starts from the row ``s = 0``
   of the first group's matrix, adds the vector to the next matrix in one cycle and takes the four
   minimums in the next, with the add and select stages of the metric loop of
-  ``bly_trellis_quad_step``. For every end state it keeps the chosen start state and the inner
-  states of the chosen entry (16 bits), 64 bits a group and 1,024 bits for a 16x16 TU. These sit in
-  a shift register that moves once per chain step, so the traceback reads every group at a fixed
-  place.
-- After the last group the cheapest end state is picked and followed back through the chain, which
-  is a select chain of at most 16 links of 2 bits. The kept inner states then give the state of
-  every position.
+  ``bly_trellis_quad_step``. Each group adds a choice of 16 bits to every end state's path, the
+  chosen start state and the inner states of the chosen entry.
+- Every end state holds the choices of its whole path, newest group first, in a register of 16
+  choices (256 bits, 1,024 for the four). A select copies the register of the chosen start state
+  and shifts the new choice in, so no traceback is needed. After the last group the cheapest end
+  state picks its register, and entry ``g`` of it then belongs to the group of scan index ``g`` at
+  both sizes.
 - The branch stages' picks of every position wait in a pick store, a ``bly_plane_ram`` of one plane
   with 21-bit words: the whole steps ``m`` (17 bits), the pick between level 0 and the even
   candidate of each state group (3 bits) and the sign. A group is one write, and a raster beat one
-  read, requested two cycles before the states are known. Each read beat with the states gives the
-  levels and Q1 flags of its 16 positions, which go to the level rows and to ``bly_dequant``.
+  read. Beat 0 is read in the cycle of the last select, so it returns with the chosen path. Each
+  beat with the states of its positions gives the levels and Q1 flags of its 16 positions, which
+  go to the level rows and to ``bly_dequant``. Lane ``l`` of beat ``b`` holds raster position ``16
+  b + l`` at both sizes.
+
+The branch and node stages of one group are a module of their own (``bly_recon_trellis_group``).
+``bly_recon_trellis_tu`` holds the two stores, the group reads, the chain, the path registers and
+the level beats.
 
 The branch stages follow the loop's with ``n = log2 N`` in the shifts. The whole steps are ``m =
 (|C| x Q[q mod 6]) >> (28 + q div 6 - bd - n)`` and the dequantizer's net shift is ``r = bd + n - 8
@@ -538,8 +544,9 @@ against the loop:
 
 - ``K`` reaches 2 for a 16x16 TU at 12 bits, so the square is shifted left by ``K+`` (0 or 2, a
   wiring select).
-- The whole steps reach 65,536, and a candidate above 32,767 is dropped, as the Encoder algorithm's
-  level cap and duplicate rule give. A quantizer then has no nonzero candidate of that parity.
+- The whole steps are capped at 65,536, and the level cap and the duplicate rule of the Encoder
+  algorithm leave at most one nonzero candidate above 32,766. An even candidate of 32,768 is
+  dropped, and an odd candidate of 32,769 becomes 32,767.
 - The dequantized value is not carried along the path but formed by ``bly_dequant`` from the level,
   because a 16x16 TU would need 47 kbit of held values.
 
@@ -566,17 +573,19 @@ Let ``L`` be the cycle in which the forward transform delivers the last coeffici
      - node stages of group 1, whose row ``s = 0`` is the chain's vector for ``L + 11``
    * - ``L + 8 + 2j``, ``L + 9 + 2j``
      - chain add and select of group ``j`` from 2 to ``G``, with its matrix ready at ``L + 8 + 2j``
+   * - ``L + 9 + 2G``
+     - pick store read of beat 0, one beat per cycle after it
    * - ``L + 10 + 2G``
-     - cheapest end state
+     - cheapest end state and its path register
    * - ``L + 11 + 2G``
-     - boundary and position states
+     - pick store beat returns, states of its positions and levels
    * - ``L + 12 + 2G``
-     - pick store beat returns, first level beat with its Q1 flags, one beat per cycle after it
-   * - ``L + 17 + 2G``
+     - first level beat with its Q1 flags, one beat per cycle after it
+   * - ``L + 16 + 2G``
      - first dequantized beat into the inverse transform
 
 The scalar path gives its first dequantized beat 8 cycles after the first coefficient beat, which
-is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 8`` cycles to the
+is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 7`` cycles to the
 TU.
 
 With ``dq_en`` set the luma lane issues an 8x8 TU at the start of its window, ``24 + 80 q``,
@@ -853,20 +862,19 @@ Checker
 - the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
 - every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
 
+``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
+the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no
+path costs to add to) and that the last coefficient beat of a TU is flagged on its last beat.
+
 First release
 ^^^^^^^^^^^^^
 
-The first release predicts DC only and uses DCT-II. The TU engine quantizes with the scalar
-quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled, on the rate
-tables that the stage builds from its own snapshot. The TU
+The first release predicts DC only and uses DCT-II. With dependent quantization enabled the TU
+engine quantizes with its trellis and the 4x4 loop with its own, both on the rate tables that the
+stage builds from its own snapshot, and the issue counts of the trellis section apply. The TU
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
-transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
-
-- the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
-- the issue counts with ``dq_en`` set (8x8 TUs at ``24 + 80 q``, the 16x16 TU at 32, Cb at 28) and
-  the chroma engine with two TUs in flight, which only the TU trellis needs. The lanes and the
-  checker still use the counts of the Schedule section in both modes,
-- the reconstruct copy of the MIP table (MIP blocks read zero weights).
+transforms, so planar, angular and MTS need no change in the lanes. The reconstruct copy of the
+MIP table is not built yet, so MIP blocks read zero weights.
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
@@ -970,10 +978,41 @@ slots with gaps, noise on the snapshot net outside the start pulse and core rese
 checks that the tables are valid by count 20 and compares them with the model's in every cycle
 from there to count 447.
 
-``bly_recon_trellis_tu`` is to get a unit target of its own against vectors of
-``bly_model_trellis`` at luma 8x8 and 16x16 and chroma 8x8, every QP of every bit depth, with
-equal-cost snapshots, full-scale 12-bit 16x16 TUs and all-zero TUs, and a checker that asserts that
-a group matrix is never overwritten before its chain step.
+``make unit-trellis_tu`` runs ``bly_recon_trellis_tu`` with its checker bound against
+``bly_model_trellis`` through DPI (``dv/unit/trellis_tu``). The stage's rate builder makes the
+tables from each snapshot. For every QP of every bit depth the testbench loads a snapshot (random,
+every context at 64, the initial states, or every context at 0 or 127, in turn) and runs luma 8x8,
+luma 16x16 and chroma 8x8 TUs of random range and density, of one repeated magnitude and of large
+low-frequency values over noise, with all-zero TUs every eighth QP and full-scale TUs at 12 bits.
+Then follow 60 snapshots with every context at 64 and TUs of one repeated magnitude, which give
+many equal-cost paths, full-scale and all-zero TUs at the QP edges, and two core resets in the
+middle of a TU followed by a TU at once. Every level and Q1 flag is compared with the model's, and
+every level beat must leave at ``L + 12 + 2G + b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - TUs (luma 8x8, luma 16x16, chroma 8x8)
+     - nonzero levels
+     - of them in Q1
+     - levels at the cap of 32,767
+     - result
+   * - 1
+     - 1,597 (557, 558, 482)
+     - 101,754
+     - 44,054
+     - 2,526
+     - pass
+   * - 2
+     - 1,597 (557, 558, 482)
+     - 99,472
+     - 46,135
+     - 2,582
+     - pass
+
+Planted on a copy, a chain select that breaks ties to the higher start state fails seed 1 with
+3,126 mismatched positions.
 
 .. list-table::
    :header-rows: 1

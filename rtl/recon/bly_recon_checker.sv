@@ -28,6 +28,7 @@ module bly_recon_checker
     input bly_mts_t                          luma_check_loop_mts,
     input logic                              chroma_check_issue,
     input logic                              chroma_check_engine_busy,
+    input logic                              chroma_check_trellis_busy,
     input logic                              chroma_check_rows_pending,
     input logic                              chroma_check_stall,
     input logic                              chroma_check_overflow,
@@ -37,7 +38,6 @@ module bly_recon_checker
 );
 
   localparam int LUMA_DONE_COUNT = LUMA_START_COUNT + 16 * BLOCK4_CYCLES;
-  localparam int CHROMA_DONE_COUNT = CR_ISSUE_COUNT + CHROMA_TU_CYCLES;
   localparam int HANDOFF_COUNT = COMMIT_COUNT + 1;
 
   // SLOT
@@ -115,13 +115,19 @@ module bly_recon_checker
     busy && dq_en && (count >= SLOT_COUNT_W'(LUMA_START_COUNT)) |-> rates_valid);
 
   // CHROMA WINDOWS
+  // With dependent quantization the Cr TU may enter the engine once the Cb TU has left the
+  // trellis, so the engine holds at most two TUs.
   a_chroma_window_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chroma_check_issue |-> !chroma_check_engine_busy && !chroma_check_rows_pending);
+    chroma_check_issue && !dq_en |-> !chroma_check_engine_busy && !chroma_check_rows_pending);
+
+  a_chroma_trellis_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chroma_check_issue && dq_en |-> !chroma_check_trellis_busy);
 
   a_chroma_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    busy && (count == SLOT_COUNT_W'(CHROMA_DONE_COUNT)) |->
+    busy && (count == SLOT_COUNT_W'(dq_en ? DQ_CHROMA_DONE_COUNT : CHROMA_DONE_COUNT)) |->
         !chroma_check_engine_busy && !chroma_check_rows_pending);
 
   // CTU COPY READ PORT
@@ -172,6 +178,7 @@ bind bly_recon_stage bly_recon_checker u_recon_checker (
     .luma_check_loop_mts      (luma_check_loop_mts),
     .chroma_check_issue       (chroma_check_issue),
     .chroma_check_engine_busy (chroma_check_engine_busy),
+    .chroma_check_trellis_busy(chroma_check_trellis_busy),
     .chroma_check_rows_pending(chroma_check_rows_pending),
     .chroma_check_stall       (chroma_check_stall),
     .chroma_check_overflow    (chroma_check_overflow),

@@ -4,35 +4,38 @@ module bly_recon_chroma
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  rst_warn,
-    input  logic                                  top_chroma_busy,
-    input  logic            [   SLOT_COUNT_W-1:0] top_chroma_count,
-    input  bly_token_t                            top_chroma_token,
-    input  bly_depth_e                            top_chroma_depth,
-    input  logic                                  top_chroma_420,
-    input  bly_decision_t                         decide_recon_decision,
-    input  bly_above_t                            nbr_recon_above,
-    input  bly_sample_t     [CTU_CHROMA_SIZE-1:0] top_chroma_left_cb,
-    input  bly_sample_t     [CTU_CHROMA_SIZE-1:0] top_chroma_left_cr,
-    input  logic                                  top_chroma_rows_ready,
-    output logic                                  chroma_top_read,
-    output bly_plane_addr_t                       chroma_top_addr,
-    input  beat_samples_t                         top_chroma_original,
-    output logic                                  chroma_top_level_valid,
-    output bly_level_row_t                        chroma_top_level_row,
-    output logic                                  chroma_top_tu_valid,
-    output bly_tu_desc_t                          chroma_top_tu,
-    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cb,
-    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cr,
-    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_right_cb,
-    output bly_sample_t     [CTU_CHROMA_SIZE-1:0] chroma_top_right_cr,
-    output logic                                  chroma_check_issue,
-    output logic                                  chroma_check_engine_busy,
-    output logic                                  chroma_check_rows_pending,
-    output logic                                  chroma_check_stall,
-    output logic                                  chroma_check_overflow
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         rst_warn,
+    input  logic                                                         top_chroma_busy,
+    input  logic                                   [   SLOT_COUNT_W-1:0] top_chroma_count,
+    input  bly_token_t                                                   top_chroma_token,
+    input  bly_depth_e                                                   top_chroma_depth,
+    input  logic                                                         top_chroma_420,
+    input  logic                                                         top_chroma_dq_en,
+    input  bly_trellis_pkg::bly_trellis_rate_set_t                       top_chroma_rates,
+    input  bly_decision_t                                                decide_recon_decision,
+    input  bly_above_t                                                   nbr_recon_above,
+    input  bly_sample_t                            [CTU_CHROMA_SIZE-1:0] top_chroma_left_cb,
+    input  bly_sample_t                            [CTU_CHROMA_SIZE-1:0] top_chroma_left_cr,
+    input  logic                                                         top_chroma_rows_ready,
+    output logic                                                         chroma_top_read,
+    output bly_plane_addr_t                                              chroma_top_addr,
+    input  beat_samples_t                                                top_chroma_original,
+    output logic                                                         chroma_top_level_valid,
+    output bly_level_row_t                                               chroma_top_level_row,
+    output logic                                                         chroma_top_tu_valid,
+    output bly_tu_desc_t                                                 chroma_top_tu,
+    output bly_sample_t                            [CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cb,
+    output bly_sample_t                            [CTU_CHROMA_SIZE-1:0] chroma_top_bottom_cr,
+    output bly_sample_t                            [CTU_CHROMA_SIZE-1:0] chroma_top_right_cb,
+    output bly_sample_t                            [CTU_CHROMA_SIZE-1:0] chroma_top_right_cr,
+    output logic                                                         chroma_check_issue,
+    output logic                                                         chroma_check_engine_busy,
+    output logic                                                         chroma_check_trellis_busy,
+    output logic                                                         chroma_check_rows_pending,
+    output logic                                                         chroma_check_stall,
+    output logic                                                         chroma_check_overflow
 );
 
   // ISSUE
@@ -40,12 +43,14 @@ module bly_recon_chroma
   localparam int DM_BLOCK = 12;
 
   logic          issue;
+  logic          issue_cb;
   logic          issue_cr;
   bly_recon_tu_t next_tu;
 
+  assign issue_cb = top_chroma_dq_en ? (top_chroma_count == SLOT_COUNT_W'(DQ_CB_ISSUE_COUNT))
+                                     : (top_chroma_count == SLOT_COUNT_W'(CB_ISSUE_COUNT));
   assign issue_cr = (top_chroma_count == SLOT_COUNT_W'(CR_ISSUE_COUNT));
-  assign issue = top_chroma_busy && top_chroma_420 &&
-      ((top_chroma_count == SLOT_COUNT_W'(CB_ISSUE_COUNT)) || issue_cr);
+  assign issue = top_chroma_busy && top_chroma_420 && (issue_cb || issue_cr);
 
   always_comb begin
     next_tu = '0;
@@ -101,31 +106,35 @@ module bly_recon_chroma
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
 
   bly_recon_engine #(
-      .PARK_BEATS(CHROMA_PARK_BEATS)
+      .PARK_BEATS   (CHROMA_PARK_BEATS),
+      .TUS_IN_FLIGHT(2)
   ) u_engine (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .rst_warn               (rst_warn),
-      .lane_engine_issue      (issue),
-      .lane_engine_tu         (next_tu),
-      .lane_engine_ref        (next_ref),
-      .lane_engine_avail      (next_avail),
-      .lane_engine_qp         (top_chroma_token.qp),
-      .lane_engine_depth      (top_chroma_depth),
-      .engine_lane_busy       (chroma_check_engine_busy),
-      .engine_lane_read       (chroma_top_read),
-      .engine_lane_addr       (chroma_top_addr),
-      .lane_engine_original   (top_chroma_original),
-      .engine_lane_recon_valid(recon_valid),
-      .engine_lane_recon_tu   (current_tu),
-      .engine_lane_recon_beat (recon_beat),
-      .engine_lane_recon      (recon_samples),
-      .engine_lane_level_valid(level_valid),
-      .engine_lane_level_last (level_last),
-      .engine_lane_level_beat (level_beat),
-      .engine_lane_level_tu   (level_tu),
-      .engine_lane_level      (level),
-      .engine_lane_stall      (chroma_check_stall)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rst_warn                (rst_warn),
+      .lane_engine_issue       (issue),
+      .lane_engine_tu          (next_tu),
+      .lane_engine_ref         (next_ref),
+      .lane_engine_avail       (next_avail),
+      .lane_engine_qp          (top_chroma_token.qp),
+      .lane_engine_depth       (top_chroma_depth),
+      .lane_engine_dq_en       (top_chroma_dq_en),
+      .engine_lane_busy        (chroma_check_engine_busy),
+      .lane_engine_rates       (top_chroma_rates),
+      .engine_lane_trellis_busy(chroma_check_trellis_busy),
+      .engine_lane_read        (chroma_top_read),
+      .engine_lane_addr        (chroma_top_addr),
+      .lane_engine_original    (top_chroma_original),
+      .engine_lane_recon_valid (recon_valid),
+      .engine_lane_recon_tu    (current_tu),
+      .engine_lane_recon_beat  (recon_beat),
+      .engine_lane_recon       (recon_samples),
+      .engine_lane_level_valid (level_valid),
+      .engine_lane_level_last  (level_last),
+      .engine_lane_level_beat  (level_beat),
+      .engine_lane_level_tu    (level_tu),
+      .engine_lane_level       (level),
+      .engine_lane_stall       (chroma_check_stall)
   );
 
   // BOUNDARY REGISTERS

@@ -4,7 +4,8 @@ module bly_recon_engine
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 #(
-    parameter int PARK_BEATS = LUMA_PARK_BEATS
+    parameter int PARK_BEATS    = LUMA_PARK_BEATS,
+    parameter int TUS_IN_FLIGHT = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,12 @@ module bly_recon_engine
     input  bly_ref_avail_t            lane_engine_avail,
     input  logic           [QP_W-1:0] lane_engine_qp,
     input  bly_depth_e                lane_engine_depth,
+    input  logic                      lane_engine_dq_en,
     output logic                      engine_lane_busy,
+
+    // trellis
+    input  bly_trellis_pkg::bly_trellis_rate_set_t lane_engine_rates,
+    output logic                                   engine_lane_trellis_busy,
 
     // original beats from the CTU copy
     output logic            engine_lane_read,
@@ -40,14 +46,12 @@ module bly_recon_engine
     output logic engine_lane_stall
 );
 
-  // TU IN FLIGHT
+  // TU OF THE ORIGINAL READS
   bly_recon_tu_t current_tu;
 
   always_ff @(posedge clk) begin
     if (lane_engine_issue) current_tu <= lane_engine_tu;
   end
-
-  assign engine_lane_recon_tu = current_tu;
 
   // TU ENGINE
   logic        original_read;
@@ -55,7 +59,8 @@ module bly_recon_engine
   logic        done;
 
   bly_recon_tu #(
-      .PARK_BEATS(PARK_BEATS)
+      .PARK_BEATS   (PARK_BEATS),
+      .TUS_IN_FLIGHT(TUS_IN_FLIGHT)
   ) u_tu (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -66,12 +71,16 @@ module bly_recon_engine
       .lane_tu_avail        (lane_engine_avail),
       .lane_tu_qp           (lane_engine_qp),
       .lane_tu_depth        (lane_engine_depth),
+      .lane_tu_dq_en        (lane_engine_dq_en),
       .tu_lane_busy         (engine_lane_busy),
+      .lane_tu_rates        (lane_engine_rates),
+      .tu_lane_trellis_busy (engine_lane_trellis_busy),
       .tu_lane_done         (done),
       .tu_lane_original_read(original_read),
       .tu_lane_original_beat(original_beat),
       .lane_tu_original     (lane_engine_original),
       .tu_lane_recon_valid  (engine_lane_recon_valid),
+      .tu_lane_recon_tu     (engine_lane_recon_tu),
       .tu_lane_recon_beat   (engine_lane_recon_beat),
       .tu_lane_recon        (engine_lane_recon),
       .tu_lane_level_valid  (engine_lane_level_valid),

@@ -13,7 +13,7 @@ module bly_recon_luma
     input bly_depth_e top_luma_depth,
     input logic top_luma_mts_en,
     input logic top_luma_dq_en,
-    input bly_trellis_pkg::bly_trellis_rates_t top_luma_rates,  // 4x4 table, valid from count 20
+    input bly_trellis_pkg::bly_trellis_rate_set_t top_luma_rates,  // valid from count 20
     input bly_decision_t decide_recon_decision,
     input bly_above_t nbr_recon_above,
     input bly_sample_t [CTU_SIZE-1:0] top_luma_left,
@@ -130,13 +130,23 @@ module bly_recon_luma
 
   // 4x4 CUs go to the dedicated loop, larger TUs to the TU engine. The engine starts
   // ENGINE_ISSUE_DELAY cycles into its window, so that its original reads come after those of the
-  // Cb TU issued at the same count.
-  logic issue;
-  logic engine_issue;
-  logic loop_issue;
+  // Cb TU issued at the same count. With dependent quantization an 8x8 TU starts as its window
+  // opens and reads before the Cb TU, and the 16x16 TU reads after it.
+  logic              issue;
+  logic              engine_issue;
+  logic              loop_issue;
+  logic [TICK_W-1:0] engine_tick;
+
+  always_comb begin
+    engine_tick = TICK_W'(ENGINE_ISSUE_DELAY);
+    if (top_luma_dq_en) begin
+      engine_tick = (next_tu.log2_size_m2 == SIZE_16) ? TICK_W'(DQ_ISSUE_DELAY_16)
+                                                      : TICK_W'(DQ_ISSUE_DELAY_8);
+    end
+  end
 
   assign loop_issue = running && window_open && (tick == '0) && (next_tu.log2_size_m2 == SIZE_4);
-  assign engine_issue = running && window_open && (tick == TICK_W'(ENGINE_ISSUE_DELAY)) &&
+  assign engine_issue = running && window_open && (tick == engine_tick) &&
       (next_tu.log2_size_m2 != SIZE_4);
   assign issue = loop_issue || engine_issue;
 
@@ -234,33 +244,37 @@ module bly_recon_luma
   bly_recon_tu_t                                 level_tu;
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
   logic                                          engine_busy;
+  logic                                          trellis_busy;
 
   bly_recon_engine #(
       .PARK_BEATS(LUMA_PARK_BEATS)
   ) u_engine (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .rst_warn               (rst_warn),
-      .lane_engine_issue      (engine_issue),
-      .lane_engine_tu         (next_tu),
-      .lane_engine_ref        (next_ref),
-      .lane_engine_avail      (next_avail),
-      .lane_engine_qp         (top_luma_token.qp),
-      .lane_engine_depth      (top_luma_depth),
-      .engine_lane_busy       (engine_busy),
-      .engine_lane_read       (luma_top_engine_read),
-      .engine_lane_addr       (luma_top_engine_addr),
-      .lane_engine_original   (top_luma_original),
-      .engine_lane_recon_valid(recon_valid),
-      .engine_lane_recon_tu   (current_tu),
-      .engine_lane_recon_beat (recon_beat),
-      .engine_lane_recon      (recon_samples),
-      .engine_lane_level_valid(level_valid),
-      .engine_lane_level_last (level_last),
-      .engine_lane_level_beat (level_beat),
-      .engine_lane_level_tu   (level_tu),
-      .engine_lane_level      (level),
-      .engine_lane_stall      (luma_check_stall)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rst_warn                (rst_warn),
+      .lane_engine_issue       (engine_issue),
+      .lane_engine_tu          (next_tu),
+      .lane_engine_ref         (next_ref),
+      .lane_engine_avail       (next_avail),
+      .lane_engine_qp          (top_luma_token.qp),
+      .lane_engine_depth       (top_luma_depth),
+      .lane_engine_dq_en       (top_luma_dq_en),
+      .engine_lane_busy        (engine_busy),
+      .lane_engine_rates       (top_luma_rates),
+      .engine_lane_trellis_busy(trellis_busy),
+      .engine_lane_read        (luma_top_engine_read),
+      .engine_lane_addr        (luma_top_engine_addr),
+      .lane_engine_original    (top_luma_original),
+      .engine_lane_recon_valid (recon_valid),
+      .engine_lane_recon_tu    (current_tu),
+      .engine_lane_recon_beat  (recon_beat),
+      .engine_lane_recon       (recon_samples),
+      .engine_lane_level_valid (level_valid),
+      .engine_lane_level_last  (level_last),
+      .engine_lane_level_beat  (level_beat),
+      .engine_lane_level_tu    (level_tu),
+      .engine_lane_level       (level),
+      .engine_lane_stall       (luma_check_stall)
   );
 
   // 4X4 LOOP
@@ -279,7 +293,7 @@ module bly_recon_luma
       .luma_loop_token        (top_luma_token),
       .luma_loop_depth        (top_luma_depth),
       .luma_loop_dq_en        (top_luma_dq_en),
-      .luma_loop_rates        (top_luma_rates),
+      .luma_loop_rates        (top_luma_rates[bly_trellis_pkg::TABLE_LUMA4]),
       .luma_loop_above        (next_ref.above[LOOP4_REFS-1:0]),
       .luma_loop_left         (next_ref.left[LOOP4_REFS-1:0]),
       .luma_loop_corner       (next_ref.corner),
@@ -385,6 +399,7 @@ module bly_recon_luma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{top_luma_token, decide_recon_decision, nbr_recon_above, next_ref, rebuilt_tu};
+  assign unused = ^{top_luma_token, decide_recon_decision, nbr_recon_above, next_ref, rebuilt_tu,
+                    trellis_busy};
 
 endmodule

@@ -11,6 +11,15 @@ package bly_recon_pkg;
   localparam int CB_ISSUE_COUNT = NBR_READY_COUNT;
   localparam int CHROMA_TU_CYCLES = 60;
   localparam int CR_ISSUE_COUNT = CB_ISSUE_COUNT + CHROMA_TU_CYCLES;
+  localparam int CHROMA_DONE_COUNT = CR_ISSUE_COUNT + CHROMA_TU_CYCLES;
+
+  // With dependent quantization the TU trellis needs longer windows. An 8x8 TU issues as its
+  // window opens, the 16x16 TU and the Cb TU four cycles later than without, and the Cr TU
+  // enters the chroma engine while the Cb TU is still in its inverse transform.
+  localparam int DQ_ISSUE_DELAY_8 = 0;
+  localparam int DQ_ISSUE_DELAY_16 = 8;
+  localparam int DQ_CB_ISSUE_COUNT = 28;
+  localparam int DQ_CHROMA_DONE_COUNT = 164;
   localparam int FALLBACK_COUNT = 32;
   localparam int FALLBACK_READ_ROWS = PLANE_ROWS;  // one copy row per count from 0
 

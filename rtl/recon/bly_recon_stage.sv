@@ -3,32 +3,32 @@ module bly_recon_stage
   import bly_pkg::*;
   import bly_recon_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           rst_warn,
-    input  bly_slot_t                      seq_recon_slot,
-    input  bly_slot_t                      seq_decide_slot,
-    input  bly_ctx_states_t                ec_recon_ctx_states,
-    input  bly_frame_ctx_t [          1:0] ctrl_all_frame_ctx,
-    input  logic                           fetch_recon_row_valid,
-    input  bly_ctu_row_t                   fetch_recon_row,
-    input  bly_above_t                     nbr_recon_above,
-    input  bly_decision_t                  decide_recon_decision,
-    input  logic                           ctrl_mip_wr_prepare,
-    input  logic                           ctrl_mip_wr_valid,
-    input  logic           [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
-    input  logic           [          31:0] ctrl_mip_wr_data,
-    input  logic                           ec_recon_commit_valid,
-    input  bly_commit_t                    ec_recon_commit,
-    output logic                           recon_ec_level_valid,
-    output bly_level_row_t                 recon_ec_level_row,
-    output logic                           recon_ec_tu_valid,
-    output bly_tu_desc_t                   recon_ec_tu,
-    output logic                           recon_ec_fallback_valid,
-    output bly_fallback_t                  recon_ec_fallback,
-    output logic                           recon_nbr_bottom_valid,
-    output logic           [CTU_COL_W-1:0] recon_nbr_bottom_col,
-    output bly_bottom_t                    recon_nbr_bottom
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             rst_warn,
+    input  bly_slot_t                        seq_recon_slot,
+    input  bly_slot_t                        seq_decide_slot,
+    input  bly_ctx_states_t                  ec_recon_ctx_states,
+    input  bly_frame_ctx_t  [           1:0] ctrl_all_frame_ctx,
+    input  logic                             fetch_recon_row_valid,
+    input  bly_ctu_row_t                     fetch_recon_row,
+    input  bly_above_t                       nbr_recon_above,
+    input  bly_decision_t                    decide_recon_decision,
+    input  logic                             ctrl_mip_wr_prepare,
+    input  logic                             ctrl_mip_wr_valid,
+    input  logic            [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
+    input  logic            [          31:0] ctrl_mip_wr_data,
+    input  logic                             ec_recon_commit_valid,
+    input  bly_commit_t                      ec_recon_commit,
+    output logic                             recon_ec_level_valid,
+    output bly_level_row_t                   recon_ec_level_row,
+    output logic                             recon_ec_tu_valid,
+    output bly_tu_desc_t                     recon_ec_tu,
+    output logic                             recon_ec_fallback_valid,
+    output bly_fallback_t                    recon_ec_fallback,
+    output logic                             recon_nbr_bottom_valid,
+    output logic            [ CTU_COL_W-1:0] recon_nbr_bottom_col,
+    output bly_bottom_t                      recon_nbr_bottom
 );
 
   localparam int CB_BLOCK = 4;
@@ -48,7 +48,7 @@ module bly_recon_stage
   assign commit_now = busy && (count == SLOT_COUNT_W'(COMMIT_COUNT));
 
   // RATE TABLES
-  logic                                rates_top_valid;
+  logic                                   rates_top_valid;
   bly_trellis_pkg::bly_trellis_rate_set_t rates_top_set;
 
   bly_recon_rates u_rates (
@@ -136,6 +136,7 @@ module bly_recon_stage
   bly_mts_t                              luma_check_loop_mts;
   logic                                  chroma_check_issue;
   logic                                  chroma_check_engine_busy;
+  logic                                  chroma_check_trellis_busy;
   logic                                  chroma_check_rows_pending;
   logic                                  chroma_check_stall;
   logic                                  chroma_check_overflow;
@@ -150,7 +151,7 @@ module bly_recon_stage
       .top_luma_depth         (frame_ctx.depth),
       .top_luma_mts_en        (frame_ctx.mts_en),
       .top_luma_dq_en         (frame_ctx.dq_en),
-      .top_luma_rates         (rates_top_set[bly_trellis_pkg::TABLE_LUMA4]),
+      .top_luma_rates         (rates_top_set),
       .decide_recon_decision  (decide_recon_decision),
       .nbr_recon_above        (nbr_recon_above),
       .top_luma_left          (left_luma),
@@ -186,6 +187,8 @@ module bly_recon_stage
       .top_chroma_token         (token),
       .top_chroma_depth         (frame_ctx.depth),
       .top_chroma_420           (frame_ctx.chroma_420),
+      .top_chroma_dq_en         (frame_ctx.dq_en),
+      .top_chroma_rates         (rates_top_set),
       .decide_recon_decision    (decide_recon_decision),
       .nbr_recon_above          (nbr_recon_above),
       .top_chroma_left_cb       (left_cb),
@@ -204,6 +207,7 @@ module bly_recon_stage
       .chroma_top_right_cr      (chroma_top_right_cr),
       .chroma_check_issue       (chroma_check_issue),
       .chroma_check_engine_busy (chroma_check_engine_busy),
+      .chroma_check_trellis_busy(chroma_check_trellis_busy),
       .chroma_check_rows_pending(chroma_check_rows_pending),
       .chroma_check_stall       (chroma_check_stall),
       .chroma_check_overflow    (chroma_check_overflow)
@@ -332,7 +336,8 @@ module bly_recon_stage
                     luma_check_rows_pending, luma_check_stall, luma_check_overflow,
                     luma_check_loop_issue, luma_check_loop_done, luma_check_loop_mode,
                     luma_check_loop_mts,
-                    chroma_check_issue, chroma_check_engine_busy, chroma_check_rows_pending,
+                    chroma_check_issue, chroma_check_engine_busy, chroma_check_trellis_busy,
+                    chroma_check_rows_pending,
                     chroma_check_stall, chroma_check_overflow, notice_overflow,
                     ec_recon_commit_valid, rates_top_valid, rates_top_set};
 

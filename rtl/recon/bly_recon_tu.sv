@@ -4,7 +4,8 @@ module bly_recon_tu
   import bly_xform_pkg::*;
   import bly_recon_pkg::*;
 #(
-    parameter int PARK_BEATS = LUMA_PARK_BEATS
+    parameter int PARK_BEATS    = LUMA_PARK_BEATS,  // beats of one TU
+    parameter int TUS_IN_FLIGHT = 1                 // 2 in the chroma lane
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module bly_recon_tu
     input  bly_ref_avail_t            lane_tu_avail,
     input  logic           [QP_W-1:0] lane_tu_qp,
     input  bly_depth_e                lane_tu_depth,
+    input  logic                      lane_tu_dq_en,
     output logic                      tu_lane_busy,
     output logic                      tu_lane_done,
 
@@ -25,8 +27,13 @@ module bly_recon_tu
     output beat_index_t   tu_lane_original_beat,
     input  beat_samples_t lane_tu_original,
 
+    // trellis
+    input  bly_trellis_pkg::bly_trellis_rate_set_t lane_tu_rates,
+    output logic                                   tu_lane_trellis_busy,
+
     // reconstruction
     output logic          tu_lane_recon_valid,
+    output bly_recon_tu_t tu_lane_recon_tu,
     output beat_index_t   tu_lane_recon_beat,
     output beat_samples_t tu_lane_recon,
 
@@ -42,6 +49,10 @@ module bly_recon_tu
 );
 
   localparam int MIP_WEIGHTS = 64;
+  localparam int PARK_DEPTH = PARK_BEATS * TUS_IN_FLIGHT;
+  localparam int PARK_ADDR_W = $clog2(PARK_DEPTH);
+  localparam int BEAT_ADDR_W = $clog2(PARK_BEATS);
+  localparam int FLIGHT_W = $clog2(TUS_IN_FLIGHT + 1);
 
   // ISSUED TU
   bly_recon_tu_t             tu_s0;
@@ -49,6 +60,7 @@ module bly_recon_tu
   bly_ref_avail_t            avail_s0;
   logic           [QP_W-1:0] qp_s0;
   bly_depth_e                depth_s0;
+  logic                      dq_s0;
   logic                      request_s0;
 
   always_ff @(posedge clk) begin
@@ -58,18 +70,37 @@ module bly_recon_tu
       avail_s0 <= lane_tu_avail;
       qp_s0    <= lane_tu_qp;
       depth_s0 <= lane_tu_depth;
+      dq_s0    <= lane_tu_dq_en;
     end
   end
 
+  // TUs IN FLIGHT
+  // With two TUs in flight they share everything but their records and their halves of the park.
+  // Every unit keeps the TUs in order, so each point of the pipeline tracks the TU it works on by
+  // a parity that flips after the TU's last beat there. The two chroma TUs of a CTU have the same
+  // size, QP, bit depth and kernel, so the shared records serve both.
+  logic          [FLIGHT_W-1:0] in_flight;
+  logic                         issue_parity;
+  logic                         level_parity;
+  logic                         park_write_parity;
+  logic                         park_read_parity;
+  bly_recon_tu_t                tu_record         [TUS_IN_FLIGHT];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_s0   <= 1'b0;
-      tu_lane_busy <= 1'b0;
+      request_s0 <= 1'b0;
+      in_flight  <= '0;
     end else begin
       request_s0 <= lane_tu_issue;
-      if (lane_tu_issue) tu_lane_busy <= 1'b1;
-      else if (tu_lane_done) tu_lane_busy <= 1'b0;
+      if (lane_tu_issue && !tu_lane_done) in_flight <= in_flight + 1'b1;
+      else if (!lane_tu_issue && tu_lane_done) in_flight <= in_flight - 1'b1;
     end
+  end
+
+  assign tu_lane_busy = (in_flight != '0);
+
+  always_ff @(posedge clk) begin
+    if (lane_tu_issue) tu_record[int'(issue_parity)] <= lane_tu_tu;
   end
 
   // REQUEST RECORDS
@@ -154,7 +185,6 @@ module bly_recon_tu
   // ORIGINAL READ
   // The original beat is read when its prediction appears, so the prediction waits for it in a
   // delay line of PLANE_READ_LATENCY beats.
-  localparam int PARK_ADDR_W = $clog2(PARK_BEATS);
 
   logic          [PLANE_READ_LATENCY-1:0] delay_valid;
   logic          [PLANE_READ_LATENCY-1:0] delay_first;
@@ -197,22 +227,32 @@ module bly_recon_tu
   assign aligned_pred  = delay_pred[PLANE_READ_LATENCY-1];
 
   // PREDICTION PARK
-  // One TU of prediction beats waits here for its residual.
-  logic          park_read;
-  beat_index_t   park_read_beat;
-  beat_samples_t park_read_data;
+  // The prediction beats of each TU in flight wait here for their residual.
+  logic                            park_read;
+  beat_index_t                     park_read_beat;
+  beat_samples_t                   park_read_data;
+  logic          [PARK_ADDR_W-1:0] park_write_address;
+  logic          [PARK_ADDR_W-1:0] park_read_address;
+
+  if (TUS_IN_FLIGHT > 1) begin : g_park_halves
+    assign park_write_address = {park_write_parity, BEAT_ADDR_W'(aligned_beat)};
+    assign park_read_address  = {park_read_parity, BEAT_ADDR_W'(park_read_beat)};
+  end else begin : g_park_whole
+    assign park_write_address = PARK_ADDR_W'(aligned_beat);
+    assign park_read_address  = PARK_ADDR_W'(park_read_beat);
+  end
 
   bly_sram_1r1w #(
-      .DEPTH(PARK_BEATS),
+      .DEPTH(PARK_DEPTH),
       .WIDTH(BEAT_SAMPLES * SAMPLE_W)
   ) u_park (
       .clk          (clk),
       .rst_warn     (rst_warn),
       .read_enable  (park_read),
-      .read_address (PARK_ADDR_W'(park_read_beat)),
+      .read_address (park_read_address),
       .read_data    (park_read_data),
       .write_enable (aligned_valid),
-      .write_address(PARK_ADDR_W'(aligned_beat)),
+      .write_address(park_write_address),
       .write_data   (aligned_pred)
   );
 
@@ -273,23 +313,71 @@ module bly_recon_tu
   beat_index_t                                 level_beat_count;
   beat_index_t                                 level_beat;
 
+  logic                                        scalar_valid;
+  logic                                        scalar_first;
+  logic                                        scalar_last;
+  logic signed [BEAT_SAMPLES-1:0][LEVEL_W-1:0] scalar_level;
+
   bly_quant #(
       .SAMPLES_PER_CYCLE(BEAT_SAMPLES)
   ) u_quant (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stage_quant_valid(coef_valid),
+      .stage_quant_valid(coef_valid && !dq_s0),
       .stage_quant_first(coef_first),
       .stage_quant_last (coef_last),
       .stage_quant_tu   (quant_tu),
       .stage_quant_coef (coef),
-      .quant_stage_valid(level_valid),
-      .quant_stage_first(level_first),
-      .quant_stage_last (level_last),
-      .quant_stage_level(level)
+      .quant_stage_valid(scalar_valid),
+      .quant_stage_first(scalar_first),
+      .quant_stage_last (scalar_last),
+      .quant_stage_level(scalar_level)
   );
 
-  assign level_beat = level_first ? '0 : level_beat_count;
+  // TRELLIS
+  bly_trellis_pkg::bly_trellis_tu_t                                 trellis_tu;
+  logic                                                             trellis_valid;
+  logic                                                             trellis_first;
+  logic                                                             trellis_last;
+  logic signed                      [BEAT_SAMPLES-1:0][LEVEL_W-1:0] trellis_level;
+  logic                             [BEAT_SAMPLES-1:0]              trellis_q1;
+
+  always_comb begin
+    trellis_tu              = '0;
+    trellis_tu.log2_size_m2 = tu_s0.log2_size_m2;
+    trellis_tu.qp           = qp_s0;
+    trellis_tu.depth        = depth_s0;
+    if (tu_s0.comp != COMP_Y) trellis_tu.table_index = bly_trellis_pkg::TABLE_CHROMA8;
+    else if (tu_s0.log2_size_m2 == SIZE_16) trellis_tu.table_index = bly_trellis_pkg::TABLE_LUMA16;
+    else trellis_tu.table_index = bly_trellis_pkg::TABLE_LUMA8;
+  end
+
+  bly_recon_trellis_tu u_trellis (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rst_warn         (rst_warn),
+      .rates_trellis_set(lane_tu_rates),
+      .tu_trellis_valid (coef_valid && dq_s0),
+      .tu_trellis_first (coef_first),
+      .tu_trellis_last  (coef_last),
+      .tu_trellis_tu    (trellis_tu),
+      .tu_trellis_coef  (coef),
+      .trellis_tu_valid (trellis_valid),
+      .trellis_tu_first (trellis_first),
+      .trellis_tu_last  (trellis_last),
+      .trellis_tu_level (trellis_level),
+      .trellis_tu_q1    (trellis_q1),
+      .trellis_tu_busy  (tu_lane_trellis_busy)
+  );
+
+  // The scalar quantizer and the trellis never hold levels in the same cycle, because a lane's
+  // TUs all share the frame's dq_en.
+  assign level_valid = scalar_valid || trellis_valid;
+  assign level_first = trellis_valid ? trellis_first : scalar_first;
+  assign level_last  = trellis_valid ? trellis_last : scalar_last;
+  assign level       = trellis_valid ? trellis_level : scalar_level;
+
+  assign level_beat  = level_first ? '0 : level_beat_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) level_beat_count <= '0;
@@ -299,7 +387,7 @@ module bly_recon_tu
   assign tu_lane_level_valid = level_valid;
   assign tu_lane_level_last  = level_last;
   assign tu_lane_level_beat  = level_beat;
-  assign tu_lane_level_tu    = tu_s0;
+  assign tu_lane_level_tu    = tu_record[int'(level_parity)];
   assign tu_lane_level       = level;
 
   // DEQUANTIZER
@@ -317,8 +405,8 @@ module bly_recon_tu
       .stage_dequant_first(level_first),
       .stage_dequant_last (level_last),
       .stage_dequant_tu   (quant_tu),
-      .stage_dequant_dq_en(1'b0),
-      .stage_dequant_q1   ('0),
+      .stage_dequant_dq_en(trellis_valid),
+      .stage_dequant_q1   (trellis_q1),
       .stage_dequant_level(level),
       .dequant_stage_valid(dequant_valid),
       .dequant_stage_first(dequant_first),
@@ -364,6 +452,8 @@ module bly_recon_tu
   // The parked beat is read with the residual and added in the cycle after.
   logic                                        add_valid;
   logic                                        add_last;
+  logic                                        add_parity;
+  logic                                        recon_parity;
   beat_index_t                                 add_beat;
   logic signed [BEAT_SAMPLES-1:0][RESID_W-1:0] add_residual;
 
@@ -384,7 +474,38 @@ module bly_recon_tu
     if (inv_valid) begin
       add_beat     <= inv_beat;
       add_residual <= inv_residual;
+      add_parity   <= park_read_parity;
     end
+  end
+
+  // PARITIES
+  logic [PLANE_READ_LATENCY-1:0] delay_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) delay_last <= '0;
+    else delay_last <= {delay_last[PLANE_READ_LATENCY-2:0], pred_valid && pred_last};
+  end
+
+  if (TUS_IN_FLIGHT > 1) begin : g_parities
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issue_parity      <= 1'b0;
+        level_parity      <= 1'b0;
+        park_write_parity <= 1'b0;
+        park_read_parity  <= 1'b0;
+      end else begin
+        if (lane_tu_issue) issue_parity <= !issue_parity;
+        if (level_valid && level_last) level_parity <= !level_parity;
+        if (aligned_valid && delay_last[PLANE_READ_LATENCY-1])
+          park_write_parity <= !park_write_parity;
+        if (inv_valid && inv_last) park_read_parity <= !park_read_parity;
+      end
+    end
+  end else begin : g_one_tu
+    assign issue_parity      = 1'b0;
+    assign level_parity      = 1'b0;
+    assign park_write_parity = 1'b0;
+    assign park_read_parity  = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -398,8 +519,11 @@ module bly_recon_tu
         else tu_lane_recon[lane] <= bly_sample_t'(sum);
       end
       tu_lane_recon_beat <= add_beat;
+      recon_parity       <= add_parity;
     end
   end
+
+  assign tu_lane_recon_tu = tu_record[int'(recon_parity)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +539,7 @@ module bly_recon_tu
       (dequant_valid && !inv_ready);
 
   logic unused;
-  assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, pred_last, aligned_beat,
-                    park_read_beat};
+  assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, aligned_beat,
+                    park_read_beat, level_parity, park_write_parity};
 
 endmodule
