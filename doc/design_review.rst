@@ -527,16 +527,17 @@ covers it, or says that it does not exist yet.
        storage.
      - medium
      - Group 1 is read at ``L + 1`` and group ``j`` at ``L + 2j - 2``, so one matrix is in flight.
-       The chain keeps the chosen start state and inner states of every end state in a shift
-       register of 64 bits a group.
-     - not yet: the TU trellis is not built. Its unit test is to assert that a matrix is never
-       overwritten before its chain step
+       Every end state keeps the chosen start state and inner states of each group of its path,
+       16 bits a group, in a register that each select copies from the chosen start state.
+     - unit-trellis_tu, with the checker asserting that no group matrix arrives in the cycle of a
+       chain select
    * - Q2
      - An 8x8 MIP CU with dependent quantization took 77 cycles against its 76-cycle window.
      - high
      - With ``dq_en`` set the 8x8 TUs issue at ``24 + 80 q``, the 16x16 TU at 32 and Cb at 28, so
        the 8x8 window is 80 cycles and the copy reads stay apart.
-     - not yet: the TU trellis and the reconstruct MIP copy are not built
+     - unit-recon_dq for the issue counts with DC (8x8 TUs rebuilt in 76 of 80 cycles). Not yet
+       with MIP, because the reconstruct MIP copy is not built
    * - Q3
      - The chroma notices come about 20 cycles later with ``dq_en`` set, so the binarizer's finish
        moves, although the plan said nothing after count 344 changes.
@@ -549,7 +550,7 @@ covers it, or says that it does not exist yet.
      - medium
      - The shifts are given with ``n = log2 N`` and the widths restated (``|C|`` shifted by at most
        8, a 22 by 7 multiply with one addend, a size index in the clip table).
-     - not yet: the TU trellis is not built
+     - unit-trellis_tu at luma 8x8 and 16x16 and chroma 8x8, every QP of every bit depth
    * - Q5
      - No test was planned for the snapshot path and the TU trellis.
      - medium
@@ -557,8 +558,8 @@ covers it, or says that it does not exist yet.
        is checked against ``bly_model_trellis``, row starts off the 448-cycle grid and a core reset
        between decide's and reconstruct's slot of one CTU, and a planned unit test of the TU
        trellis.
-     - unit-recon_rates, unit-recon (4:0:0 rows of 4x4 CUs with dependent quantization on; the
-       runs with larger TUs fail until the TU trellis is built)
+     - unit-recon_rates, unit-recon (4:0:0 rows of 4x4 CUs with dependent quantization on),
+       unit-recon_dq (every partition in 4:2:0) and unit-trellis_tu
    * - Q6
      - The size and the valid count of the rate set disagreed between sections.
      - low

@@ -594,11 +594,11 @@ copy reads (36 to 39) then fall between those of an 8x8 TU in quadrant 0 (32 to 
 the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. With ``dq_en`` clear
 the counts of the Schedule section hold unchanged.
 
-The budgets use the scalar times of the TU engine that ``make unit-recon`` measures from the issue
-to the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same run
-puts ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
+The times are those that ``make unit-recon`` and ``make unit-recon_dq`` measure from the issue to
+the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same runs
+put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
 block has a predictor latency of 10 (Prediction and transform units), so we also give the MIP
-figure:
+figure, which adds the three cycles and has not been run:
 
 .. list-table::
    :header-rows: 1
@@ -615,23 +615,23 @@ figure:
      - 4
      - 4
      - 57
-     - 77
-     - 80
+     - 76
+     - 79
      - 80 (``24 + 80 q`` to ``103 + 80 q``)
      - 23
    * - 16x16 luma
      - 16
      - 16
      - 93
-     - 149
-     - 152
+     - 148
+     - 151
      - 312 (32 to 343)
      - 59
    * - 8x8 Cb
      - 4
      - 4
      - 57
-     - 77
+     - 76
      -
      - 28 to 104
      - 23
@@ -639,22 +639,24 @@ figure:
      - 4
      - 4
      - 57
-     - 77
+     - 76
      -
      - 84 to 160
      - 23
 
-An 8x8 MIP TU fills its 80-cycle window exactly, and a DC TU leaves three cycles free. Any further
-cycle in the 8x8 path needs a new issue count.
+An 8x8 MIP TU leaves one cycle of its 80-cycle window free, and a DC TU four. Any further cycle
+beyond one in the 8x8 path needs a new issue count.
 
 The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
 copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
 the Cb TU is still in its inverse transform. Only the prediction park and the TU record are needed
 twice, and the trellis never holds both: Cb's last level beat comes at count 81 and Cr's first
 coefficient beat at 111. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
-parity, and every beat in the engine carries that parity. The chroma lane is done by count 164, and
-a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
-only seven 4x4 TUs (blocks 0 to 6) complete by count 164.
+parity. Every unit of the engine keeps the TUs in order, so each point that needs the parity
+(the park write, the park read, the level beats and the rebuilt beats) flips its own copy after
+the last beat of a TU passes it, and the TU records are kept per parity. The chroma lane is done
+by count 164, and a luma TU that completes before the Cr notice still finds room in the
+eight-entry queue, because only seven 4x4 TUs (blocks 0 to 6) complete by count 164.
 
 Luma TUs never overlap: the next TU predicts from the previous one's reconstruction, so the luma
 lane still issues only after the engine's last rebuilt beat.
@@ -968,8 +970,8 @@ The make target runs, with the checker bound and ``+verilator+rand+reset+2``:
   quantization disabled,
 - three seeds of 4:0:0 rows with every CTU split into 4x4 CUs, with it enabled, which the 4x4 loop
   serves alone,
-- three seeds with every partition and 4:2:0, with it enabled. These need the TU trellis and fail
-  until it is built, which the known-issues list records.
+- three seeds with every partition and 4:2:0, with it enabled, which ``make unit-recon_dq`` runs on
+  a build of its own.
 
 ``make unit-recon_rates`` runs ``bly_recon_rates`` against a generator linked with the C model
 (``dv/unit/recon_rates``), which builds the four tables of 600 CTUs from random, equal-state and
@@ -977,6 +979,47 @@ initial snapshots at every bit depth and QP edges. The testbench drives decide's
 slots with gaps, noise on the snapshot net outside the start pulse and core resets in mid-slot,
 checks that the tables are valid by count 20 and compares them with the model's in every cycle
 from there to count 447.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CTUs
+     - 4x4 blocks
+     - longest 4x4 loop
+     - luma TUs with checked references (inner blocks)
+     - result
+   * - seeds 1 to 3, 16x16 and 8x8 CUs, scalar
+     - 72
+     - 0
+     - none
+     - 250 (59)
+     - pass
+   * - seeds 1 to 3, every partition, scalar
+     - 72
+     - 760
+     - 20 cycles
+     - 820 (440)
+     - pass
+   * - seeds 1 to 3, 4:0:0 and 4x4 CUs, dependent quantization
+     - 72
+     - 1,113
+     - 20 cycles
+     - 1,116 (625)
+     - pass
+   * - seeds 1 to 3, every partition, 4:2:0, dependent quantization (``make unit-recon_dq``)
+     - 72
+     - 760
+     - 20 cycles
+     - 821 (440)
+     - pass
+
+The same runs measure the TU engine at 30 cycles from the issue to the last coefficient beat and 57
+to the last rebuilt beat for an 8x8 TU, and 54 and 93 for a 16x16 TU. With dependent quantization
+the last rebuilt beat comes at 76 cycles for an 8x8 TU and 148 for a 16x16 TU. The reference's trellis
+equals the model's on 600 TUs. With the expected values of the first dependent-quantization seed
+kept and every snapshot replaced by a constant one, 21 of its 24 CTUs fail, so the rate tables that
+the stage builds decide the levels.
 
 ``make unit-trellis_tu`` runs ``bly_recon_trellis_tu`` with its checker bound against
 ``bly_model_trellis`` through DPI (``dv/unit/trellis_tu``). The stage's rate builder makes the
@@ -1013,43 +1056,6 @@ every level beat must leave at ``L + 12 + 2G + b``.
 
 Planted on a copy, a chain select that breaks ties to the higher start state fails seed 1 with
 3,126 mismatched positions.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - CTUs
-     - 4x4 blocks
-     - longest 4x4 loop
-     - luma TUs with checked references (inner blocks)
-     - result
-   * - seeds 1 to 3, 16x16 and 8x8 CUs, scalar
-     - 72
-     - 0
-     - none
-     - 250 (59)
-     - pass
-   * - seeds 1 to 3, every partition, scalar
-     - 72
-     - 760
-     - 20 cycles
-     - 820 (440)
-     - pass
-   * - seeds 1 to 3, 4:0:0 and 4x4 CUs, dependent quantization
-     - 72
-     - 1,113
-     - 20 cycles
-     - 1,116 (625)
-     - pass
-
-The same runs measure the TU engine at 30 cycles from the issue to the last coefficient beat and 57
-to the last rebuilt beat for an 8x8 TU, and 54 and 93 for a 16x16 TU. The reference's trellis
-equals the model's on 600 TUs. With the expected values of the first dependent-quantization seed
-kept and every snapshot replaced by a constant one, 21 of its 24 CTUs fail, so the rate tables that
-the stage builds decide the levels. The draws of ``make unit-recon_dq`` (every partition in 4:2:0,
-dependent quantization on), run on the unit-recon build, fail 61 of 72 CTUs at the first TU of the
-TU engine, as expected until the TU trellis is built. The target itself, with its own build, has not
-been run.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,
