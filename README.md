@@ -53,10 +53,9 @@ even-odd form and one product set for DST-VII and DCT-VIII. Each of search, deci
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
 predictor (planar, 33 angles, MIP), the search MIP lane, the DST-VII and DCT-VIII kernels, the
 dependent dequantizer and the trellis engines are built and unit-tested, but the stages do not use
-them yet. The 4x4 loop of reconstruct has its own trellis inside its 20-cycle schedule, on rate
-tables that reconstruct builds from decide's context snapshot, but frames with dependent
-quantization on do not match the model yet, because the TU engine of reconstruct has no trellis
-(see the known issues). The C encoder model and the C decoder cover the whole format, every
+them yet. Reconstruct has two trellises of its own, one inside the 20-cycle schedule of the 4x4
+loop and one in the TU engine for 8x8 and 16x16 TUs, on rate tables that it builds from decide's
+context snapshot. The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
@@ -89,6 +88,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every test | `make test` (every top-level test) |
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
+| TU trellis of reconstruct | chosen path equal to the model's Viterbi optimum | equal on 3,194 TUs (luma 8x8 and 16x16, chroma 8x8) over every QP of every bit depth; 8x8 TUs rebuilt in 76 of 80 cycles, 16x16 in 148 of 312 | `make unit-trellis_tu`, `make unit-recon_dq` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 1,873 blocks over both quantizers; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-trellis4` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 308 s on 8 shared cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
@@ -183,11 +183,9 @@ failing CI while they are still counted as failed.
   decide does not use them. Decide's worst case needs a 64-lane datapath that is not yet specified, and a
   trellis TU takes longer than the 20-cycle window of the 4x4 reconstruction loop (design review,
   cases T2 and T4). The 4x4 loop of reconstruct has its own 16-position trellis, which equals the
-  model's trellis on its own (`make unit-trellis4`), but it reads a zero rate table because the
-  context snapshot does not travel to reconstruct yet. With dependent quantization on, the 8x8 and
-  16x16 TUs of reconstruct are still quantized and dequantized as scalar while the header carries
-  the flag, so a decoder would drift on them. The 4x4 loop has no 20-cycle schedule yet for
-  planar, angular, MIP, DST-VII or DCT-VIII.
+  model's trellis on its own (`make unit-trellis4`). The TU engine of reconstruct quantizes its 8x8
+  and 16x16 TUs with a trellis of its own (`make unit-trellis_tu`). The 4x4 loop has no 20-cycle
+  schedule yet for planar, angular, MIP, DST-VII or DCT-VIII.
 - The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
