@@ -74,7 +74,7 @@ module bly_recon_tu
     end
   end
 
-  // TUs IN FLIGHT
+  // TUS IN FLIGHT
   // With two TUs in flight they share everything but their records and their halves of the park.
   // Every unit keeps the TUs in order, so each point of the pipeline tracks the TU it works on by
   // a parity that flips after the TU's last beat there. The two chroma TUs of a CTU have the same
