@@ -111,6 +111,6 @@ module bly_recon_engine
   end
 
   logic unused;
-  assign unused = done;
+  assign unused = ^{done, current_tu};
 
 endmodule

@@ -540,6 +540,6 @@ module bly_recon_tu
 
   logic unused;
   assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, aligned_beat,
-                    park_read_beat, level_parity, park_write_parity};
+                    park_read_beat, level_parity, park_write_parity, tu_s0, delay_last};
 
 endmodule
