@@ -1057,6 +1057,12 @@ every level beat must leave at ``L + 12 + 2G + b``.
 Planted on a copy, a chain select that breaks ties to the higher start state fails seed 1 with
 3,126 mismatched positions.
 
+The TU trellis has not been measured in synthesis. ``make run-synth-bly_recon_trellis_group`` was
+started on this version and was still in its technology mapping after 40 minutes on the shared
+machine, so neither its cell count nor its worst path is known. The group stage repeats the
+loop's cycles 6 to 9 with one more bit in the error multiply, so its branch stages carry the same
+timing risk as the loop's.
+
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,
 every QP (with QP 0 and the highest QP drawn more often), random or initial snapshots and six
