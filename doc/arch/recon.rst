@@ -514,18 +514,24 @@ group of 16 positions at a time, and chains the groups:
 - A chain carries the four path costs (42 bits) from group to group. It starts from the row ``s = 0``
   of the first group's matrix, adds the vector to the next matrix in one cycle and takes the four
   minimums in the next, with the add and select stages of the metric loop of
-  ``bly_trellis_quad_step``. For every end state it keeps the chosen start state and the inner
-  states of the chosen entry (16 bits), 64 bits a group and 1,024 bits for a 16x16 TU. These sit in
-  a shift register that moves once per chain step, so the traceback reads every group at a fixed
-  place.
-- After the last group the cheapest end state is picked and followed back through the chain, which
-  is a select chain of at most 16 links of 2 bits. The kept inner states then give the state of
-  every position.
+  ``bly_trellis_quad_step``. Each group adds a choice of 16 bits to every end state's path, the
+  chosen start state and the inner states of the chosen entry.
+- Every end state holds the choices of its whole path, newest group first, in a register of 16
+  choices (256 bits, 1,024 for the four). A select copies the register of the chosen start state
+  and shifts the new choice in, so no traceback is needed. After the last group the cheapest end
+  state picks its register, and entry ``g`` of it then belongs to the group of scan index ``g`` at
+  both sizes.
 - The branch stages' picks of every position wait in a pick store, a ``bly_plane_ram`` of one plane
   with 21-bit words: the whole steps ``m`` (17 bits), the pick between level 0 and the even
   candidate of each state group (3 bits) and the sign. A group is one write, and a raster beat one
-  read, requested two cycles before the states are known. Each read beat with the states gives the
-  levels and Q1 flags of its 16 positions, which go to the level rows and to ``bly_dequant``.
+  read. Beat 0 is read in the cycle of the last select, so it returns with the chosen path. Each
+  beat with the states of its positions gives the levels and Q1 flags of its 16 positions, which
+  go to the level rows and to ``bly_dequant``. Lane ``l`` of beat ``b`` holds raster position ``16
+  b + l`` at both sizes.
+
+The branch and node stages of one group are a module of their own (``bly_recon_trellis_group``).
+``bly_recon_trellis_tu`` holds the two stores, the group reads, the chain, the path registers and
+the level beats.
 
 The branch stages follow the loop's with ``n = log2 N`` in the shifts. The whole steps are ``m =
 (|C| x Q[q mod 6]) >> (28 + q div 6 - bd - n)`` and the dequantizer's net shift is ``r = bd + n - 8
@@ -538,8 +544,9 @@ against the loop:
 
 - ``K`` reaches 2 for a 16x16 TU at 12 bits, so the square is shifted left by ``K+`` (0 or 2, a
   wiring select).
-- The whole steps reach 65,536, and a candidate above 32,767 is dropped, as the Encoder algorithm's
-  level cap and duplicate rule give. A quantizer then has no nonzero candidate of that parity.
+- The whole steps are capped at 65,536, and the level cap and the duplicate rule of the Encoder
+  algorithm leave at most one nonzero candidate above 32,766. An even candidate of 32,768 is
+  dropped, and an odd candidate of 32,769 becomes 32,767.
 - The dequantized value is not carried along the path but formed by ``bly_dequant`` from the level,
   because a 16x16 TU would need 47 kbit of held values.
 
@@ -566,17 +573,19 @@ Let ``L`` be the cycle in which the forward transform delivers the last coeffici
      - node stages of group 1, whose row ``s = 0`` is the chain's vector for ``L + 11``
    * - ``L + 8 + 2j``, ``L + 9 + 2j``
      - chain add and select of group ``j`` from 2 to ``G``, with its matrix ready at ``L + 8 + 2j``
+   * - ``L + 9 + 2G``
+     - pick store read of beat 0, one beat per cycle after it
    * - ``L + 10 + 2G``
-     - cheapest end state
+     - cheapest end state and its path register
    * - ``L + 11 + 2G``
-     - boundary and position states
+     - pick store beat returns, states of its positions and levels
    * - ``L + 12 + 2G``
-     - pick store beat returns, first level beat with its Q1 flags, one beat per cycle after it
-   * - ``L + 17 + 2G``
+     - first level beat with its Q1 flags, one beat per cycle after it
+   * - ``L + 16 + 2G``
      - first dequantized beat into the inverse transform
 
 The scalar path gives its first dequantized beat 8 cycles after the first coefficient beat, which
-is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 8`` cycles to the
+is ``L - B + 9`` for a TU of ``B`` beats. The trellis therefore adds ``2G + B + 7`` cycles to the
 TU.
 
 With ``dq_en`` set the luma lane issues an 8x8 TU at the start of its window, ``24 + 80 q``,
@@ -585,11 +594,11 @@ copy reads (36 to 39) then fall between those of an 8x8 TU in quadrant 0 (32 to 
 the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. With ``dq_en`` clear
 the counts of the Schedule section hold unchanged.
 
-The budgets use the scalar times of the TU engine that ``make unit-recon`` measures from the issue
-to the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same run
-puts ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
+The times are those that ``make unit-recon`` and ``make unit-recon_dq`` measure from the issue to
+the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same runs
+put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
 block has a predictor latency of 10 (Prediction and transform units), so we also give the MIP
-figure:
+figure, which adds the three cycles and has not been run:
 
 .. list-table::
    :header-rows: 1
@@ -606,23 +615,23 @@ figure:
      - 4
      - 4
      - 57
-     - 77
-     - 80
+     - 76
+     - 79
      - 80 (``24 + 80 q`` to ``103 + 80 q``)
      - 23
    * - 16x16 luma
      - 16
      - 16
      - 93
-     - 149
-     - 152
+     - 148
+     - 151
      - 312 (32 to 343)
      - 59
    * - 8x8 Cb
      - 4
      - 4
      - 57
-     - 77
+     - 76
      -
      - 28 to 104
      - 23
@@ -630,22 +639,24 @@ figure:
      - 4
      - 4
      - 57
-     - 77
+     - 76
      -
      - 84 to 160
      - 23
 
-An 8x8 MIP TU fills its 80-cycle window exactly, and a DC TU leaves three cycles free. Any further
-cycle in the 8x8 path needs a new issue count.
+An 8x8 MIP TU leaves one cycle of its 80-cycle window free, and a DC TU four. Any further cycle
+beyond one in the 8x8 path needs a new issue count.
 
 The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
 copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
 the Cb TU is still in its inverse transform. Only the prediction park and the TU record are needed
 twice, and the trellis never holds both: Cb's last level beat comes at count 81 and Cr's first
 coefficient beat at 111. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
-parity, and every beat in the engine carries that parity. The chroma lane is done by count 164, and
-a luma TU that completes before the Cr notice still finds room in the eight-entry queue, because
-only seven 4x4 TUs (blocks 0 to 6) complete by count 164.
+parity. Every unit of the engine keeps the TUs in order, so each point that needs the parity
+(the park write, the park read, the level beats and the rebuilt beats) flips its own copy after
+the last beat of a TU passes it, and the TU records are kept per parity. The chroma lane is done
+by count 164, and a luma TU that completes before the Cr notice still finds room in the
+eight-entry queue, because only seven 4x4 TUs (blocks 0 to 6) complete by count 164.
 
 Luma TUs never overlap: the next TU predicts from the previous one's reconstruction, so the luma
 lane still issues only after the engine's last rebuilt beat.
@@ -853,20 +864,19 @@ Checker
 - the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
 - every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
 
+``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
+the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no
+path costs to add to) and that the last coefficient beat of a TU is flagged on its last beat.
+
 First release
 """""""""""""
 
-The first release predicts DC only and uses DCT-II. The TU engine quantizes with the scalar
-quantizer, and the 4x4 loop with its trellis when dependent quantization is enabled, on the rate
-tables that the stage builds from its own snapshot. The TU
+The first release predicts DC only and uses DCT-II. With dependent quantization enabled the TU
+engine quantizes with its trellis and the 4x4 loop with its own, both on the rate tables that the
+stage builds from its own snapshot, and the issue counts of the trellis section apply. The TU
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
-transforms, so planar, angular and MTS need no change in the lanes. The following are not built yet:
-
-- the trellis in the TU engine (the dequantizer is driven with ``dq_en`` low),
-- the issue counts with ``dq_en`` set (8x8 TUs at ``24 + 80 q``, the 16x16 TU at 32, Cb at 28) and
-  the chroma engine with two TUs in flight, which only the TU trellis needs. The lanes and the
-  checker still use the counts of the Schedule section in both modes,
-- the reconstruct copy of the MIP table (MIP blocks read zero weights).
+transforms, so planar, angular and MTS need no change in the lanes. The reconstruct copy of the
+MIP table is not built yet, so MIP blocks read zero weights.
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
@@ -960,8 +970,8 @@ The make target runs, with the checker bound and ``+verilator+rand+reset+2``:
   quantization disabled,
 - three seeds of 4:0:0 rows with every CTU split into 4x4 CUs, with it enabled, which the 4x4 loop
   serves alone,
-- three seeds with every partition and 4:2:0, with it enabled. These need the TU trellis and fail
-  until it is built, which the known-issues list records.
+- three seeds with every partition and 4:2:0, with it enabled, which ``make unit-recon_dq`` runs on
+  a build of its own.
 
 ``make unit-recon_rates`` runs ``bly_recon_rates`` against a generator linked with the C model
 (``dv/unit/recon_rates``), which builds the four tables of 600 CTUs from random, equal-state and
@@ -969,11 +979,6 @@ initial snapshots at every bit depth and QP edges. The testbench drives decide's
 slots with gaps, noise on the snapshot net outside the start pulse and core resets in mid-slot,
 checks that the tables are valid by count 20 and compares them with the model's in every cycle
 from there to count 447.
-
-``bly_recon_trellis_tu`` is to get a unit target of its own against vectors of
-``bly_model_trellis`` at luma 8x8 and 16x16 and chroma 8x8, every QP of every bit depth, with
-equal-cost snapshots, full-scale 12-bit 16x16 TUs and all-zero TUs, and a checker that asserts that
-a group matrix is never overwritten before its chain step.
 
 .. list-table::
    :header-rows: 1
@@ -1002,15 +1007,61 @@ a group matrix is never overwritten before its chain step.
      - 20 cycles
      - 1,116 (625)
      - pass
+   * - seeds 1 to 3, every partition, 4:2:0, dependent quantization (``make unit-recon_dq``)
+     - 72
+     - 760
+     - 20 cycles
+     - 821 (440)
+     - pass
 
 The same runs measure the TU engine at 30 cycles from the issue to the last coefficient beat and 57
-to the last rebuilt beat for an 8x8 TU, and 54 and 93 for a 16x16 TU. The reference's trellis
+to the last rebuilt beat for an 8x8 TU, and 54 and 93 for a 16x16 TU. With dependent quantization
+the last rebuilt beat comes at 76 cycles for an 8x8 TU and 148 for a 16x16 TU. The reference's trellis
 equals the model's on 600 TUs. With the expected values of the first dependent-quantization seed
 kept and every snapshot replaced by a constant one, 21 of its 24 CTUs fail, so the rate tables that
-the stage builds decide the levels. The draws of ``make unit-recon_dq`` (every partition in 4:2:0,
-dependent quantization on), run on the unit-recon build, fail 61 of 72 CTUs at the first TU of the
-TU engine, as expected until the TU trellis is built. The target itself, with its own build, has not
-been run.
+the stage builds decide the levels.
+
+``make unit-trellis_tu`` runs ``bly_recon_trellis_tu`` with its checker bound against
+``bly_model_trellis`` through DPI (``dv/unit/trellis_tu``). The stage's rate builder makes the
+tables from each snapshot. For every QP of every bit depth the testbench loads a snapshot (random,
+every context at 64, the initial states, or every context at 0 or 127, in turn) and runs luma 8x8,
+luma 16x16 and chroma 8x8 TUs of random range and density, of one repeated magnitude and of large
+low-frequency values over noise, with all-zero TUs every eighth QP and full-scale TUs at 12 bits.
+Then follow 60 snapshots with every context at 64 and TUs of one repeated magnitude, which give
+many equal-cost paths, full-scale and all-zero TUs at the QP edges, and two core resets in the
+middle of a TU followed by a TU at once. Every level and Q1 flag is compared with the model's, and
+every level beat must leave at ``L + 12 + 2G + b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - TUs (luma 8x8, luma 16x16, chroma 8x8)
+     - nonzero levels
+     - of them in Q1
+     - levels at the cap of 32,767
+     - result
+   * - 1
+     - 1,597 (557, 558, 482)
+     - 101,754
+     - 44,054
+     - 2,526
+     - pass
+   * - 2
+     - 1,597 (557, 558, 482)
+     - 99,472
+     - 46,135
+     - 2,582
+     - pass
+
+Planted on a copy, a chain select that breaks ties to the higher start state fails seed 1 with
+3,126 mismatched positions.
+
+The TU trellis has not been measured in synthesis. ``make run-synth-bly_recon_trellis_group`` was
+started on this version and was still in its technology mapping after 40 minutes on the shared
+machine, so neither its cell count nor its worst path is known. The group stage repeats the
+loop's cycles 6 to 9 with one more bit in the error multiply, so its branch stages carry the same
+timing risk as the loop's.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,

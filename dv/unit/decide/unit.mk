@@ -5,7 +5,8 @@ DECIDE_UNIT_DIR   := $(BUILD)/unit/decide
 DECIDE_UNIT_SEEDS := 1 2 3 4 5
 DECIDE_DQ_SEEDS   := 11 12 13
 DECIDE_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
-                     rtl/ec/bly_ec_tables_pkg.sv rtl/search/bly_search_pkg.sv \
+                     rtl/ec/bly_ec_tables_pkg.sv rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv \
+                     rtl/search/bly_search_pkg.sv \
                      rtl/decide/bly_decide_pkg.sv rtl/quant/bly_trellis_pkg.sv \
                      $(filter-out rtl/mem/bly_mem_pkg.sv,$(wildcard rtl/mem/*.sv rtl/mem/model/*.sv)) \
                      $(wildcard rtl/pred/*.sv) \
@@ -29,7 +30,8 @@ DECIDE_TRELLIS_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_d
                         -Mdir $(DECIDE_UNIT_DIR)/trellis_obj -o Vbly_decide_trellis_tb -Wno-fatal \
                         --x-assign unique --x-initial unique -LDFLAGS -lm
 DECIDE_TRELLIS_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
-                        rtl/ec/bly_ec_tables_pkg.sv rtl/search/bly_search_pkg.sv \
+                        rtl/ec/bly_ec_tables_pkg.sv rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv \
+                     rtl/search/bly_search_pkg.sv \
                         rtl/decide/bly_decide_pkg.sv rtl/quant/bly_trellis_pkg.sv \
                         rtl/mem/bly_plane_ram.sv rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv \
                         $(wildcard rtl/mem/model/*.sv) rtl/quant/bly_trellis_rates.sv \

@@ -53,11 +53,10 @@ even-odd form and one product set for DST-VII and DCT-VIII. Each of search, deci
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
 predictor (planar, 33 angles, MIP), the search MIP lane and the DST-VII and DCT-VIII kernels are
 built and unit-tested, but the stages do not use them yet. With dependent quantization on, decide
-takes its levels from two trellis engines and dequantizes them by quantizer state. The 4x4 loop of
-reconstruct has its own trellis inside its 20-cycle schedule, on rate tables that reconstruct
-builds from decide's context snapshot, but frames with dependent quantization on do not match the
-model yet, because the TU engine of reconstruct still quantizes its 8x8 and 16x16 TUs scalar (see
-the known issues). The C encoder model and the C decoder cover the whole format, every
+takes its levels from two trellis engines and dequantizes them by quantizer state, and reconstruct
+has two trellises of its own, one inside the 20-cycle schedule of the 4x4 loop and one in the TU
+engine for 8x8, 16x16 and chroma TUs, on rate tables that it builds from decide's context
+snapshot. The C encoder model and the C decoder cover the whole format, every
 tool included.
 
 ## Building and testing
@@ -93,6 +92,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every test | `make test` (every top-level test) |
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
+| TU trellis of reconstruct | chosen path equal to the model's Viterbi optimum | equal on 3,194 TUs (luma 8x8 and 16x16, chroma 8x8) over every QP of every bit depth; 8x8 TUs rebuilt in 76 of 80 cycles, 16x16 in 148 of 312 | `make unit-trellis_tu`, `make unit-recon_dq` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 1,873 blocks over both quantizers; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-trellis4` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 308 s on 8 shared cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
@@ -191,24 +191,22 @@ buffers nor sizes, and have not been repeated. Two small units measured both way
 The same list, for the checks that fail, is in `dv/tests/known_issues.txt`, which keeps them from
 failing CI while they are still counted as failed.
 
-- Planar, angular, MIP, MTS and the full rough search are not used by the stages, and the
-  dependent quantizer only in decide and in the 4x4 loop of reconstruct. The predictor, MIP
-  engine and every transform kernel are built and unit-tested, but frames with MIP, MTS or
-  dependent quantization enabled do not match the model's decisions with every tool. The tests `tools`, `dq`, `dq_tools`, `mip`,
-  `random_tools-1`, `random_tools-2` and `corners_tools` fail for that reason, and so do
-  `dq_depths`, `dq_corners` and `dq_switch`, which compare dependent quantization with the
-  stages' own DC and DCT-II decisions.
+- Planar, angular, MIP, MTS and the full rough search are not used by the stages. The dependent
+  quantizer runs in decide and in both paths of reconstruct on the stages' DC and DCT-II subset.
+  The predictor, MIP engine and every transform kernel are built and unit-tested, but frames with
+  MIP or MTS enabled, or with dependent quantization and the model's every-tool decisions, do not
+  match the model. The tests `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`
+  and `corners_tools` fail for that reason.
 - With dependent quantization on, decide takes the levels of its luma TUs from two trellis
   engines with the four-position step on the stages' DC subset, and matches its reference
-  (`make unit-decide`). The 4x4 loop of reconstruct runs its own trellis on rate tables that
-  reconstruct builds from the snapshot decide used, but the TU engine of reconstruct has no trellis
-  yet: its 8x8, 16x16 and chroma TUs are still quantized and dequantized as scalar while the header
-  carries the flag, so a decoder would drift on them. Its design is in the Microarchitecture
-  document and was reviewed (cases Q1 to Q6), and `unit-recon_dq` fails until it is built. The
-  datapath of decide and search with every tool is specified in the Microarchitecture document
-  (Search and decide with every tool), with the MTS pair selector and the 4x4 five-pair transform
-  built and unit-tested, and the rest not built. The 4x4 loop has no 20-cycle schedule yet for
-  planar, angular, MIP, DST-VII or DCT-VIII.
+  (`make unit-decide`). Reconstruct runs the trellis in its 4x4 loop (`make unit-trellis4`) and in
+  its TU engine for 8x8, 16x16 and chroma TUs (`make unit-trellis_tu`), on rate tables that it
+  builds from the snapshot decide used. The datapath of decide and search with every tool is
+  specified in the Microarchitecture document (Search and decide with every tool), with the MTS
+  pair selector and the 4x4 five-pair transform built and unit-tested, and the rest not built.
+  The 4x4 loop has no 20-cycle schedule yet for planar, angular, MIP, DST-VII or DCT-VIII.
+- The TU trellis of reconstruct has not been synthesized (mapping of its group stage was stopped
+  after 45 minutes), and by reasoning two of its pipeline stages may not fit 2.083 ns.
 - Decide with its trellis engines has not been synthesized, so the area of the two engines and
   their stores (about 26 kbit of flops) in the stage is not measured. The engine alone measured
   98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) was stopped after an hour of
