@@ -410,14 +410,9 @@ The MIP, MTS and dependent quantization switches of the frame context select the
 apply. The current RTL implements a subset, and the model must be configured to follow it:
 
 - search evaluates DC only, so every block has one candidate and the chroma list is DC three times,
-- decide uses DC and DCT-II, with the scalar quantizer or, when dependent quantization is
-  enabled, the trellis of its luma TUs, so it supports frames with MIP and MTS disabled,
-- reconstruct runs the trellis in its 4x4 loop only, and its 8x8, 16x16 and chroma TUs are still
-  quantized scalar, so frames with dependent quantization enabled do not yet follow this
-  algorithm in reconstruct,
+- decide uses DC and DCT-II, so it supports frames with MIP and MTS disabled,
+- decide and reconstruct quantize with the scalar quantizer when ``dq_en`` is clear and with the
+  trellis (section Trellis) when it is set,
 - the partition choice, the rate estimate from the snapshot and the complexity are complete.
-
-The model's tool set for the stages therefore stays the first-release set (no tool) until
-reconstruct's TU engine runs the trellis.
 
 With a chroma list of one mode the chroma choice is DC and is not priced.

@@ -15,7 +15,7 @@ static void usage(void) {
           "  -b BPP16              target in sixteenths of a bit per pixel (32)\n"
           "  -q QP                 base QP' (32)\n"
           "  -o OFFSET             slot offset in cycles (smallest legal offset)\n"
-          "  -t TOOLS              encoder tools: bit 0 search, 1 MIP, 2 MTS, 3 DQ (0)\n"
+          "  -t TOOLS              encoder tools: bit 0 search, 1 MIP, 2 MTS, 3 DQ (8)\n"
           "  -M -T -D -I           enable MIP, MTS, dependent quantization, inter-row prediction\n"
           "  -W FILE               MIP table, 5,120 bytes\n"
           "  -n NUMBER -c TIME     frame number and capture time\n"

@@ -18,9 +18,9 @@ package bly_tb_pkg;
   localparam int CHROMA_LEAD = 4;  // chroma marker ahead of the luma marker that it pairs with
 
   // encoder tool sets of the C model
-  localparam int MODEL_TOOLS_STAGES = -1;  // the decisions of the tools the stages run now
-  localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
   localparam int MODEL_TOOL_DQ = 8;  // dependent quantization with the stages' DC and DCT-II
+  localparam int MODEL_TOOLS_STAGES = MODEL_TOOL_DQ;  // decisions of the tools the stages run
+  localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
 
   // facts of a CTU decision that the model reports
   localparam int MODEL_CTU_FALLBACK = 0;

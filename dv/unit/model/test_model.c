@@ -540,6 +540,9 @@ static void test_config(void) {
   cfg.base_qp = 75;
   check(bly_model_config_check(&cfg) == 0, "QP' 75 at 12 bits accepted");
   cfg.dq_en = 1;
+  check(bly_model_config_check(&cfg) == 0, "dependent quantization accepted by the default tools");
+  cfg.tools = BLY_MODEL_TOOLS_ALL & ~BLY_MODEL_TOOL_DQ;
+  cfg.tools_valid = 1;
   check(bly_model_config_check(&cfg) == BLY_MODEL_ERR_TOOL,
         "dependent quantization refused without the trellis tool");
 }
