@@ -221,6 +221,13 @@ static void store_ctu(bly_frame_t *frame, int row, int column, const uint16_t *l
 
 static void fill_record(bly_model_ctu_t *record, const bly_decision_t *decision,
                         const bly_levels_t *levels) {
+  bly_cu_t cus[16];
+  int count = bly_cu_list(decision, cus);
+  record->coded_luma = 0;
+  for (int i = 0; i < count; i++)
+    for (int y = cus[i].y; y < cus[i].y + cus[i].size; y++)
+      for (int x = cus[i].x; x < cus[i].x + cus[i].size; x++)
+        if (levels->luma[y * CTU_SIZE + x]) record->coded_luma |= (uint16_t)(1u << cus[i].index);
   record->split16 = decision->split16;
   memcpy(record->split8, decision->split8, sizeof(record->split8));
   memcpy(record->luma_mode, decision->luma_mode, sizeof(record->luma_mode));
@@ -287,6 +294,14 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
     /* Decide, reconstruct and the fallback beside it */
     bly_decision_t decision;
     int64_t rd_cost = bly_decide(&pos, &candidates, &snapshot, &decision);
+    if (cfg->forced) {
+      const bly_model_ctu_t *forced = &cfg->forced[(size_t)row * columns + k];
+      decision.split16 = forced->split16;
+      for (int q = 0; q < 4; q++) decision.split8[q] = forced->split16 && forced->split8[q];
+      memcpy(decision.luma_mode, forced->luma_mode, sizeof(decision.luma_mode));
+      memcpy(decision.mts_index, forced->mts_index, sizeof(decision.mts_index));
+      decision.chroma_mode = forced->chroma_mode;
+    }
     int64_t rd_cost_exhaustive = 0;
     if (cfg->exhaustive_reference && trace && trace->ctus) {
       bly_decision_t reference;
@@ -359,6 +374,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
       record->bypass_switch = bypass_switch;
       record->rd_cost = rd_cost;
       record->rd_cost_exhaustive = rd_cost_exhaustive;
+      memcpy(record->snapshot, snapshot.state, sizeof(record->snapshot));
     }
   }
 

@@ -23,6 +23,7 @@ extern "C" {
 #define BLY_MODEL_ERR_OVERRUN -4
 
 #define BLY_MODEL_MIP_TABLE_BYTES 5120
+#define BLY_MODEL_CONTEXTS 117
 
 typedef struct {
   int width;       /* pixels, 64..3840 and even */
@@ -46,10 +47,11 @@ typedef struct {
   const uint8_t *mip_table;  /* BLY_MODEL_MIP_TABLE_BYTES, all zero when NULL */
   const uint8_t *row_late;   /* late flag of each row, all clear when NULL */
   int exhaustive_reference;  /* also price the exhaustive decision of every CTU */
+  const struct bly_model_ctu *forced; /* decision of every CTU in place of decide's, or NULL */
 } bly_model_cfg_t;
 
 /* Decision and coding record of one CTU */
-typedef struct {
+typedef struct bly_model_ctu {
   int row;
   int column;
   int qp;
@@ -70,6 +72,8 @@ typedef struct {
   int bypass_switch;     /* the normal coding switched to bypass mode */
   int64_t rd_cost;       /* J of the decision, luma partition plus chroma */
   int64_t rd_cost_exhaustive; /* J of the exhaustive decision, when asked for */
+  uint8_t snapshot[BLY_MODEL_CONTEXTS]; /* states S(k - 1) that decide and reconstruct used */
+  uint16_t coded_luma;   /* bit b: the luma CU at z-order block b has a nonzero level */
 } bly_model_ctu_t;
 
 typedef struct {
@@ -99,6 +103,52 @@ int bly_model_config_check(const bly_model_cfg_t *cfg);
    order of the TU. */
 int bly_model_trellis(int size, int luma, int qp, int bit_depth, const uint8_t *states,
                       const int32_t *coefficients, int32_t *levels);
+
+/* One CTU rebuilt under a given decision record, with no search or decision of its own */
+typedef struct {
+  int bit_depth;
+  int chroma_420;
+  int mts_en;
+  int dq_en;
+  const uint8_t *mip_table; /* BLY_MODEL_MIP_TABLE_BYTES, all zero when NULL */
+  int qp;                   /* QP' of the CTU */
+  int above_available;
+  int left_available;
+  int last_column;          /* the above-right samples lie outside the picture */
+
+  int split16;
+  int split8;               /* bit q splits quadrant q into 4x4 CUs */
+  uint8_t luma_mode[16];    /* codes as in bly_model_ctu_t */
+  uint8_t mts_index[16];
+  int chroma_mode;
+  uint8_t snapshot[BLY_MODEL_CONTEXTS];
+
+  uint16_t original_luma[256];
+  uint16_t original_cb[64];
+  uint16_t original_cr[64];
+  uint16_t above_luma[48];  /* row above: CTU to the left, own CTU, CTU to the right */
+  uint16_t above_cb[24];
+  uint16_t above_cr[24];
+  uint16_t left_luma[16];   /* reconstructed column to the left */
+  uint16_t left_cb[8];
+  uint16_t left_cr[8];
+} bly_model_recon_in_t;
+
+typedef struct {
+  int32_t levels_luma[256]; /* raster order of the CTU */
+  int32_t levels_cb[64];
+  int32_t levels_cr[64];
+  uint16_t luma[256];
+  uint16_t cb[64];
+  uint16_t cr[64];
+  int fallback_offset[6];
+  uint16_t fallback_luma[256];
+  uint16_t fallback_cb[64];
+  uint16_t fallback_cr[64];
+} bly_model_recon_out_t;
+
+/* Returns 0, or BLY_MODEL_ERR_CONFIG for a record that the format does not allow */
+int bly_model_reconstruct_ctu(const bly_model_recon_in_t *in, bly_model_recon_out_t *out);
 
 #ifdef __cplusplus
 }
