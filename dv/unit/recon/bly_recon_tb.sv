@@ -6,6 +6,8 @@ module bly_recon_tb;
   localparam int RECON_SAMPLES = CTU_LUMA_SAMPLES + 2 * CTU_CHROMA_SAMPLES;
   localparam int REF_RUN = 2 * CTU_SIZE;
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int MIP_TABLE_WORDS = MIP_TABLE_BYTES / 4;
+  localparam int MODE_FIELDS = 2 + 2 * CTU_SIZE;  // tool switches, luma modes, MTS pairs
 
   // DUT
   logic                                    clk = 1'b0;
@@ -35,6 +37,10 @@ module bly_recon_tb;
   bly_sample_t    [  CTU_LUMA_SAMPLES-1:0] obs_luma;
   bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] obs_cb;
   bly_sample_t    [CTU_CHROMA_SAMPLES-1:0] obs_cr;
+  logic                                    mip_prepare;
+  logic                                    mip_write;
+  logic           [        MIP_ADDR_W-1:0] mip_word;
+  logic           [                  31:0] mip_data;
 
   always #1 clk = !clk;
 
@@ -42,10 +48,10 @@ module bly_recon_tb;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .rst_warn               (1'b0),
-      .ctrl_mip_wr_prepare    (1'b0),
-      .ctrl_mip_wr_valid      (1'b0),
-      .ctrl_mip_wr_addr       ('0),
-      .ctrl_mip_wr_data       ('0),
+      .ctrl_mip_wr_prepare    (mip_prepare),
+      .ctrl_mip_wr_valid      (mip_write),
+      .ctrl_mip_wr_addr       (mip_word),
+      .ctrl_mip_wr_data       (mip_data),
       .seq_recon_slot         (slot),
       .seq_decide_slot        (decide_slot),
       .ec_recon_ctx_states    (ctx_states),
@@ -106,6 +112,7 @@ module bly_recon_tb;
 
   class ctu_vectors;
     int unsigned    header             [                18];
+    int unsigned    modes              [       MODE_FIELDS];
     int unsigned    snapshot           [      NUM_CONTEXTS];
     int unsigned    luma               [  CTU_LUMA_SAMPLES];
     int unsigned    cb                 [CTU_CHROMA_SAMPLES];
@@ -119,6 +126,8 @@ module bly_recon_tb;
   endclass
 
   int         file;
+  logic       modes_format;
+  int unsigned mip_table[MIP_TABLE_WORDS];
   int         passed = 0;
   int         failed = 0;
   int         errors;
@@ -147,6 +156,7 @@ module bly_recon_tb;
     int count;
     ctu = new();
     foreach (ctu.header[i]) ctu.header[i] = read_value();
+    foreach (ctu.modes[i]) ctu.modes[i] = modes_format ? read_value() : 0;
     foreach (ctu.snapshot[i]) ctu.snapshot[i] = read_value();
     foreach (ctu.luma[i]) ctu.luma[i] = read_value();
     foreach (ctu.cb[i]) ctu.cb[i] = read_value();
@@ -250,10 +260,19 @@ module bly_recon_tb;
     frame_ctx[token.ctx].depth      = bly_depth_e'(header[9]);
     frame_ctx[token.ctx].chroma_420 = chroma_420;
     frame_ctx[token.ctx].dq_en      = header[16][0];
+    frame_ctx[token.ctx].mip_en     = current.modes[0][0];
+    frame_ctx[token.ctx].mts_en     = current.modes[1][0];
     decision                        = '0;
     decision.split16                = header[11][0];
     decision.split8                 = 4'(header[12]);
-    for (int b = 0; b < CTU_SIZE; b++) decision.luma_mode[b].index = MODE_DC;
+    for (int b = 0; b < CTU_SIZE; b++) begin
+      if (modes_format) begin
+        decision.luma_mode[b] = bly_luma_mode_t'(current.modes[2+b][7:0]);
+        decision.mts[b]       = bly_mts_t'(current.modes[2+CTU_SIZE+b]);
+      end else begin
+        decision.luma_mode[b].index = MODE_DC;
+      end
+    end
     decision.chroma_mode = bly_chroma_mode_e'(header[13]);
     decision.qp          = token.qp;
   endtask
@@ -596,6 +615,23 @@ module bly_recon_tb;
     end
   end
 
+  // MIP TABLE
+  // Each word takes a prepare cycle and a write cycle, as the registers drive the copies.
+  task automatic write_mip_table();
+    for (int word = 0; word < MIP_TABLE_WORDS; word++) begin
+      @(negedge clk);
+      mip_write   = 1'b0;
+      mip_prepare = 1'b1;
+      mip_word    = MIP_ADDR_W'(word);
+      mip_data    = mip_table[word];
+      @(negedge clk);
+      mip_prepare = 1'b0;
+      mip_write   = 1'b1;
+    end
+    @(negedge clk);
+    mip_write = 1'b0;
+  endtask
+
   // SEQUENCE
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -608,7 +644,9 @@ module bly_recon_tb;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors=FILE");
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
+    modes_format = $test$plusargs("modes");
     ctus = int'(read_value());
+    foreach (mip_table[i]) mip_table[i] = modes_format ? read_value() : 0;
     for (int n = 0; n < ctus; n++) vectors.push_back(read_ctu());
     slot         = '0;
     decide_slot  = '0;
@@ -618,10 +656,15 @@ module bly_recon_tb;
     commit       = '0;
     above        = '0;
     decision     = '0;
+    mip_prepare  = 1'b0;
+    mip_write    = 1'b0;
+    mip_word     = '0;
+    mip_data     = '0;
     rst_n        = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+    if (modes_format) write_mip_table();
     // A CTU after a core reset starts in the first cycle after the reset ends.
     for (int n = 0; n < ctus; n++) begin
       if (n == 0) begin

@@ -1,5 +1,6 @@
 # Reconstruct stage against the Python reference, on fixed seeds. The first draws use 16x16 and
-# 8x8 CUs only, the second every partition.
+# 8x8 CUs only, the second every partition. The last draws take their expected values from the C
+# model's entry for given decision records, limited to DC and DCT-II.
 RECON_UNIT_DIR   := $(BUILD)/unit/recon
 RECON_UNIT_SEEDS := 1 2 3
 RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
@@ -21,7 +22,7 @@ RECON_UNIT_RUN   := $(RECON_UNIT_DIR)/obj/Vbly_recon_tb +verilator+rand+reset+2
 .PHONY: unit-recon recon-unit-build
 
 # The reference's trellis is held to the C model's before any draw with dependent quantization.
-recon-unit-build:
+recon-unit-build: $(RECON_UNIT_DIR)/bly_recon_modes_gen
 	@mkdir -p $(RECON_UNIT_DIR)
 	gcc -O2 -std=gnu11 -Wall -Idv/model dv/unit/recon/trellis_check.c \
 	  $(filter-out %_main.c,$(wildcard dv/model/*.c)) -lm -o $(RECON_UNIT_DIR)/trellis_check
@@ -44,4 +45,10 @@ unit-recon: recon-unit-build
 	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed --dq --split4-only --monochrome \
 	    --out $(RECON_UNIT_DIR)/dq4_$$seed.txt || exit 1; \
 	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +vectors=$(RECON_UNIT_DIR)/dq4_$$seed.txt || exit 1; \
+	done
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(RECON_UNIT_DIR)/bly_recon_modes_gen --table dv/tests/cases/mip_weights.txt --seed $$seed \
+	    --modes dc --out $(RECON_UNIT_DIR)/model_dc_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +modes \
+	    +vectors=$(RECON_UNIT_DIR)/model_dc_$$seed.txt || exit 1; \
 	done
