@@ -1021,6 +1021,73 @@ equals the model's on 600 TUs. With the expected values of the first dependent-q
 kept and every snapshot replaced by a constant one, 21 of its 24 CTUs fail, so the rate tables that
 the stage builds decide the levels.
 
+Reference for every mode
+""""""""""""""""""""""""
+
+The C model has an entry, ``bly_model_reconstruct_ctu``, that rebuilds one CTU under a given
+decision record and makes no decision of its own. It takes the partition, the luma mode and MTS
+pair of every CU (MIP with its matrix and transpose flag included), the chroma mode, QP', the
+snapshot, the tool switches, the originals, the row above (one CTU to the left, the CTU's own
+columns and one CTU to the right) and the committed left column. It returns the levels of every TU,
+the reconstruction, the six fallback offsets and the fallback reconstruction. The entry places the
+CTU in a picture two CTUs high, in its first column when the CTU has no left neighbour, and calls
+the model's own reconstruction and fallback, so the availability of every reference at picture and
+slice edges follows the model. A record with a mode or pair outside the Decoding process is refused.
+
+``dv/unit/recon_modes/bly_recon_modes_gen.c`` draws legal records and writes them for
+``bly_recon_tb``. The vector file then carries the 1,280 words of the test MIP table after the CTU
+count, and a line after each CTU header with ``mip_en``, ``mts_en``, the 16 luma mode codes and
+the 16 MTS pairs. With ``+modes`` the testbench reads this format and loads the table through
+``ctrl_mip_wr_prepare`` and ``ctrl_mip_wr_valid``, one prepare cycle and one write cycle per word,
+before the first slot. The TU notice of a luma TU carries the record's pair when MTS is enabled,
+whether the TU has a nonzero level or not, and 0 otherwise. The draws are:
+
+- bit depths 8, 10 and 12 in turn by row, 4:0:0 in one row in four, the row above in 70% of the
+  rows after the first,
+- MIP and MTS each enabled in three rows of four, dependent quantization in half of the rows,
+- luma modes of MIP in 30% of the CUs where it is enabled (any matrix of the size, either
+  transpose flag), planar, DC, the pure directions and their neighbours, and any other angle,
+- any of the five chroma modes, any of the five pairs where MTS is enabled, and a committed
+  fallback in 20% of the CTUs,
+- partitions selected by ``--sizes``: ``split4`` (every CU 4x4), ``large`` (8x8 and 16x16 only)
+  or ``all``. Unless the draw is ``large``, its first CTU is split to 4x4 everywhere at the left
+  picture edge with no neighbours.
+
+Before the draws, the generator holds the entry to the C decoder. Eight pictures of 128 x 32 or
+128 x 48 (every bit depth, 4:2:0 and 4:0:0, with and without MTS, dependent quantization and the
+row above) are coded by the model with random records in place of decide's decisions, and decoded.
+Every CTU is then rebuilt by the entry from the decoded neighbours, with the QP' and snapshot the
+model used, and must equal the decoded picture. 160 CTUs are compared this way, 39 of them
+fallbacks, whose offsets must also equal the model's.
+
+``make unit-recon`` runs three seeds of the same generator with ``--modes dc``, which draws DC luma
+and DC or DM chroma, DCT-II and both quantizers, so the vector format and the C reference are held
+to the stage on the subset it builds. ``make unit-recon_modes`` runs three seeds of each of
+``split4``, ``large`` and ``all`` with every mode. It fails until reconstruct builds the other modes
+and is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CTUs
+     - result
+   * - decoder check of the entry, 8 pictures
+     - 160
+     - pass
+   * - ``unit-recon``, seeds 1 to 3, ``--modes dc``, every partition
+     - 72
+     - pass
+   * - ``unit-recon_modes``, seeds 1 to 3, ``split4``
+     - 72
+     - fail, the recon checker stops every run at the first 4x4 CU with a mode other than DC
+   * - ``unit-recon_modes``, seeds 1 to 3, ``large``
+     - 72
+     - fail, level and reference mismatches from the first CU with a mode other than DC
+   * - ``unit-recon_modes``, seeds 1 to 3, ``all``
+     - 72
+     - fail, as ``split4``
+
 ``make unit-trellis_tu`` runs ``bly_recon_trellis_tu`` with its checker bound against
 ``bly_model_trellis`` through DPI (``dv/unit/trellis_tu``). The stage's rate builder makes the
 tables from each snapshot. For every QP of every bit depth the testbench loads a snapshot (random,
