@@ -386,9 +386,43 @@ int bly_tb_model_slice_byte(int id, int row, int index) {
   return encoding->slices[encoding->slot_bytes * row + index];
 }
 
+/* Sizes, modes and MTS pairs of the CUs of a normally coded CTU, as masks. Sizes are bit 0 for
+   4x4, bit 1 for 8x8 and bit 2 for 16x16. Angular modes are grouped by the search step that first
+   reaches them: bit 0 the coarse angles, bit 1 the first refinement, bit 2 the second. */
+static int cu_facts(const bly_model_ctu_t *ctu, int field) {
+  int facts = 0;
+  for (int block = 0; block < 16; block++) {
+    int quadrant = block / 4;
+    int size = !ctu->split16 ? 16 : ctu->split8[quadrant] ? 4 : 8;
+    int first = size == 16 ? 0 : size == 8 ? 4 * quadrant : block;
+    if (block != first) continue;
+    int size_bit = size == 4 ? 1 : size == 8 ? 2 : 4;
+    int mode = ctu->luma_mode[block];
+    int coded = (ctu->coded_luma >> block) & 1;
+    switch (field) {
+      case 5:
+        if (mode & 0x80) facts |= size_bit;
+        break;
+      case 6:
+        if (!(mode & 0x80) && mode >= 2) facts |= size_bit;
+        break;
+      case 7:
+        if (!(mode & 0x80) && mode >= 2) facts |= mode % 4 == 2 ? 1 : mode % 4 == 0 ? 2 : 4;
+        break;
+      case 8:
+        if (coded) facts |= 1 << ctu->mts_index[block];
+        break;
+      default: return -1;
+    }
+  }
+  return facts;
+}
+
 /* One fact of the model's decision for a CTU: 0 fallback, 1 split down to 4x4 everywhere,
    2 a whole 16x16 CU with DST-VII in either direction, 3 its QP', 4 its partition with split16
-   in bit 0 and split8 of quadrant i in bit i + 1. */
+   in bit 0 and split8 of quadrant i in bit i + 1, 5 the sizes of its MIP CUs, 6 the sizes of its
+   angular CUs, 7 the search steps of its angles, 8 the MTS pairs of its luma CUs with a nonzero
+   level. Fields 5 to 8 are 0 for a fallback CTU. */
 int bly_tb_model_ctu(int id, int row, int column, int field) {
   encoding_t *encoding = encoding_get(id);
   if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
@@ -407,6 +441,10 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
       for (int i = 0; i < 4; i++) partition |= (ctu->split8[i] != 0) << (i + 1);
       return partition;
     }
+    case 5:
+    case 6:
+    case 7:
+    case 8: return ctu->fallback ? 0 : cu_facts(ctu, field);
     default: return -1;
   }
 }

@@ -28,6 +28,10 @@ package bly_tb_pkg;
   localparam int MODEL_CTU_DST7_16 = 2;
   localparam int MODEL_CTU_QP = 3;
   localparam int MODEL_CTU_PARTITION = 4;  // split16 in bit 0, split8 of each quadrant above
+  localparam int MODEL_CTU_MIP_SIZES = 5;  // bit 0 a 4x4 CU, bit 1 8x8, bit 2 16x16
+  localparam int MODEL_CTU_ANGULAR_SIZES = 6;
+  localparam int MODEL_CTU_ANGLE_STEPS = 7;  // bit 0 coarse, bit 1 first and bit 2 second refinement
+  localparam int MODEL_CTU_MTS_PAIRS = 8;  // bit p: pair p on a luma CU with a nonzero level
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;

@@ -900,6 +900,99 @@ task automatic test_corners_tools();
   if (!spent) report_error("stimulus: no slice of the model spends its reserve before its last CTU");
 endtask
 
+// TOOLS AT THE EDGES
+// Masks of CU facts gathered over the normally coded CTUs of a frame, from a first row on and in
+// one column or all of them.
+function automatic int model_mask(bly_tb_frame frame, int field, int first_row = 0,
+                                  int column = -1);
+  int mask = 0;
+  if (frame.encoding < 0) return 0;
+  for (int row = first_row; row < frame.rows_expected; row++)
+    for (int col = 0; col < frame.ctu_columns(); col++)
+      if (column < 0 || col == column) mask |= bly_tb_model_ctu(frame.encoding, row, col, field);
+  return mask;
+endfunction
+
+function automatic bly_tb_frame tool_frame(string name, string source, int width, int height,
+                                           int depth, int base_qp, bit inter_row_en);
+  bly_tb_frame frame = make_frame(name, source, width, height, depth);
+  frame.inter_row_en = inter_row_en;
+  frame.mip_en = 1;
+  frame.mts_en = 1;
+  frame.dq_en = 1;
+  frame.bpp16 = BPP16_MAX;
+  frame.base_qp = base_qp;
+  frame.tools = MODEL_TOOLS_ALL;
+  return frame;
+endfunction
+
+// Text with no row above, whose first CTU has no neighbour at all. The model splits it to 4x4
+// everywhere and predicts some of its 4x4 CUs by MIP, in 4:2:0 and in 4:0:0.
+task automatic test_mip_corner();
+  for (int format = 0; format < 2; format++) begin
+    bly_tb_frame frame = tool_frame($sformatf("mip-corner-%s", format ? "400" : "420"),
+                                    "text_200x40_8", 64, 32, 8, 30, 0);
+    frame.chroma_420 = format == 0;
+    configure(frame);
+    run_and_drain(frame);
+    if (bly_tb_model_ctu(frame.encoding, 0, 0, MODEL_CTU_FULL_SPLIT) != 1 ||
+        (bly_tb_model_ctu(frame.encoding, 0, 0, MODEL_CTU_MIP_SIZES) & 1) == 0)
+      report_error({"stimulus: the first CTU of ", frame.name,
+                    " is not split to 4x4 with a MIP CU in the model"});
+  end
+endtask
+
+// MIP CUs of all three sizes between the two frames, with the row above on and off.
+task automatic test_mip_sizes();
+  int sizes = 0;
+  bly_tb_frame frame = tool_frame("mip-sizes-texture", "texture_256x64_10", 128, 64, 10, 40, 1);
+  frame.bpp16 = 32;
+  configure(frame);
+  run_and_drain(frame);
+  sizes |= model_mask(frame, MODEL_CTU_MIP_SIZES);
+
+  frame = tool_frame("mip-sizes-edges", "edges_192x64_12", 192, 64, 12, 40, 0);
+  configure(frame);
+  run_and_drain(frame);
+  sizes |= model_mask(frame, MODEL_CTU_MIP_SIZES);
+  if (sizes != 7) report_error($sformatf("stimulus: MIP CU sizes %b in the model, not all three", sizes));
+endtask
+
+// Every slice starts with no row above, so the CUs of rows 1 and on predict from substituted
+// references on their top edge. Below the first row the model codes angular CUs of all three
+// sizes, angles from every step of the search, and angular CUs in the left column.
+task automatic test_angular_edges();
+  int sizes;
+  int steps;
+  int left;
+  bly_tb_frame frame = tool_frame("angular-edges", "texture_256x64_10", 128, 64, 10, 40, 0);
+  frame.bpp16 = 32;
+  configure(frame);
+  run_and_drain(frame);
+  sizes = model_mask(frame, MODEL_CTU_ANGULAR_SIZES, 1);
+  steps = model_mask(frame, MODEL_CTU_ANGLE_STEPS, 1);
+  left  = model_mask(frame, MODEL_CTU_ANGULAR_SIZES, 1, 0);
+  if (sizes != 7 || steps != 7 || left == 0)
+    report_error($sformatf("stimulus: angular CUs below the first row have sizes %b and steps %b, %0s in the left column",
+                           sizes, steps, left != 0 ? "some" : "none"));
+endtask
+
+// Each of the five MTS pairs carries a nonzero level in a luma CU of each 12-bit frame, once with
+// each quantizer.
+task automatic test_mts_pairs_12();
+  for (int dq = 0; dq < 2; dq++) begin
+    bly_tb_frame frame = tool_frame($sformatf("mts-pairs-12-%s", dq ? "dq" : "scalar"),
+                                    "edges_192x64_12", dq ? 64 : 192, dq ? 32 : 64, 12, 40, 0);
+    int pairs;
+    frame.dq_en = dq;
+    configure(frame);
+    run_and_drain(frame);
+    pairs = model_mask(frame, MODEL_CTU_MTS_PAIRS);
+    if (pairs != 5'h1f)
+      report_error($sformatf("stimulus: MTS pairs %b with nonzero levels in %s", pairs, frame.name));
+  end
+endtask
+
 // DEPENDENT QUANTIZATION IN THE STAGES
 // These frames are compared with the model's decisions of the stages' own DC and DCT-II with
 // the dependent quantizer, whatever the stages' default tool set is.
@@ -1365,6 +1458,38 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "mip_corner") begin
+    test_mip_corner();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "mip_sizes") begin
+    test_mip_sizes();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "angular_edges") begin
+    test_angular_edges();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "mts_pairs_12") begin
+    test_mts_pairs_12();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -1405,7 +1530,11 @@ initial begin
       "mip_preset",
       "dq_depths",
       "dq_corners",
-      "dq_switch"
+      "dq_switch",
+      "mip_corner",
+      "mip_sizes",
+      "angular_edges",
+      "mts_pairs_12"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
