@@ -360,6 +360,24 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - from the model's decisions, that the first frame has a 16x16 CU with DST-VII in either
        direction, that a CTU of the left column is split to 4x4 everywhere, and that a slice
        spends its reserve so that its last CTU falls back while its first does not
+   * - ``mip_corner``
+     - with every tool on and no row above, 8-bit text at QP' 30 and 48 sixteenths in 4:2:0, then
+       in 4:0:0
+     - from the model's decisions, that the first CTU of each frame is split to 4x4 everywhere with
+       a MIP CU among them
+   * - ``mip_sizes``
+     - with every tool on, 10-bit texture at QP' 40 and 32 sixteenths with the row above, then
+       12-bit edges at QP' 40 without it
+     - from the model's decisions, MIP CUs of 4x4, 8x8 and 16x16 between the two frames
+   * - ``angular_edges``
+     - with every tool on and no row above, 10-bit texture at QP' 40 and 32 sixteenths, four rows
+     - from the model's decisions, below the first row: angular CUs of every size, angles of
+       every step of the search, and an angular CU in the left column
+   * - ``mts_pairs_12``
+     - with MIP and MTS on and no row above, 12-bit edges at QP' 40, once 192 x 64 with the scalar
+       quantizer and once 64 x 32 with dependent quantization
+     - from the model's decisions, each of the five MTS pairs on a luma CU with a nonzero level in
+       each frame
    * - ``chroma_lead``
      - a chroma marker with no luma marker after it, whose first line of two beats ends inside the
        ``CHROMA_LEAD`` window, after a 4:2:0 frame and after a 4:0:0 frame
@@ -593,6 +611,15 @@ Known limits
   reconstruct must match once they run the trellis. The other tests use the tool set of the
   stages, so ``reset_mip_table`` passes without any CU using the table. ``+model_tools=15`` runs
   any test against the full decisions.
+- ``mip_corner``, ``mip_sizes``, ``angular_edges`` and ``mts_pairs_12`` fail until the stages run
+  every tool. To show that their frames would catch a wrong reconstruction, we planted three faults
+  in copies of the C model (outside the repository) and coded each test's frames with the faulty
+  copy, taking the decisions of the correct model through ``bly_model_cfg_t.forced``. The faults
+  were a matrix product rounding offset of 31 in place of 32 in MIP, an angular interpolation
+  offset of 15 in place of 16, and the inverse transform using the horizontal kind in both
+  directions, which breaks pairs 2 and 3. Every fault changed the slices or the reconstruction
+  of every one of the four tests, and in at least one frame of each test the C decoder then
+  disagreed with the faulty copy's own reconstruction. The unchanged copy reproduced the model's slices byte for byte.
 - Every test loads the fitted test weights of ``dv/tests/cases`` over APB before its first frame.
   No stage reads its MIP table copy yet, so the MIP table tests check the copies through the
   write monitors and not through MIP predictions.
