@@ -195,8 +195,10 @@ failing CI while they are still counted as failed.
   quantizer runs in decide and in both paths of reconstruct on the stages' DC and DCT-II subset.
   The predictor, MIP engine and every transform kernel are built and unit-tested, but frames with
   MIP or MTS enabled, or with dependent quantization and the model's every-tool decisions, do not
-  match the model. The tests `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`
-  and `corners_tools` fail for that reason.
+  match the model. The tests `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`,
+  `corners_tools`, `mip_corner`, `mip_sizes`, `angular_edges` and `mts_pairs_12` fail for that
+  reason, and so does `make unit-recon_modes`, which holds reconstruct to the C model on given
+  decision records with every mode, pair and quantizer.
 - With dependent quantization on, decide takes the levels of its luma TUs from two trellis
   engines with the four-position step on the stages' DC subset, and matches its reference
   (`make unit-decide`). Reconstruct runs the trellis in its 4x4 loop (`make unit-trellis4`) and in
