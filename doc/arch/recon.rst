@@ -1066,6 +1066,13 @@ to the stage on the subset it builds. ``make unit-recon_modes`` runs three seeds
 ``split4``, ``large`` and ``all`` with every mode. It fails until reconstruct builds the other modes
 and is listed in the known issues.
 
+Runs outside the make targets narrow the failures down. Six draws with 8x8 and 16x16 CUs and MIP
+disabled (144 CTUs with planar, every angle, all five pairs, all chroma modes and both
+quantizers) pass, so the TU engine already matches the reference for every mode but MIP. With an
+all-zero MIP table the ``large`` draws of seeds 1 and 3 pass as well, so their MIP mismatches come
+from the table copy, which the stage does not read yet. Seed 2 stops on the same assertion with
+either table.
+
 .. list-table::
    :header-rows: 1
 
@@ -1083,7 +1090,9 @@ and is listed in the known issues.
      - fail, the recon checker stops every run at the first 4x4 CU with a mode other than DC
    * - ``unit-recon_modes``, seeds 1 to 3, ``large``
      - 72
-     - fail, level and reference mismatches from the first CU with a mode other than DC
+     - fail, level and reference mismatches from the first MIP CU with a nonuniform boundary.
+       Seed 2 stops on ``a_copy_read_alone`` at about count 37 of its ninth CTU, a 12-bit CTU
+       with dependent quantization whose first CU is an 8x8 MIP CU
    * - ``unit-recon_modes``, seeds 1 to 3, ``all``
      - 72
      - fail, as ``split4``
