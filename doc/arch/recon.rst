@@ -1061,15 +1061,16 @@ model used, and must equal the decoded picture. 160 CTUs are compared this way, 
 fallbacks, whose offsets must also equal the model's.
 
 ``make unit-recon`` runs three seeds of the same generator with ``--modes dc``, which draws DC luma
-and DC or DM chroma, DCT-II and both quantizers, so the vector format and the C reference are held
-to the stage on the subset it builds. ``make unit-recon_modes`` runs three seeds of each of
+and DC or DM chroma, DCT-II and both quantizers, and three seeds with ``--sizes large --mip off``,
+which draw every other luma and chroma mode and every MTS pair on 8x8 and 16x16 CUs. They hold the
+vector format and the C reference to the stage on what it builds, and keep the TU engine's modes
+from regressing. ``make unit-recon_modes`` runs three seeds of each of
 ``split4``, ``large`` and ``all`` with every mode. It fails until reconstruct builds the other modes
 and is listed in the known issues.
 
 Runs outside the make targets narrow the failures down. Six draws with 8x8 and 16x16 CUs and MIP
-disabled (144 CTUs with planar, every angle, all five pairs, all chroma modes and both
-quantizers) pass, so the TU engine already matches the reference for every mode but MIP. With an
-all-zero MIP table the ``large`` draws of seeds 1 and 3 pass as well, so their MIP mismatches come
+disabled (seeds 1 to 6, 144 CTUs) pass, as do three draws of ``--modes dc`` with ``mip_en`` and
+``mts_en`` set in the frame context. With an all-zero MIP table the ``large`` draws of seeds 1 and 3 pass as well, so their MIP mismatches come
 from the table copy, which the stage does not read yet. Seed 2 stops on the same assertion with
 either table.
 
@@ -1083,6 +1084,9 @@ either table.
      - 160
      - pass
    * - ``unit-recon``, seeds 1 to 3, ``--modes dc``, every partition
+     - 72
+     - pass
+   * - ``unit-recon``, seeds 1 to 3, ``--sizes large --mip off``
      - 72
      - pass
    * - ``unit-recon_modes``, seeds 1 to 3, ``split4``

@@ -1,6 +1,7 @@
 # Reconstruct stage against the Python reference, on fixed seeds. The first draws use 16x16 and
 # 8x8 CUs only, the second every partition. The last draws take their expected values from the C
-# model's entry for given decision records, limited to DC and DCT-II.
+# model's entry for given decision records: DC and DCT-II in every partition, then every mode but
+# MIP and every MTS pair with 8x8 and 16x16 CUs, which the TU engine serves alone.
 RECON_UNIT_DIR   := $(BUILD)/unit/recon
 RECON_UNIT_SEEDS := 1 2 3
 RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
@@ -51,4 +52,10 @@ unit-recon: recon-unit-build
 	    --modes dc --out $(RECON_UNIT_DIR)/model_dc_$$seed.txt || exit 1; \
 	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +modes \
 	    +vectors=$(RECON_UNIT_DIR)/model_dc_$$seed.txt || exit 1; \
+	done
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(RECON_UNIT_DIR)/bly_recon_modes_gen --table dv/tests/cases/mip_weights.txt --seed $$seed \
+	    --sizes large --mip off --out $(RECON_UNIT_DIR)/model_large_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +modes \
+	    +vectors=$(RECON_UNIT_DIR)/model_large_$$seed.txt || exit 1; \
 	done

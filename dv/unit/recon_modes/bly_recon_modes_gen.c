@@ -328,6 +328,7 @@ typedef struct {
   int monochrome;
   int dq;
   int dc_only;
+  int no_mip;
 } draw_options_t;
 
 static int write_vectors(const draw_options_t *options, const char *path) {
@@ -349,7 +350,7 @@ static int write_vectors(const draw_options_t *options, const char *path) {
     int chroma_420 = !options->monochrome && chance(75);
     int above_available = row > 0 && chance(70);
     int gap = row == 0 ? 0 : draw(0, 2);
-    int mip_en = !options->dc_only && chance(75);
+    int mip_en = !options->dc_only && !options->no_mip && chance(75);
     int mts_en = !options->dc_only && chance(75);
     int dq_en = options->dq >= 0 ? options->dq : chance(50);
     for (int column = 0; column < options->width; column++) {
@@ -625,13 +626,13 @@ static void usage(void) {
   fprintf(stderr,
           "usage: bly_recon_modes_gen --table FILE [--seed N] [--rows N] [--width N]\n"
           "                           [--sizes all|split4|large] [--dq on|off|mixed]\n"
-          "                           [--modes all|dc] [--monochrome]\n"
+          "                           [--modes all|dc] [--mip on|off] [--monochrome]\n"
           "                           (--out FILE | --check-decoder)\n");
   exit(2);
 }
 
 int main(int argc, char **argv) {
-  draw_options_t options = {6, 4, SIZES_ALL, 0, -1, 0};
+  draw_options_t options = {6, 4, SIZES_ALL, 0, -1, 0, 0};
   const char *table_path = NULL, *out_path = NULL;
   int check_decoder = 0;
   unsigned long seed = 1;
@@ -661,6 +662,10 @@ int main(int argc, char **argv) {
       i++;
       options.dc_only = !strcmp(value, "dc") ? 1 : !strcmp(value, "all") ? 0 : -1;
       if (options.dc_only < 0) usage();
+    } else if (value && !strcmp(argv[i], "--mip")) {
+      i++;
+      options.no_mip = !strcmp(value, "off") ? 1 : !strcmp(value, "on") ? 0 : -1;
+      if (options.no_mip < 0) usage();
     } else if (value && !strcmp(argv[i], "--dq")) {
       i++;
       options.dq = !strcmp(value, "on") ? 1 : !strcmp(value, "off") ? 0 : !strcmp(value, "mixed") ? -1 : -2;
