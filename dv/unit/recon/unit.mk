@@ -22,12 +22,14 @@ RECON_UNIT_RUN   := $(RECON_UNIT_DIR)/obj/Vbly_recon_tb +verilator+rand+reset+2
 
 .PHONY: unit-recon recon-unit-build
 
-# The reference's trellis is held to the C model's before any draw with dependent quantization.
+# The reference's trellis is held to the C model's before any draw with dependent quantization,
+# and the C model's entry to the C decoder before the draws that use it.
 recon-unit-build: $(RECON_UNIT_DIR)/bly_recon_modes_gen
 	@mkdir -p $(RECON_UNIT_DIR)
 	gcc -O2 -std=gnu11 -Wall -Idv/model dv/unit/recon/trellis_check.c \
 	  $(filter-out %_main.c,$(wildcard dv/model/*.c)) -lm -o $(RECON_UNIT_DIR)/trellis_check
 	$(PYTHON) dv/unit/recon/bly_recon_ref.py --check-model $(RECON_UNIT_DIR)/trellis_check --seed 1
+	$(RECON_UNIT_DIR)/bly_recon_modes_gen --table dv/tests/cases/mip_weights.txt --check-decoder
 	$(VERILATOR) $(RECON_UNIT_FLAGS) $(RECON_UNIT_RTL) dv/tb/bly_tb_recon_monitor.sv \
 	  dv/unit/recon/bly_recon_tb.sv
 
