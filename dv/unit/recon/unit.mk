@@ -1,5 +1,7 @@
 # Reconstruct stage against the Python reference, on fixed seeds. The first draws use 16x16 and
-# 8x8 CUs only, the second every partition.
+# 8x8 CUs only, the second every partition. The last draws take their expected values from the C
+# model's entry for given decision records: DC and DCT-II in every partition, then every mode but
+# MIP and every MTS pair with 8x8 and 16x16 CUs, which the TU engine serves alone.
 RECON_UNIT_DIR   := $(BUILD)/unit/recon
 RECON_UNIT_SEEDS := 1 2 3
 RECON_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
@@ -20,12 +22,14 @@ RECON_UNIT_RUN   := $(RECON_UNIT_DIR)/obj/Vbly_recon_tb +verilator+rand+reset+2
 
 .PHONY: unit-recon recon-unit-build
 
-# The reference's trellis is held to the C model's before any draw with dependent quantization.
-recon-unit-build:
+# The reference's trellis is held to the C model's before any draw with dependent quantization,
+# and the C model's entry to the C decoder before the draws that use it.
+recon-unit-build: $(RECON_UNIT_DIR)/bly_recon_modes_gen
 	@mkdir -p $(RECON_UNIT_DIR)
 	gcc -O2 -std=gnu11 -Wall -Idv/model dv/unit/recon/trellis_check.c \
 	  $(filter-out %_main.c,$(wildcard dv/model/*.c)) -lm -o $(RECON_UNIT_DIR)/trellis_check
 	$(PYTHON) dv/unit/recon/bly_recon_ref.py --check-model $(RECON_UNIT_DIR)/trellis_check --seed 1
+	$(RECON_UNIT_DIR)/bly_recon_modes_gen --table dv/tests/cases/mip_weights.txt --check-decoder
 	$(VERILATOR) $(RECON_UNIT_FLAGS) $(RECON_UNIT_RTL) dv/tb/bly_tb_recon_monitor.sv \
 	  dv/unit/recon/bly_recon_tb.sv
 
@@ -44,4 +48,16 @@ unit-recon: recon-unit-build
 	  $(PYTHON) dv/unit/recon/bly_recon_ref.py --seed $$seed --dq --split4-only --monochrome \
 	    --out $(RECON_UNIT_DIR)/dq4_$$seed.txt || exit 1; \
 	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +vectors=$(RECON_UNIT_DIR)/dq4_$$seed.txt || exit 1; \
+	done
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(RECON_UNIT_DIR)/bly_recon_modes_gen --table dv/tests/cases/mip_weights.txt --seed $$seed \
+	    --modes dc --out $(RECON_UNIT_DIR)/model_dc_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +modes \
+	    +vectors=$(RECON_UNIT_DIR)/model_dc_$$seed.txt || exit 1; \
+	done
+	@for seed in $(RECON_UNIT_SEEDS); do \
+	  $(RECON_UNIT_DIR)/bly_recon_modes_gen --table dv/tests/cases/mip_weights.txt --seed $$seed \
+	    --sizes large --mip off --out $(RECON_UNIT_DIR)/model_large_$$seed.txt || exit 1; \
+	  $(RECON_UNIT_RUN) +verilator+seed+$$seed +modes \
+	    +vectors=$(RECON_UNIT_DIR)/model_large_$$seed.txt || exit 1; \
 	done
