@@ -163,6 +163,10 @@ Buffers
      - one TU's prediction beats while its residual is transformed, 192 bits a word
      - reconstruct's predictor
      - reconstruct's adder, one beat per cycle
+   * - reconstruct original park
+     - the original beats of a luma MIP TU until its prediction arrives, 16 words of 192 bits
+     - the CTU copy, one beat per cycle
+     - the luma TU engine's residual, one beat per cycle
    * - decision buffer, context snapshot
      - flops, double-buffered records under 1,000 bits
      - decide, the context store
@@ -210,8 +214,9 @@ count 24, and blocks in its left column take theirs from the committed left colu
 previous CTU. At the commit the boundary registers hold the CTU's bottom row and right column, which
 go to the line store and to the next CTU's left column. The fallback reconstruction is six flat
 values and needs no storage. Each lane parks its own prediction (luma 16 beats, chroma 4, the 4x4
-loop one block) in flops. The testbench rebuilds the committed CTU from the reconstruction writes
-through a bound monitor.
+loop one block) in flops, and the luma TU engine holds the original beats of a MIP TU in an original
+park of 16 beats, because a MIP prediction arrives after the original. The testbench rebuilds the
+committed CTU from the reconstruction writes through a bound monitor.
 
 Transforms
 ^^^^^^^^^^

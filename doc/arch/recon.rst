@@ -64,10 +64,15 @@ share it:
    * - 4
      - luma TU engine
      - rows of a 16x16 TU, 8x8 beats
-     - issue + 8 onwards, one per beat (issue counts of the trellis section with ``dq_en`` set)
+     - issue + 8 onwards, one per beat, in every mode (issue counts of the trellis section with
+       ``dq_en`` set)
 
-The TU engines request a beat in the cycle the predictor delivers it and hold the prediction for
-two cycles until the original arrives. The luma TU engine is issued four cycles into its window
+The TU engines request beat ``b`` at issue + 8 + ``b``, the cycle in which the predictor delivers
+it for every mode but MIP, and hold the prediction for two cycles until the original arrives. A MIP
+block comes later (see MIP table), but its original beats are still requested at these counts. The
+luma TU engine writes them into its original park as they return and reads each one back with its
+prediction. Requesting them with the prediction instead would put the reads of an 8x8 MIP TU in
+quadrant 0 with ``dq_en`` set at counts 35 to 38, on top of the Cb reads at 36 to 39. The luma TU engine is issued four cycles into its window
 (``ENGINE_ISSUE_DELAY``) so that its 16 beats follow the four beats of the Cb TU issued at count
 24. With these counts no two readers ever ask in the same cycle. The port still selects by the
 priority above, and the checker fails a run if two requests meet, because the losing reader's beat
@@ -113,7 +118,46 @@ stable only from count 24.
 
 Each lane parks its own prediction while the residual is transformed: the luma TU engine in 16 beats
 and the chroma TU engine in 4 beats (``bly_sram_1r1w``, 192 bits a word, built as flops), and the
-4x4 loop in one block register.
+4x4 loop in one block register. The luma TU engine also has the original park of 16 beats of the
+same shape, addressed by beat. Beat ``b`` of a MIP TU is written at issue + 10 + ``b`` and read at
+issue + 9 + ``d`` + ``b``, where ``d`` is the MIP delay of 3 or 9 cycles, so every beat is written
+at least two cycles before its read. The chroma engine has no original park.
+
+MIP table
+"""""""""
+
+The stage holds its own copy of the MIP table (``bly_mip_table``, 80 rows of 64 weights, described
+in Prediction and transform units, section MIP table copies). Its port returns one row in the
+cycle after the address, which is exactly what ``bly_mip`` reads per cycle, so the predictor of the
+luma TU engine drives the port without a buffer. An 8x8 MIP TU reads two consecutive rows from row
+16 and a 16x16 TU eight from row 32, starting in the predictor's gather cycle, issue + 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - table rows
+     - reads at
+     - MIP delay ``d``
+   * - 8x8 luma
+     - ``16 + 2 m``, ``17 + 2 m``
+     - issue + 3, issue + 4
+     - 3
+   * - 16x16 luma
+     - ``32 + 8 m`` to ``39 + 8 m``
+     - issue + 3 to issue + 10
+     - 9
+
+A MIP block leaves the predictor one cycle per table row plus one later than a block of any other
+mode. The residual, the level beats and the rebuilt beats of the TU move by the same ``d``, and the
+TU still closes inside its window (see First release and Trellis in the TU engine). The copy reads
+do not move.
+
+The 4x4 loop is the table's second reader and shares the port. Its windows never overlap those of
+the TU engine, and every read of the engine falls within 11 cycles of its issue, so the two never
+read in the same cycle. The chroma lane never reads the table, because DM of a MIP CU resolves to
+planar. Software may write the table only while the encoder is disabled, and the registers refuse
+any other write, so a read never meets a write.
 
 Snapshot and rate tables
 """"""""""""""""""""""""
@@ -591,14 +635,14 @@ TU.
 With ``dq_en`` set the luma lane issues an 8x8 TU at the start of its window, ``24 + 80 q``,
 instead of four cycles into it, and the 16x16 TU at count 32. The Cb TU is issued at count 28. Its
 copy reads (36 to 39) then fall between those of an 8x8 TU in quadrant 0 (32 to 35) and those of
-the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. With ``dq_en`` clear
-the counts of the Schedule section hold unchanged.
+the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. A MIP TU reads at
+the same counts (see Storage). With ``dq_en`` clear the counts of the Schedule section hold
+unchanged.
 
 The times are those that ``make unit-recon`` and ``make unit-recon_dq`` measure from the issue to
 the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same runs
-put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. An 8x8 MIP
-block has a predictor latency of 10 (Prediction and transform units), so we also give the MIP
-figure, which adds the three cycles and has not been run:
+put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. A MIP TU
+adds its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure:
 
 .. list-table::
    :header-rows: 1
@@ -624,7 +668,7 @@ figure, which adds the three cycles and has not been run:
      - 16
      - 93
      - 148
-     - 151
+     - 157
      - 312 (32 to 343)
      - 59
    * - 8x8 Cb
@@ -644,8 +688,9 @@ figure, which adds the three cycles and has not been run:
      - 84 to 160
      - 23
 
-An 8x8 MIP TU leaves one cycle of its 80-cycle window free, and a DC TU four. Any further cycle
-beyond one in the 8x8 path needs a new issue count.
+An 8x8 MIP TU leaves one cycle of its 80-cycle window free, and a TU of any other mode four. Any
+further cycle in the 8x8 path needs a new issue count. In quadrant 3 the MIP TU rebuilds its last
+beat at count 342, inside the luma lane's end at 344.
 
 The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
 copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
@@ -862,7 +907,9 @@ Checker
 - the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (20) cycles after its issue, counting
   both, and this fits the 20-cycle window (checked at elaboration),
 - the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
-- every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
+- every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far,
+- every original read of the luma TU engine comes at issue + 8 + ``b`` for beat ``b``, whatever
+  the mode.
 
 ``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
 the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no
@@ -871,12 +918,13 @@ path costs to add to) and that the last coefficient beat of a TU is flagged on i
 First release
 """""""""""""
 
-The first release predicts DC only and uses DCT-II. With dependent quantization enabled the TU
-engine quantizes with its trellis and the 4x4 loop with its own, both on the rate tables that the
-stage builds from its own snapshot, and the issue counts of the trellis section apply. The TU
-engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
-transforms, so planar, angular and MTS need no change in the lanes. The reconstruct copy of the
-MIP table is not built yet, so MIP blocks read zero weights.
+With dependent quantization enabled the TU engine quantizes with its trellis and the 4x4 loop with
+its own, both on the rate tables that the stage builds from its own snapshot, and the issue counts
+of the trellis section apply. The TU engine passes the luma mode, the chroma mode and the MTS pair
+to the predictor and the transforms, and its predictor reads the stage's MIP table copy. Planar,
+the angular modes, MIP and the five MTS pairs therefore take no lane logic of their own in 8x8 and
+16x16 TUs, and chroma takes every chroma mode. The first release decides DC and DCT-II only, so
+the other modes reach the stage in its unit tests only.
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
@@ -892,10 +940,10 @@ the park.
      - cycles
      - window
    * - 16x16 luma
-     - 93
+     - 93, 102 for MIP
      - 316
    * - 8x8 luma
-     - 57
+     - 57, 60 for MIP
      - 76
    * - 8x8 chroma
      - 57
