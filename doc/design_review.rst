@@ -15,7 +15,8 @@ Decide's schedule with dependent quantization at the DC subset was read the same
 cases DQ1 and DQ2. The datapaths and schedules of search and decide with every tool were read
 against the requirements and the architecture before any of their stage RTL was written, and gave
 cases F1 to F4. Case F5 was found while that chapter was written. The read pipeline of the plane
-RAM was read the same way and gave cases P1 and P2. Each finding below was
+RAM was read the same way and gave cases P1 and P2. The MIP table reads of reconstruct's TU engine
+and its original park were read the same way and gave cases U1-1 to U1-7. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -649,3 +650,49 @@ covers it, or says that it does not exist yet.
      - Both rules are stated in the Microarchitecture, Storage section.
      - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
        and random traffic compared exactly
+   * - U1-1
+     - No test drew a MIP TU in reconstruct, so the MIP cycle counts of the TU engine (60 and 79 at
+       8x8, 102 and 157 at 16x16) were derived, not measured.
+     - medium
+     - The MIP figures are marked as derived until a unit test draws MIP TUs with a loaded table.
+     - not yet: ``unit-recon_modes``, 8x8 MIP TUs in quadrants 0 and 3 and 16x16 MIP TUs with every
+       matrix and transpose, ``dq_en`` clear and set
+   * - U1-2
+     - The stage's port table did not list the MIP table write inputs of its copy.
+     - low
+     - The four ``ctrl_mip_wr_*`` ports are listed with their timing.
+     - not yet: the table load of ``unit-recon_modes``. ``unit-pred`` loads the copy alone with
+       stray words, random waits and a reset warning after one write in 16. Refused writes are
+       not driven into the stage
+   * - U1-3
+     - The original park was described for MIP TUs only. A TU of another mode read through it would
+       read beat ``b`` in the cycle of its write and get the old word.
+     - note
+     - Other modes take the original straight from the copy, and the residual selects by the TU's
+       mode. A bound checker asserts that every park read finds its beat written for the same TU.
+     - the park assertion in every unit-recon run, and ``unit-recon_modes`` with DC and MIP TUs in
+       consecutive quadrants
+   * - U1-4
+     - Prediction and transform units gave a MIP delay of one cycle per row, 80 reconstruct reads
+       per CTU and DM of a MIP CU as some regular mode.
+     - note
+     - The delay is one cycle per row plus one, a CTU reads at most 16 rows, and DM of a MIP CU
+       is planar.
+     - not yet: no checker counts the table reads per CTU
+   * - U1-5
+     - The binarizer timing gave the 16x16 TU's last level row for DC only.
+     - note
+     - The MIP figure is given (count 154, ``L`` at 95), still before the entropy coder's 232.
+     - not yet: a top-level run with dependent quantization and a MIP 16x16 CU
+   * - U1-6
+     - The table's read data feeds ``bly_mip``'s products without a register, and that path has
+       not been timed. A register would make ``d`` 4 at 8x8 and use the last cycle of the 8x8
+       window with ``dq_en`` set.
+     - note
+     - Open. The text states the untimed path and its effect on the window.
+     - not yet: synthesis and timing of ``bly_pred`` with ``bly_mip_table`` in front
+   * - U1-7
+     - The First release section said that MIP takes no lane logic of its own.
+     - note
+     - MIP is named with the original park and its delay.
+     - none needed

@@ -133,8 +133,8 @@ runs at one block per cycle. A MIP request leaves the gather stage for ``bly_mip
 - The upsampled block is written to a 16 x 16 array one cycle after the last reduced sample, and
   the output stage streams it like any other block.
 
-A MIP block reaches the output one cycle per table row later than the other modes, so the request
-after a MIP request waits that many cycles longer. Two MIP descriptors can be in flight, which a
+A MIP block reaches the output one cycle per table row plus one later than the other modes, so
+the request after a MIP request waits that many cycles longer. Two MIP descriptors can be in flight, which a
 two-entry queue covers.
 
 
@@ -167,12 +167,12 @@ may differ between them.
    * - reconstruct
      - ``bly_recon_stage``
      - the 4x4 loop and the luma TU engine
-     - at most 16 + 64
+     - at most 16
 
 Reconstruct has two readers on one port. The 4x4 loop and the luma TU engine never work in the same
-quadrant window, so their reads never meet, and the copy's checker asserts one reader per cycle.
-Chroma never reads the table, because the Bitstream specification resolves DM of a MIP CU to a
-regular mode.
+quadrant window, so their reads never meet. A quadrant takes one row per 4x4 CU or two for an 8x8
+CU, and a 16x16 CU takes eight, so a CTU reads at most 16 rows. Chroma never reads the table,
+because the Bitstream specification resolves DM of a MIP CU to planar.
 
 Search MIP lane
 '''''''''''''''

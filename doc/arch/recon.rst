@@ -151,11 +151,20 @@ luma TU engine drives the port without a buffer. An 8x8 MIP TU reads two consecu
 A MIP block leaves the predictor one cycle per table row plus one later than a block of any other
 mode. The residual, the level beats and the rebuilt beats of the TU move by the same ``d``, and the
 TU still closes inside its window (see First release and Trellis in the TU engine). The copy reads
-do not move.
+do not move. A TU of any other mode takes its original beat straight from the copy, two cycles
+after the request, and the residual selects between the copy and the original park by the mode of
+the TU. A read of the park in the cycle of its write would return the old word, which is why the
+other modes never pass through it.
+
+The table's read data is not registered again before ``bly_mip`` multiplies it, as in decide's
+predictor. This path (macro access and an 8 by 13-bit product) has not been timed. A register on
+it would make ``d`` 4 at 8x8 and leave the 8x8 MIP TU with ``dq_en`` set no spare cycle in its
+window.
 
 The 4x4 loop is the table's second reader and shares the port. Its windows never overlap those of
 the TU engine, and every read of the engine falls within 11 cycles of its issue, so the two never
-read in the same cycle. The chroma lane never reads the table, because DM of a MIP CU resolves to
+read in the same cycle. A CTU reads at most 16 rows, one per 4x4 CU, two per 8x8 CU and eight for
+a 16x16 CU. The chroma lane never reads the table, because DM of a MIP CU resolves to
 planar. Software may write the table only while the encoder is disabled, and the registers refuse
 any other write, so a read never meets a write.
 
@@ -642,7 +651,8 @@ unchanged.
 The times are those that ``make unit-recon`` and ``make unit-recon_dq`` measure from the issue to
 the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same runs
 put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. A MIP TU
-adds its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure:
+adds its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure. The MIP column is
+derived from the DC measurement and has not been run:
 
 .. list-table::
    :header-rows: 1
@@ -712,8 +722,8 @@ block, and every reader of the copy keeps a request count of its own.
 
 The binarizer is the one consumer whose finish moves. It codes Cb, then Cr, then the luma TUs, and
 with ``dq_en`` set Cb's last level row leaves at count 81 instead of 58 and Cr's at 137 instead of
-118. The 16x16 TU's last level row leaves at count 145 (``L`` at 86), which is
-earlier than the count of 232 at which the entropy coder's worst case in its own test receives a
+118. The 16x16 TU's last level row leaves at count 145 (``L`` at 86), or 154 (``L`` at 95) for a
+MIP TU, which is earlier than the count of 232 at which the entropy coder's worst case in its own test receives a
 16x16 CU. We therefore expect a CTU that waits on the chroma notices to finish about 20 cycles
 later than with the scalar quantizer, near 413 against the latest 393 seen so far and the deadline
 of 431. This is an estimate and has not been run. The front end checker's assertion at count 431
@@ -856,6 +866,15 @@ Ports
      - in
      - ``bly_decision_t``
      - partition and modes of the CTU
+   * - ``ctrl_mip_wr_prepare``, ``ctrl_mip_wr_valid``
+     - in
+     - logic
+     - MIP table write with one wait state, row read in the prepare cycle and merged word written
+       in the valid cycle (Control, sequencer and slot scheduler, section Registers)
+   * - ``ctrl_mip_wr_addr``, ``ctrl_mip_wr_data``
+     - in
+     - ``logic [10:0]``, ``logic [31:0]``
+     - word address and data of the MIP table write, held through both cycles
    * - ``seq_decide_slot``
      - in
      - ``bly_slot_t``
@@ -922,13 +941,15 @@ With dependent quantization enabled the TU engine quantizes with its trellis and
 its own, both on the rate tables that the stage builds from its own snapshot, and the issue counts
 of the trellis section apply. The TU engine passes the luma mode, the chroma mode and the MTS pair
 to the predictor and the transforms, and its predictor reads the stage's MIP table copy. Planar,
-the angular modes, MIP and the five MTS pairs therefore take no lane logic of their own in 8x8 and
-16x16 TUs, and chroma takes every chroma mode. The first release decides DC and DCT-II only, so
+the angular modes and the five MTS pairs therefore take no lane logic of their own in 8x8 and
+16x16 TUs, and chroma takes every chroma mode. MIP adds the original park and the delay ``d`` of
+the MIP table section. The first release decides DC and DCT-II only, so
 the other modes reach the stage in its unit tests only.
 
 The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
 stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
-its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them. The
+its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them for DC.
+The MIP figures add ``d`` and are derived, because no unit test draws MIP TUs yet. The
 latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
 quantizer and the dequantizer. The lane adds 6, of which 2 wait for the original beat and 1 reads
 the park.
