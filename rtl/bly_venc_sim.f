@@ -16,6 +16,7 @@ rtl/quant/bly_trellis_checker.sv
 rtl/quant/bly_trellis_step_checker.sv
 rtl/recon/bly_recon_trellis4_checker.sv
 rtl/recon/bly_recon_trellis_tu_checker.sv
+rtl/recon/bly_recon_tu_checker.sv
 rtl/sched/bly_rate_ctrl_checker.sv
 rtl/sched/bly_seq_checker.sv
 rtl/sched/bly_slice_buffer_checker.sv

@@ -161,9 +161,9 @@ predictor. This path (macro access and an 8 by 13-bit product) has not been time
 it would make ``d`` 4 at 8x8 and leave the 8x8 MIP TU with ``dq_en`` set no spare cycle in its
 window.
 
-The 4x4 loop is the table's second reader and shares the port. Its windows never overlap those of
-the TU engine, and every read of the engine falls within 11 cycles of its issue, so the two never
-read in the same cycle. A CTU reads at most 16 rows, one per 4x4 CU, two per 8x8 CU and eight for
+The 4x4 loop is the table's second reader and shares the port, with priority. The engine's reads
+end 11 cycles after its issue, at most 14 cycles into its quadrant window, and the loop reads only
+later in a window (see 4x4 loop), so the two never read in the same cycle. A CTU reads at most 16 rows, one per 4x4 CU, two per 8x8 CU and eight for
 a 16x16 CU. The chroma lane never reads the table, because DM of a MIP CU resolves to
 planar. Software may write the table only while the encoder is disabled, and the registers refuse
 any other write, so a read never meets a write.
@@ -929,6 +929,9 @@ Checker
 - every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far,
 - every original read of the luma TU engine comes at issue + 8 + ``b`` for beat ``b``, whatever
   the mode.
+
+``bly_recon_tu_checker`` is bound to the TU engine and asserts that every read of the original
+park finds its beat written for the same TU, and that no beat is written twice in a TU.
 
 ``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
 the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no

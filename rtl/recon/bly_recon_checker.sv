@@ -142,6 +142,22 @@ module bly_recon_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     loop_copy_read || fallback_copy_read || chroma_copy_read || engine_copy_read |-> busy);
 
+  // The TU engine reads beat b at issue + 8 + b in every mode, MIP included, which keeps its reads
+  // clear of the chroma lane's.
+  localparam int ENGINE_READ_DELAY = 8;
+
+  logic engine_issue;
+
+  assign engine_issue = luma_check_issue && !luma_check_loop_issue;
+
+  a_engine_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_issue |-> ##ENGINE_READ_DELAY engine_copy_read);
+
+  a_engine_read_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_copy_read && !$past(engine_copy_read) |-> $past(engine_issue, ENGINE_READ_DELAY));
+
   // QUEUES AND STALLS
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n) !luma_check_stall && !chroma_check_stall);

@@ -104,6 +104,8 @@ module bly_recon_chroma
   beat_index_t                                   level_beat;
   bly_recon_tu_t                                 level_tu;
   logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
+  logic                                          table_read;  // never, chroma has no MIP
+  logic          [bly_xform_pkg::MIP_ROW_ADDR_W-1:0] table_row;
 
   bly_recon_engine #(
       .PARK_BEATS   (CHROMA_PARK_BEATS),
@@ -125,6 +127,9 @@ module bly_recon_chroma
       .engine_lane_read        (chroma_top_read),
       .engine_lane_addr        (chroma_top_addr),
       .lane_engine_original    (top_chroma_original),
+      .engine_lane_table_read   (table_read),
+      .engine_lane_table_row    (table_row),
+      .lane_engine_table_weights('0),
       .engine_lane_recon_valid (recon_valid),
       .engine_lane_recon_tu    (current_tu),
       .engine_lane_recon_beat  (recon_beat),
@@ -194,7 +199,7 @@ module bly_recon_chroma
 
   // Only some fields of the shared records are read here.
   logic unused;
-  assign unused = ^{top_chroma_token, decide_recon_decision, nbr_recon_above, recon_beat,
-                    rebuilt_beat, rebuilt_tu};
+  assign unused = ^{top_chroma_token, decide_recon_decision, nbr_recon_above, recon_beat, table_read,
+                    table_row, rebuilt_beat, rebuilt_tu};
 
 endmodule

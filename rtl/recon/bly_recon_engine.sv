@@ -5,7 +5,8 @@ module bly_recon_engine
   import bly_recon_pkg::*;
 #(
     parameter int PARK_BEATS    = LUMA_PARK_BEATS,
-    parameter int TUS_IN_FLIGHT = 1
+    parameter int TUS_IN_FLIGHT = 1,
+    parameter bit ORIGINAL_PARK = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,11 @@ module bly_recon_engine
     output logic            engine_lane_read,
     output bly_plane_addr_t engine_lane_addr,
     input  beat_samples_t   lane_engine_original,
+
+    // MIP table rows
+    output logic                                       engine_lane_table_read,
+    output logic [MIP_ROW_ADDR_W-1:0]                  engine_lane_table_row,
+    input  logic [ MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] lane_engine_table_weights,
 
     // reconstruction
     output logic          engine_lane_recon_valid,
@@ -60,7 +66,8 @@ module bly_recon_engine
 
   bly_recon_tu #(
       .PARK_BEATS   (PARK_BEATS),
-      .TUS_IN_FLIGHT(TUS_IN_FLIGHT)
+      .TUS_IN_FLIGHT(TUS_IN_FLIGHT),
+      .ORIGINAL_PARK(ORIGINAL_PARK)
   ) u_tu (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -79,6 +86,9 @@ module bly_recon_engine
       .tu_lane_original_read(original_read),
       .tu_lane_original_beat(original_beat),
       .lane_tu_original     (lane_engine_original),
+      .tu_lane_table_read   (engine_lane_table_read),
+      .tu_lane_table_row    (engine_lane_table_row),
+      .lane_tu_table_weights(lane_engine_table_weights),
       .tu_lane_recon_valid  (engine_lane_recon_valid),
       .tu_lane_recon_tu     (engine_lane_recon_tu),
       .tu_lane_recon_beat   (engine_lane_recon_beat),

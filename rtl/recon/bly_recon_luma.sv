@@ -23,6 +23,9 @@ module bly_recon_luma
     output logic luma_top_engine_read,
     output bly_plane_addr_t luma_top_engine_addr,
     input beat_samples_t top_luma_original,
+    output logic luma_top_table_read,
+    output logic [bly_xform_pkg::MIP_ROW_ADDR_W-1:0] luma_top_table_row,
+    input logic [bly_xform_pkg::MIP_ROW_BYTES-1:0][bly_xform_pkg::MIP_WEIGHT_W-1:0] top_luma_table_weights,
     output logic luma_top_level_valid,
     output bly_level_row_t luma_top_level_row,
     output logic luma_top_tu_valid,
@@ -247,7 +250,8 @@ module bly_recon_luma
   logic                                          trellis_busy;
 
   bly_recon_engine #(
-      .PARK_BEATS(LUMA_PARK_BEATS)
+      .PARK_BEATS   (LUMA_PARK_BEATS),
+      .ORIGINAL_PARK(1'b1)
   ) u_engine (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -265,6 +269,9 @@ module bly_recon_luma
       .engine_lane_read        (luma_top_engine_read),
       .engine_lane_addr        (luma_top_engine_addr),
       .lane_engine_original    (top_luma_original),
+      .engine_lane_table_read   (luma_top_table_read),
+      .engine_lane_table_row    (luma_top_table_row),
+      .lane_engine_table_weights(top_luma_table_weights),
       .engine_lane_recon_valid (recon_valid),
       .engine_lane_recon_tu    (current_tu),
       .engine_lane_recon_beat  (recon_beat),

@@ -109,6 +109,26 @@ module bly_recon_stage
       .copy_stage_left      (copy_left)
   );
 
+  // MIP TABLE COPY
+  // Only the luma TU engine reads it so far. The 4x4 loop will share the port, because its windows
+  // never meet the engine's reads.
+  logic                                                                     luma_top_table_read;
+  logic [                       bly_xform_pkg::MIP_ROW_ADDR_W-1:0]          luma_top_table_row;
+  logic [bly_xform_pkg::MIP_ROW_BYTES-1:0][bly_xform_pkg::MIP_WEIGHT_W-1:0] mip_weights;
+
+  bly_mip_table u_mip_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_warn           (rst_warn),
+      .ctrl_mip_wr_prepare(ctrl_mip_wr_prepare),
+      .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
+      .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
+      .ctrl_mip_wr_data   (ctrl_mip_wr_data),
+      .pred_table_read    (luma_top_table_read),
+      .pred_table_row     (luma_top_table_row),
+      .table_pred_weights (mip_weights)
+  );
+
   // LANES
   bly_sample_t    [        CTU_SIZE-1:0] luma_top_bottom;
   bly_sample_t    [        CTU_SIZE-1:0] luma_top_right;
@@ -161,6 +181,9 @@ module bly_recon_stage
       .luma_top_engine_read   (luma_top_engine_read),
       .luma_top_engine_addr   (luma_top_engine_addr),
       .top_luma_original      (copy_samples),
+      .luma_top_table_read    (luma_top_table_read),
+      .luma_top_table_row     (luma_top_table_row),
+      .top_luma_table_weights (mip_weights),
       .luma_top_level_valid   (luma_top_level_valid),
       .luma_top_level_row     (luma_top_level_row),
       .luma_top_tu_valid      (luma_top_tu_valid),
@@ -340,24 +363,5 @@ module bly_recon_stage
                     chroma_check_rows_pending,
                     chroma_check_stall, chroma_check_overflow, notice_overflow,
                     ec_recon_commit_valid, rates_top_valid, rates_top_set};
-
-  // MIP TABLE COPY
-  // The 4x4 loop and the luma TU engine will read it, neither does yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [bly_xform_pkg::MIP_ROW_BYTES-1:0][bly_xform_pkg::MIP_WEIGHT_W-1:0] mip_weights;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bly_mip_table u_mip_table (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rst_warn           (rst_warn),
-      .ctrl_mip_wr_prepare(ctrl_mip_wr_prepare),
-      .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
-      .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
-      .ctrl_mip_wr_data   (ctrl_mip_wr_data),
-      .pred_table_read    (1'b0),
-      .pred_table_row     ('0),
-      .table_pred_weights (mip_weights)
-  );
 
 endmodule

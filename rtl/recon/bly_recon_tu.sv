@@ -5,7 +5,8 @@ module bly_recon_tu
   import bly_recon_pkg::*;
 #(
     parameter int PARK_BEATS    = LUMA_PARK_BEATS,  // beats of one TU
-    parameter int TUS_IN_FLIGHT = 1                 // 2 in the chroma lane
+    parameter int TUS_IN_FLIGHT = 1,                // 2 in the chroma lane
+    parameter bit ORIGINAL_PARK = 1'b0              // luma only, where MIP TUs occur
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +27,11 @@ module bly_recon_tu
     output logic          tu_lane_original_read,
     output beat_index_t   tu_lane_original_beat,
     input  beat_samples_t lane_tu_original,
+
+    // MIP table rows, weights in the cycle after the row address
+    output logic                                       tu_lane_table_read,
+    output logic [MIP_ROW_ADDR_W-1:0]                  tu_lane_table_row,
+    input  logic [ MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] lane_tu_table_weights,
 
     // trellis
     input  bly_trellis_pkg::bly_trellis_rate_set_t lane_tu_rates,
@@ -48,7 +54,6 @@ module bly_recon_tu
     output logic tu_lane_stall
 );
 
-  localparam int MIP_WEIGHTS = 64;
   localparam int PARK_DEPTH = PARK_BEATS * TUS_IN_FLIGHT;
   localparam int PARK_ADDR_W = $clog2(PARK_DEPTH);
   localparam int BEAT_ADDR_W = $clog2(PARK_BEATS);
@@ -141,23 +146,21 @@ module bly_recon_tu
   end
 
   // PREDICTION
-  logic                                               pred_ready;
-  logic                                               pred_valid;
-  logic                                               pred_first;
-  logic                                               pred_last;
-  bly_sample_t [  BEAT_SAMPLES-1:0]                   pred_samples;
-  logic                                               table_read;
-  logic        [MIP_ROW_ADDR_W-1:0]                   table_row;
-  logic        [   MIP_WEIGHTS-1:0][MIP_WEIGHT_W-1:0] table_weights;
-  beat_index_t                                        pred_beat_count;
-  beat_index_t                                        pred_beat;
+  logic                           pred_ready;
+  logic                           pred_valid;
+  logic                           pred_first;
+  logic                           pred_last;
+  bly_sample_t [BEAT_SAMPLES-1:0] pred_samples;
+  beat_index_t                    pred_beat_count;
+  beat_index_t                    pred_beat;
+  logic                           mip_tu;
 
-  // The reconstruct copy of the MIP table is not built yet, so MIP blocks read zero weights.
-  assign table_weights = '0;
+  // Chroma resolves DM of a MIP CU to planar, so only the luma engine has MIP TUs.
+  assign mip_tu = ORIGINAL_PARK && pred_request.mode.mip;
 
   bly_pred #(
       .SAMPLES_PER_CYCLE    (BEAT_SAMPLES),
-      .MIP_WEIGHTS_PER_CYCLE(MIP_WEIGHTS)
+      .MIP_WEIGHTS_PER_CYCLE(MIP_ROW_BYTES)
   ) u_pred (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -166,9 +169,9 @@ module bly_recon_tu
       .stage_pred_ref    (ref_s0),
       .stage_pred_avail  (avail_s0),
       .pred_stage_ready  (pred_ready),
-      .pred_table_read   (table_read),
-      .pred_table_row    (table_row),
-      .table_pred_weights(table_weights),
+      .pred_table_read   (tu_lane_table_read),
+      .pred_table_row    (tu_lane_table_row),
+      .table_pred_weights(lane_tu_table_weights),
       .pred_stage_valid  (pred_valid),
       .pred_stage_first  (pred_first),
       .pred_stage_last   (pred_last),
@@ -184,7 +187,7 @@ module bly_recon_tu
 
   // ORIGINAL READ
   // The original beat is read when its prediction appears, so the prediction waits for it in a
-  // delay line of PLANE_READ_LATENCY beats.
+  // delay line of PLANE_READ_LATENCY beats. A MIP TU reads at the same counts from its own timer.
 
   logic          [PLANE_READ_LATENCY-1:0] delay_valid;
   logic          [PLANE_READ_LATENCY-1:0] delay_first;
@@ -194,9 +197,6 @@ module bly_recon_tu
   logic                                   aligned_first;
   beat_index_t                            aligned_beat;
   beat_samples_t                          aligned_pred;
-
-  assign tu_lane_original_read = pred_valid;
-  assign tu_lane_original_beat = pred_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,6 +225,90 @@ module bly_recon_tu
   assign aligned_first = delay_first[PLANE_READ_LATENCY-1];
   assign aligned_beat  = delay_beat[PLANE_READ_LATENCY-1];
   assign aligned_pred  = delay_pred[PLANE_READ_LATENCY-1];
+
+  // ORIGINAL PARK
+  // A MIP prediction leaves the predictor one cycle per table row plus one later than the beat
+  // timer below, so the original beats of a MIP TU are parked by beat until their prediction
+  // arrives. Moving the reads instead would put them on top of the Cb reads.
+  localparam int PRED_LATENCY = 7;  // request to first beat in every mode but MIP
+
+  logic          mip_read;
+  beat_index_t   mip_read_beat;
+  logic          original_park_write;
+  beat_index_t   original_park_write_beat;
+  logic          original_park_read;
+  beat_index_t   original_park_read_beat;
+  beat_samples_t aligned_original;
+
+  if (ORIGINAL_PARK) begin : g_original_park
+    localparam int WAIT_W = $clog2(PRED_LATENCY);
+
+    logic          [            WAIT_W-1:0] mip_wait;
+    beat_index_t                            mip_last_beat;
+    logic          [PLANE_READ_LATENCY-1:0] arrive_valid;
+    beat_index_t   [PLANE_READ_LATENCY-1:0] arrive_beat;
+    beat_samples_t                          parked_original;
+
+    if (PLANE_READ_LATENCY < 2) begin : g_latency_check
+      $error("the original park is read one cycle before the aligned beat");
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mip_wait     <= '0;
+        mip_read     <= 1'b0;
+        arrive_valid <= '0;
+      end else begin
+        if (request_s0 && mip_tu) mip_wait <= WAIT_W'(PRED_LATENCY - 1);
+        else if (mip_wait != '0) mip_wait <= mip_wait - 1'b1;
+        if (mip_wait == WAIT_W'(1)) mip_read <= 1'b1;
+        else if (mip_read && mip_read_beat == mip_last_beat) mip_read <= 1'b0;
+        arrive_valid <= {arrive_valid[PLANE_READ_LATENCY-2:0], mip_read};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (request_s0) mip_last_beat <= last_beat(tu_s0.log2_size_m2);
+      if (mip_wait == WAIT_W'(1)) mip_read_beat <= '0;
+      else if (mip_read) mip_read_beat <= mip_read_beat + 1'b1;
+      if (mip_read) arrive_beat[0] <= mip_read_beat;
+      for (int stage = 1; stage < PLANE_READ_LATENCY; stage++) begin
+        if (arrive_valid[stage-1]) arrive_beat[stage] <= arrive_beat[stage-1];
+      end
+    end
+
+    assign original_park_write      = arrive_valid[PLANE_READ_LATENCY-1];
+    assign original_park_write_beat = arrive_beat[PLANE_READ_LATENCY-1];
+    assign original_park_read       = mip_tu && delay_valid[PLANE_READ_LATENCY-2];
+    assign original_park_read_beat  = delay_beat[PLANE_READ_LATENCY-2];
+
+    bly_sram_1r1w #(
+        .DEPTH(PARK_BEATS),
+        .WIDTH(BEAT_SAMPLES * SAMPLE_W)
+    ) u_original_park (
+        .clk          (clk),
+        .rst_warn     (rst_warn),
+        .read_enable  (original_park_read),
+        .read_address (BEAT_ADDR_W'(original_park_read_beat)),
+        .read_data    (parked_original),
+        .write_enable (original_park_write),
+        .write_address(BEAT_ADDR_W'(original_park_write_beat)),
+        .write_data   (lane_tu_original)
+    );
+
+    assign aligned_original = mip_tu ? parked_original : lane_tu_original;
+  end else begin : g_no_original_park
+    assign mip_read                 = 1'b0;
+    assign mip_read_beat            = '0;
+    assign original_park_write      = 1'b0;
+    assign original_park_write_beat = '0;
+    assign original_park_read       = 1'b0;
+    assign original_park_read_beat  = '0;
+    assign aligned_original         = lane_tu_original;
+  end
+
+  assign tu_lane_original_read = mip_tu ? mip_read : pred_valid;
+  assign tu_lane_original_beat = mip_tu ? mip_read_beat : pred_beat;
 
   // PREDICTION PARK
   // The prediction beats of each TU in flight wait here for their residual.
@@ -276,7 +360,7 @@ module bly_recon_tu
     if (aligned_valid) begin
       for (int lane = 0; lane < BEAT_SAMPLES; lane++) begin
         residual_s1[lane] <=
-            RESID_W'($signed({1'b0, lane_tu_original[lane]}) - $signed({1'b0, aligned_pred[lane]}));
+            RESID_W'($signed({1'b0, aligned_original[lane]}) - $signed({1'b0, aligned_pred[lane]}));
       end
     end
   end
@@ -539,7 +623,7 @@ module bly_recon_tu
       (dequant_valid && !inv_ready);
 
   logic unused;
-  assign unused = ^{table_read, table_row, coef_tu, inv_tu, dequant_last, aligned_beat,
+  assign unused = ^{coef_tu, inv_tu, dequant_last, aligned_beat,
                     park_read_beat, level_parity, park_write_parity, tu_s0, delay_last};
 
 endmodule
