@@ -154,8 +154,8 @@ Schedule
 
 Every TU is issued at a fixed count that depends only on the partition. A TU must have its levels
 and its reconstruction written by the end of its window, which the checker asserts. The counts hold
-for DC prediction, DCT-II and either quantizer in every lane. The 4x4 loop has no schedule yet for
-planar, angular, MIP or the DST-VII and DCT-VIII kernels, which the known-issues list records.
+for DC prediction, DCT-II and either quantizer in every lane, and in the 4x4 loop for every luma
+mode and MTS pair.
 
 .. list-table::
    :header-rows: 1
@@ -262,123 +262,248 @@ residual. Each rebuilt beat updates the boundary registers.
 The loop takes one 4x4 block from its issue to its rebuilt samples in exactly 20 cycles, the whole
 window, so only one block is ever in flight. All 16 samples move together, and every 1-D pass of
 the transforms works on the four rows or the four columns at once. Its TU record and the values
-derived from the QP and the bit depth are held once, from the issue to the write of the
-reconstruction.
+derived from the mode, the MTS pair, the QP and the bit depth are held once, from the issue to the
+write of the reconstruction. The schedule is the same for every luma mode (DC, planar, the 33
+angles and the 16 MIP matrices, transposed or not), every MTS pair and either quantizer, so the
+checker has one count.
 
 With dependent quantization enabled the levels come from a trellis of the loop's own
 (``bly_recon_trellis4``), described below. With it disabled the scalar quantizer and dequantizer
-finish by cycle 11 and their result waits until cycle 15, so the loop has one schedule in both
-modes and the checker one count.
+finish by cycle 11 and their result waits until cycle 15.
 
-The table gives the work of each cycle, counted from the issue at count 24 + 20 b of block ``b``.
-The work of every cycle ends in a register.
+Preparation
+'''''''''''
+
+Nothing in the mode of a block depends on the reconstruction, so the loop decodes it in the last
+three cycles of the window before, at counts ``21 + 20 b`` to ``23 + 20 b`` for the 4x4 block of
+z-order index ``b``. These cycles are taken whether or not a 4x4 block runs in that window, and
+block 0 of the CTU is prepared at counts 21 to 23, when the decision record is already stable. The
+lane presents the record of the following 4x4 CU on ``luma_loop_following`` at count ``21 + 20 b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - work
+   * - ``21 + 20 b``
+     - following record registered, MIP table row requested for a MIP mode, angle ``A`` and
+       inverse angle ``B`` of an angular mode looked up
+   * - ``22 + 20 b``
+     - table row registered, ``t = (y + 1) A`` of the four lines, projections ``(i B + 128) >> 8``
+       for ``i = -1`` to ``-4``
+   * - ``23 + 20 b``
+     - MIP weights folded, operand indices of the 16 samples, prepared values registered
+   * - ``24 + 20 b``
+     - issue, the prepared values become part of the block record
+
+The operand indices point into the line of 17 references that cycle 0 builds, which holds
+``p(-1, 7)`` up to ``p(-1, 0)`` at 0 to 7, the corner at 8 and ``p(0, -1)`` to ``p(7, -1)`` at 9
+to 16. For a vertical mode ``ref[i]`` is entry ``8 + i`` for ``i >= 0`` and, on the extension, entry
+``7 - j`` with ``j = -1 + ((i B + 128) >> 8)``. A horizontal mode mirrors this. Every sample then
+takes two entries ``e`` and ``e + 1`` (``e - 1`` for a horizontal mode) and the fraction ``f`` of
+its line. At 4x4 the extension reaches ``i = -4`` and the main reference ``i = 8``, so no index
+leaves the line.
+
+The MIP weights are folded so that the product needs the averaged boundary ``u`` only. With the
+table bytes ``w[o][i]`` of the block's matrix,
+
+- ``W[o][0] = 64 + w[o][0] - w[o][1] - w[o][2] - w[o][3]``, 11 bits signed,
+- ``W[o][i] = w[o][i]`` for ``i = 1`` to 3,
+- ``K[o] = 32 - w[o][0] 2^(bd - 1)``, 21 bits signed,
+
+and ``red[o] = clip(0, 2^bd - 1, (K[o] + sum over i of W[o][i] u[i]) >> 6)``. This equals the MIP
+formula of the Decoding process exactly, because ``u[0] + (s >> 6) = (64 u[0] + s) >> 6`` for any
+integer ``s``. The sum stays within 24 bits signed at 12 bits.
+
+Schedule
+''''''''
+
+The table gives the work of each cycle, counted from the issue at count ``24 + 20 b``. The work of
+every cycle ends in a register.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
-     - trellis
-     - scalar quantizer
+     - work
    * - 0
-     - issue, raw references from the boundary registers with one availability flag per run of four,
-       substitution and DC sum, read of the original block from the copy, QP scales and shifts of
-       the block
-     -
+     - issue, full runs of eight from the boundary registers with one availability flag per run of
+       four, substitution into the line of 17, DC sum, MIP boundary averages, edge differences of
+       modes 10 and 26, read of the original block from the copy
    * - 1
-     - DC value and boundary filter, prediction parked, butterflies of the prediction rows
-     -
+     - prediction: DC value and its filter, planar sums, angular operand selection and
+       interpolation with the edge filter, MIP products reduced to a carry-save pair per output
    * - 2
-     - original block arrives, butterflies of its rows less those of the prediction, forward row
-       products
-     -
+     - MIP carry add, shift by 6, clip and transposed placement, prediction parked, original block
+       arrives, residual
    * - 3
-     - forward row sums, shift by ``bd - 7`` and clip to 16 bits
-     -
+     - forward row pass with the horizontal kernel in one cycle, shift by ``bd - 7``
    * - 4
-     - forward column butterflies and constant products
-     -
+     - forward column pass with the vertical kernel, butterflies or constant products
    * - 5
      - forward column sums, shift by 8 and clip, giving the coefficients ``C``
-     -
-   * - 6
-     - ``|C| x Q[q mod 6]`` at ``q = QP' + 1``
-     - magnitude and sign
-   * - 7
-     - whole steps ``m``, candidate levels, clip flags, ``|C|^2`` and remainder bins
-     - magnitude times the quantizer scale
-   * - 8
-     - errors of the four multiples ``w = m - 1`` to ``m + 2``, remainder terms
-     - rounding offset added
-   * - 9
-     - errors squared with the rate terms added, giving every branch cost, signed dequantized
-       value of every candidate
-     - shift, limit and sign, giving the levels
-   * - 10
-     - pairs of positions
-     - level times the dequantizer scale
-   * - 11
-     - quads
-     - dequantizer rounding, shift and clip
-   * - 12
-     - octs
-     - held
-   * - 13
-     - path cost of each end state
-     - held
-   * - 14
-     - cheapest end state, levels and dequantized coefficients of its path
-     - held
+   * - 6 to 14
+     - trellis or scalar quantizer, as before
    * - 15
-     - level beat into the row queue, inverse column pass, even sums with rounding and odd products
-     -
+     - level beat into the row queue, inverse column pass, constant products of the vertical kernel
    * - 16
-     - inverse column pass, output sums, shift by 7 and clip
-     -
+     - inverse column sums, shift by 7 and clip
    * - 17
-     - inverse row pass, even sums with rounding and odd products
-     -
+     - inverse row pass, constant products of the horizontal kernel
    * - 18
-     - inverse row pass, output sums and shift by ``20 - bd``
-     -
+     - inverse row sums and shift by ``20 - bd``
    * - 19
      - parked prediction plus residual, clipped to the bit depth and written
-     -
    * - 20
      - next block issued, gathering its references from the boundary registers
-     -
 
 The level rows of the block reach the coefficient buffer on cycles 16 to 19, before the next issue,
-and its TU notice follows at cycle 20.
+and its TU notice follows at cycle 20. These counts are unchanged from the DC release, so the
+trellis, the row queue, the TU notices and the luma done count of 344 stay as they are.
 
-Compared with the scalar release, three cycles come back from the front and the back of the loop:
+Prediction
+''''''''''
 
-- Cycle 0 substitutes and sums the references on the lane's gather, and cycle 1 forms the
-  prediction. The original block still arrives in cycle 2, because its read starts at the issue.
-  The copy registers its read data after the lane rotation, so cycle 2 starts from flops.
-- The row butterflies are linear, so those of the prediction are formed in cycle 1 and subtracted
-  from those of the original in cycle 2. The residual is never formed on its own.
-- The dequantizer disappears into the trellis. Every candidate's dequantized value is computed for
-  its branch cost anyway, and the path carries it to the inverse transform.
+The loop takes the full runs of eight on each side from the lane's gather, with the five flags of
+the below-left, left, corner, above and above-right runs. Substitution follows the Decoding process
+on these runs. An unavailable run takes the last sample visited before it, or the first sample of
+the first available run when none precedes it, and with no run available every entry is
+``2^(bd - 1)``. The flags depend only on the block position and the token, so the selects settle
+while the samples pass the lane's gather.
 
-The arithmetic follows the Transforms and Quantization sections of the Decoding process. We keep
-every add of more than 24 bits in a stage of its own, and multiply by the kernel constants 83 and 36
-with shift-add. The inverse row pass has no clip, as the Decoding process defines it. Its output
-still fits 16 bits, because 247 x 32768 is shifted right by at least 8.
+Smoothing never applies, because the Decoding process smooths only blocks of 8 and 16. Every mode
+of the loop therefore works on the substituted line directly.
+
+- DC is predicted as before, from the near runs.
+- Planar weights every sample with constants of its position from 0 to 4, so each output is a sum
+  of eight shifted terms and the rounding, reduced in one carry-save tree.
+- An angular sample is ``((32 - f) a + f b + 16) >> 5`` with ``a`` and ``b`` taken from the line by
+  the prepared indices. ``f`` is 5 bits, so each product has three partial products after Booth
+  recoding, and one tree adds both. ``f = 0`` gives ``a`` without a special case. Modes 10 and 26
+  replace their first line with ``p + ((q - p(-1, -1)) >> 1)``, clipped, from the difference that
+  cycle 0 forms.
+- MIP averages the pairs of the near runs in cycle 0 and orders them by the transpose flag. Cycle 1
+  forms the 64 products ``W[o][i] u[i]`` and reduces each output's four products and ``K[o]`` to a
+  carry-save pair. Cycle 2 adds the pair, shifts, clips and places the reduced block at ``(x, y)``
+  or ``(y, x)``. At 4x4 there is no upsampling.
+
+The prediction is parked in one block register at the end of cycle 2. The residual is formed in
+the same cycle and registered, so the row butterflies of the prediction are no longer taken off
+those of the original.
+
+Transforms
+''''''''''
+
+The horizontal and vertical kernels come from the TU's MTS pair as in the Decoding process. The
+4-point DST-VII uses the magnitudes 29, 55, 74 and 84, and the 4-point DCT-VIII equals DST-VII with
+the inputs reversed and the sign of every odd output inverted. Both kernels therefore share one set
+of constant products per input, and DCT-VIII takes its signs in the sums, never by negating a
+result, because the rounding shift does not commute with a negation.
+
+- The forward row pass runs in cycle 3 alone. Each output of each kernel is reduced from its
+  shifted terms in its own carry-save tree of at most 13 terms (12 shifted inputs and the
+  rounding). A multiplexer on the kernel picks one carry-save pair, and one carry add and the shift
+  follow. The clip is left out, because the Decoding process shows that the row
+  pass of a valid residual never leaves 16 bits. The checker asserts this.
+- The forward column pass and both inverse passes keep two cycles. The first forms the butterflies
+  and the products by 83 and 36 for DCT-II, or the products by 29, 55, 74 and 84 of every input for
+  the other two kernels. The second forms each output as a signed sum of at most four products and
+  the rounding, then shifts and clips.
+
+Every constant product is a shift-add at the operand's own width. No add in the loop is wider than
+25 bits. The inverse row pass has no clip, as the Decoding process defines it. Its output still fits
+16 bits, because the magnitudes of no kernel column add up to more than 247, and 247 x 32768 is
+shifted right by at least 8.
 
 The scalar dequantizer skips the wide rounding add. When ``QP' div 6`` is at least the shift
-``t = bd - 7``, the rounding offset cannot carry into the result, and the scaled level is shifted
-left by the difference. Otherwise both are shifted right by the difference after a rounding add of
-24 bits. Both give exactly the value of the Scalar dequantization formula.
+``bd - 7``, the rounding offset cannot carry into the result, and the scaled level is shifted left
+by the difference. Otherwise both are shifted right by the difference after a rounding add of 24
+bits. Both give exactly the value of the Scalar dequantization formula.
 
-The loop takes only what DC needs from the lane's gather: the first four samples of the row above
-and of the left column, the corner, and the first sample of each far run for the substitution.
-Planar, angular and MIP will need the full runs of eight, which the lane already gathers for the TU
-engine. The luma mode reaches the loop in the TU record but is not decoded yet.
+Timing
+''''''
 
-DC never depends on the above-left corner. The corner enters only the substitution, and wherever
-the corner is available at least one near run next to it is available too. The corner registers are
-therefore exercised today by the unit test's reference check only, and by prediction once the
-angular modes reach the lanes.
+We estimate each cycle at the ASAP7 slow corner with the team's figures (a 32-bit add 1.1 ns, a
+16x16 multiply 1.5 ns), a carry-save level of 0.07 ns, a 2-input multiplexer level of 0.05 ns and
+0.12 ns of clock-to-output and setup. These are estimates and no synthesis run has measured them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - longest path
+     - estimate (ns)
+   * - 0
+     - lane gather, substitution select, eight-sample DC sum
+     - 1.5
+   * - 1
+     - angular operand multiplexer (17 inputs), Booth select, four carry-save levels, 19-bit add,
+       edge-filter select
+     - 1.6
+   * - 1
+     - MIP Booth select and six carry-save levels
+     - 0.7
+   * - 2
+     - MIP 24-bit add, clip, placement, 13-bit residual subtract
+     - 1.7
+   * - 3
+     - kernel terms, five carry-save levels, carry-save multiplexer, 22-bit add, three-way shift
+     - 1.5
+   * - 4, 15, 17
+     - butterfly or pre-add, shift-add product
+     - 1.6
+   * - 5, 16, 18
+     - three carry-save levels, 25-bit add, shift and clip
+     - 1.5
+   * - 19
+     - 14-bit add, clip, lane write multiplexer
+     - 0.9
+
+Cycles 6 to 14 are those of the trellis section. Cycle 2 and cycle 1 carry the least margin, and
+the loop has no spare cycle, so a failing path must be cut inside its cycle, for example by
+registering the angular operands in cycle 0.
+
+MIP table reads
+'''''''''''''''
+
+The loop reads reconstruct's copy of the MIP table (``bly_mip_table``) through its existing port.
+A row holds 64 bytes, which is exactly one 4x4 matrix at table offset 0, so matrix ``m`` is row
+``m`` and one read per MIP block delivers all its weights in the next cycle. The port needs no
+change in shape.
+
+The loop requests at count ``21 + 20 b`` only, for a MIP 4x4 block ``b``, which is 1, 21, 41 or 61
+modulo 80. The luma TU engine reads the same port for its 8x8 and 16x16 MIP TUs and must never use
+these counts while the CTU has 4x4 CUs. The port takes the loop's request first, and the checker
+fails a run in which both requesters meet, because either would otherwise read a wrong row.
+
+Lane signals
+''''''''''''
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction at the loop
+     - meaning
+   * - ``luma_loop_above``, ``luma_loop_left``
+     - in
+     - eight samples of each side from the lane's gather, in cycle 0
+   * - ``luma_loop_corner``
+     - in
+     - the above-left sample, in cycle 0
+   * - ``luma_loop_following``
+     - in
+     - TU record of the next 4x4 CU in z-order, at count ``21 + 20 b``
+   * - ``loop_table_read``, ``loop_table_row``
+     - out
+     - MIP table request at count ``21 + 20 b``
+   * - ``table_loop_weights``
+     - in
+     - the 64 bytes of the row, one cycle after the request
+
+DC and planar never read the above-left corner. It enters the substitution, the angular modes with
+``A <= 0`` and the edge filters of modes 10 and 26, so the corner registers now feed prediction
+directly.
 
 Trellis of the 4x4 loop
 """""""""""""""""""""""
@@ -862,7 +987,11 @@ Checker
 - the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (20) cycles after its issue, counting
   both, and this fits the 20-cycle window (checked at elaboration),
 - the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
-- every 4x4 CU has DC and MTS pair 0, the only mode and pair the loop builds so far.
+- every 4x4 block is written within 20 cycles of its issue and no block is issued while one is in
+  the loop,
+- the forward row pass of the loop never leaves 16 bits, which is why it has no clip,
+- the loop's MIP table request comes only at count ``21 + 20 b`` and never meets a request of the
+  TU engine.
 
 ``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
 the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no
@@ -878,8 +1007,9 @@ engine already passes the luma mode, the chroma mode and the MTS pair to the pre
 transforms, so planar, angular and MTS need no change in the lanes. The reconstruct copy of the
 MIP table is not built yet, so MIP blocks read zero weights.
 
-The 4x4 loop predicts DC and transforms with DCT-II only. A 4x4 CU with another mode or MTS pair
-stops the run in the checker. The TU engine serves the larger TUs and takes the following cycles from
+The 4x4 loop of this release predicts DC and transforms with DCT-II only, and a 4x4 CU with
+another mode or MTS pair stops the run in the checker. The schedule of the 4x4 loop section covers
+every mode and pair, and the checker rule goes when the loop builds them. The TU engine serves the larger TUs and takes the following cycles from
 its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them. The
 latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
 quantizer and the dequantizer. The lane adds 6, of which 2 wait for the original beat and 1 reads
