@@ -141,4 +141,36 @@ package bly_recon_pkg;
     endcase
   endfunction
 
+  // 4X4 LOOP PREDICTION
+  // The line holds p(-1, 7) up to p(-1, 0), the corner and p(0, -1) up to p(7, -1).
+  localparam int LOOP4_LINE = 4 * BLOCK4_SIZE + 1;
+  localparam int LOOP4_LINE_W = 5;
+  localparam int LOOP4_CORNER = 2 * BLOCK4_SIZE;
+  localparam int LOOP4_RUNS = 5;  // below-left, left, corner, above, above-right
+  localparam int LOOP4_MIP_INPUTS = 4;
+  localparam int LOOP4_WEIGHT_W = 11;  // folded first weight, -445 to 575
+  localparam int LOOP4_OFFSET_W = 21;  // 32 - w 2^(bd - 1)
+  localparam int LOOP4_FRACTION_W = 5;
+
+  typedef enum logic [1:0] {
+    LOOP4_DC      = 2'd0,
+    LOOP4_PLANAR  = 2'd1,
+    LOOP4_ANGULAR = 2'd2,
+    LOOP4_MIP     = 2'd3
+  } bly_loop4_kind_e;
+
+  typedef logic [LOOP4_LINE_W-1:0] loop4_index_t;
+
+  typedef struct packed {
+    bly_loop4_kind_e kind;
+    logic vertical;
+    logic edge_filter;  // modes 10 and 26
+    logic transpose;
+    loop4_index_t [BLOCK4_SAMPLES-1:0] first;
+    loop4_index_t [BLOCK4_SAMPLES-1:0] second;
+    logic [BLOCK4_SAMPLES-1:0][LOOP4_FRACTION_W-1:0] fraction;
+    logic signed [BLOCK4_SAMPLES-1:0][LOOP4_MIP_INPUTS-1:0][LOOP4_WEIGHT_W-1:0] weight;
+    logic signed [BLOCK4_SAMPLES-1:0][LOOP4_OFFSET_W-1:0] offset;
+  } bly_loop4_prep_t;
+
 endpackage
