@@ -15,7 +15,9 @@ Decide's schedule with dependent quantization at the DC subset was read the same
 cases DQ1 and DQ2. The datapaths and schedules of search and decide with every tool were read
 against the requirements and the architecture before any of their stage RTL was written, and gave
 cases F1 to F4. Case F5 was found while that chapter was written. The read pipeline of the plane
-RAM was read the same way and gave cases P1 and P2. Each finding below was
+RAM was read the same way and gave cases P1 and P2. The 4x4 loop's schedule for every luma mode
+and MTS pair was read the same way before the loop's RTL changed, and gave cases K1-1 to K1-7.
+Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -649,3 +651,57 @@ covers it, or says that it does not exist yet.
      - Both rules are stated in the Microarchitecture, Storage section.
      - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
        and random traffic compared exactly
+   * - K1-1
+     - The text gave each angular sample the line entries ``e`` and ``e + 1``, which holds on the
+       main reference only. On the projected extension two neighbours can be two entries apart
+       (``A = -26``, sample (0, 3) reads entries 4 and 6), so the angles -9 to -26 would not
+       match the decoder.
+     - high
+     - Both operand indices of a sample go through the projection on their own, and the text says
+       so. The RTL prepares them that way.
+     - unit-loop4_pred, every angle at every 4x4 position against the C model. Not yet: the whole
+       loop, in the 4x4 draws of unit-recon_modes
+   * - K1-2
+     - At ``A = 32`` the second index of the last sample fell past the 17 entries of the line.
+     - low
+     - The second index is set to the first where the first is ``ref[8]``, whose weight is 0.
+     - unit-loop4_pred under random initial state, modes 2 and 34 at every position
+   * - K1-3
+     - The timing table did not mention the only synthesis of the loop's passes (-1.11 and
+       -0.78 ns in the older flow), scaled adders linearly with width, and put a whole forward row
+       pass into cycle 3.
+     - medium
+     - The table scales adders with the log of their width, the first cycle of each two-cycle pass
+       forms butterflies or pre-adds only, the earlier figures are stated, and the loop is to be
+       synthesized before its RTL lands.
+     - synthesis of bly_recon_pred4 and bly_recon_prep4 (Unit test section). Not yet: the loop
+   * - K1-4
+     - Cycle 2 chained the 24-bit MIP carry add, the clip and the 13-bit residual subtract, about
+       2.0 to 2.2 ns.
+     - medium
+     - Cycle 1 ends each MIP output in one carry-save tree and one carry add. Cycle 2 clips by a
+       bound compare, places and subtracts, so it holds one carry add.
+     - synthesis of bly_recon_pred4, and unit-loop4_pred, whose full-scale and flat draws clip
+       MIP outputs at 0 and at full scale
+   * - K1-5
+     - No test covered the new modes, the checker list dropped the rule that stops a 4x4 CU with
+       another mode, and the text still said the reconstruct MIP copy was not built.
+     - medium
+     - The checker rule stays until the loop builds the modes, the copy is described as loaded
+       but not read, and the Unit test section states what runs now and what is to run.
+     - unit-loop4_pred. Not yet: the loop with every mode and pair, in unit-recon_modes
+   * - K1-6
+     - The text said no add in the loop is wider than 25 bits, while the trellis adds 38-bit
+       path costs.
+     - low
+     - The sentence is limited to the transforms.
+     - none (documents)
+   * - K1-7
+     - The table port is shared with the TU engine, whose windows overlap the loop's preparation
+       (block ``4 (q + 1)`` is prepared at ``101 + 80 q``), and the text did not say what the
+       following record carries when the next window has no 4x4 CU.
+     - low
+     - The overlap and the loop's counts are stated, the engine's counts stay in its own section,
+       and an invalid following record reads nothing.
+     - Not yet: the checker's one-requester rule in unit-recon with a MIP 8x8 quadrant next to
+       MIP 4x4 CUs

@@ -299,10 +299,12 @@ lane presents the record of the following 4x4 CU on ``luma_loop_following`` at c
 The operand indices point into the line of 17 references that cycle 0 builds, which holds
 ``p(-1, 7)`` up to ``p(-1, 0)`` at 0 to 7, the corner at 8 and ``p(0, -1)`` to ``p(7, -1)`` at 9
 to 16. For a vertical mode ``ref[i]`` is entry ``8 + i`` for ``i >= 0`` and, on the extension, entry
-``7 - j`` with ``j = -1 + ((i B + 128) >> 8)``. A horizontal mode mirrors this. Every sample then
-takes two entries ``e`` and ``e + 1`` (``e - 1`` for a horizontal mode) and the fraction ``f`` of
-its line. At 4x4 the extension reaches ``i = -4`` and the main reference ``i = 8``, so no index
-leaves the line.
+``7 - j`` with ``j = -1 + ((i B + 128) >> 8)``. A horizontal mode mirrors this. Every sample takes
+``ref[r]`` and ``ref[r + 1]`` and the fraction ``f`` of its line, and each of the two indices goes
+through this rule on its own. Two neighbours on the extension can therefore be two entries apart
+(at ``A = -26`` sample (0, 3) reads entries 4 and 6). At 4x4 the extension reaches ``i = -4`` and
+the main reference ``i = 8``. Where ``ref[r]`` is ``ref[8]`` (``A = 32``) the weight ``f`` is 0, and
+the second index is set to the first, so no index leaves the line.
 
 The MIP weights are folded so that the product needs the averaged boundary ``u`` only. With the
 table bytes ``w[o][i]`` of the block's matrix,
@@ -332,10 +334,10 @@ every cycle ends in a register.
        modes 10 and 26, read of the original block from the copy
    * - 1
      - prediction: DC value and its filter, planar sums, angular operand selection and
-       interpolation with the edge filter, MIP products reduced to a carry-save pair per output
+       interpolation with the edge filter, MIP products and their sum per output
    * - 2
-     - MIP carry add, shift by 6, clip and transposed placement, prediction parked, original block
-       arrives, residual
+     - MIP shift by 6, clip and transposed placement, prediction parked, original block arrives,
+       residual
    * - 3
      - forward row pass with the horizontal kernel in one cycle, shift by ``bd - 7``
    * - 4
@@ -383,9 +385,10 @@ of the loop therefore works on the substituted line directly.
   replace their first line with ``p + ((q - p(-1, -1)) >> 1)``, clipped, from the difference that
   cycle 0 forms.
 - MIP averages the pairs of the near runs in cycle 0 and orders them by the transpose flag. Cycle 1
-  forms the 64 products ``W[o][i] u[i]`` and reduces each output's four products and ``K[o]`` to a
-  carry-save pair. Cycle 2 adds the pair, shifts, clips and places the reduced block at ``(x, y)``
-  or ``(y, x)``. At 4x4 there is no upsampling.
+  forms the 64 products ``W[o][i] u[i]`` and adds each output's four products and ``K[o]`` in one
+  carry-save tree and one carry add. Cycle 2 shifts, clips by comparing the sum with its bounds and
+  places the reduced block at ``(x, y)`` or ``(y, x)``, so its only carry add is the residual's. At
+  4x4 there is no upsampling.
 
 The prediction is parked in one block register at the end of cycle 2. The residual is formed in
 the same cycle and registered, so the row butterflies of the prediction are no longer taken off
@@ -406,12 +409,12 @@ result, because the rounding shift does not commute with a negation.
   follow. The clip is left out, because the Decoding process shows that the row
   pass of a valid residual never leaves 16 bits. The checker asserts this.
 - The forward column pass and both inverse passes keep two cycles. The first forms the butterflies
-  and the products by 83 and 36 for DCT-II, or the products by 29, 55, 74 and 84 of every input for
-  the other two kernels. The second forms each output as a signed sum of at most four products and
-  the rounding, then shifts and clips.
+  of DCT-II, or the pre-adds of the other two kernels (``x0 + x3``, ``x1 + x3``, ``x0 - x1`` and
+  ``x0 + x1 - x3``). The second forms each output as a signed sum of the products by 83 and 36, or
+  by 29, 55, 74 and 84, and the rounding, then shifts and clips.
 
-Every constant product is a shift-add at the operand's own width. No add in the loop is wider than
-25 bits. The inverse row pass has no clip, as the Decoding process defines it. Its output still fits
+Every constant product is a shift-add at the operand's own width. No add in the transforms is
+wider than 25 bits. The inverse row pass has no clip, as the Decoding process defines it. Its output still fits
 16 bits, because the magnitudes of no kernel column add up to more than 247, and 247 x 32768 is
 shifted right by at least 8.
 
@@ -424,8 +427,9 @@ Timing
 ''''''
 
 We estimate each cycle at the ASAP7 slow corner with the team's figures (a 32-bit add 1.1 ns, a
-16x16 multiply 1.5 ns), a carry-save level of 0.07 ns, a 2-input multiplexer level of 0.05 ns and
-0.12 ns of clock-to-output and setup. These are estimates and no synthesis run has measured them.
+16x16 multiply 1.5 ns). Adders are scaled with the log of their width (about 1.0 ns at 24 bits and
+0.8 ns at 13), a carry-save level is taken as 0.07 ns, a 2-input multiplexer level as 0.05 ns and
+clock-to-output and setup as 0.12 ns.
 
 .. list-table::
    :header-rows: 1
@@ -434,34 +438,43 @@ We estimate each cycle at the ASAP7 slow corner with the team's figures (a 32-bi
      - longest path
      - estimate (ns)
    * - 0
-     - lane gather, substitution select, eight-sample DC sum
-     - 1.5
+     - lane gather, substitution select, three carry-save levels and a 16-bit add of the DC sum
+     - 1.8
    * - 1
      - angular operand multiplexer (17 inputs), Booth select, four carry-save levels, 19-bit add,
        edge-filter select
-     - 1.6
+     - 1.9
    * - 1
-     - MIP Booth select and six carry-save levels
-     - 0.7
-   * - 2
-     - MIP 24-bit add, clip, placement, 13-bit residual subtract
+     - MIP Booth select, six carry-save levels, 24-bit add
      - 1.7
+   * - 2
+     - MIP clip by bound compare, placement, 13-bit residual subtract
+     - 1.2
    * - 3
      - kernel terms, five carry-save levels, carry-save multiplexer, 22-bit add, three-way shift
-     - 1.5
+     - 1.7
    * - 4, 15, 17
-     - butterfly or pre-add, shift-add product
-     - 1.6
+     - butterflies or pre-adds of 17 bits
+     - 1.0
    * - 5, 16, 18
-     - three carry-save levels, 25-bit add, shift and clip
-     - 1.5
+     - shifted product terms in four or five carry-save levels with the rounding, 25-bit add, shift
+       and clip
+     - 1.8
    * - 19
      - 14-bit add, clip, lane write multiplexer
-     - 0.9
+     - 1.2
 
-Cycles 6 to 14 are those of the trellis section. Cycle 2 and cycle 1 carry the least margin, and
-the loop has no spare cycle, so a failing path must be cut inside its cycle, for example by
-registering the angular operands in cycle 0.
+The constant products are therefore not finished in the first cycle of a pass. The first cycle
+forms the butterflies or pre-adds only, and the second takes the shifted copies of them that make
+up each product straight into its carry-save tree. This moves the carry add of every product out of
+the pass, which the earlier DCT-II passes did not do. Their synthesis in Prediction and transform
+units gave ``bly_recon_fdct4`` -1.11 ns and ``bly_recon_idct4`` -0.78 ns of slack in the older,
+unbuffered flow, so the estimates above do not hold until the loop is synthesized in the current
+flow. The measured figures of the new modules stand in the Unit test section.
+
+Cycles 6 to 14 are those of the trellis section. Cycles 0 and 1 carry the least margin, and the
+loop has no spare cycle, so a failing path must be cut inside its cycle, for example by registering
+the angular operands at the end of cycle 0.
 
 MIP table reads
 '''''''''''''''
@@ -472,9 +485,16 @@ A row holds 64 bytes, which is exactly one 4x4 matrix at table offset 0, so matr
 change in shape.
 
 The loop requests at count ``21 + 20 b`` only, for a MIP 4x4 block ``b``, which is 1, 21, 41 or 61
-modulo 80. The luma TU engine reads the same port for its 8x8 and 16x16 MIP TUs and must never use
-these counts while the CTU has 4x4 CUs. The port takes the loop's request first, and the checker
-fails a run in which both requesters meet, because either would otherwise read a wrong row.
+modulo 80. The luma TU engine reads the same port for its 8x8 and 16x16 MIP TUs, at counts that its
+own section states, and none of them may be one of these while the CTU has 4x4 CUs. Note that the
+windows of the two do overlap here: block ``4 (q + 1)`` is prepared at ``101 + 80 q``, inside the
+window of quadrant ``q``, which may hold an 8x8 TU of the engine. The port takes the loop's request
+first, and the checker fails a run in which both requesters meet, because either would otherwise
+read a wrong row.
+
+When the next window holds no 4x4 CU, ``luma_loop_following`` is not valid at ``21 + 20 b``,
+nothing is read and the prepared values stay as they are. No block reads them before the next
+valid preparation.
 
 Lane signals
 ''''''''''''
@@ -491,9 +511,9 @@ Lane signals
    * - ``luma_loop_corner``
      - in
      - the above-left sample, in cycle 0
-   * - ``luma_loop_following``
+   * - ``luma_loop_following_valid``, ``luma_loop_following``
      - in
-     - TU record of the next 4x4 CU in z-order, at count ``21 + 20 b``
+     - TU record of the 4x4 CU of the next window, at count ``21 + 20 b``
    * - ``loop_table_read``, ``loop_table_row``
      - out
      - MIP table request at count ``21 + 20 b``
@@ -987,11 +1007,10 @@ Checker
 - the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (20) cycles after its issue, counting
   both, and this fits the 20-cycle window (checked at elaboration),
 - the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
-- every 4x4 block is written within 20 cycles of its issue and no block is issued while one is in
-  the loop,
-- the forward row pass of the loop never leaves 16 bits, which is why it has no clip,
-- the loop's MIP table request comes only at count ``21 + 20 b`` and never meets a request of the
-  TU engine.
+- every 4x4 CU has DC and MTS pair 0, the only mode and pair that the loop of this release builds.
+  The rule goes when the loop builds the others, and two rules come with them: the forward row pass
+  of the loop never leaves 16 bits, which is why it has no clip, and the loop's MIP table request
+  comes only at count ``21 + 20 b`` and never meets a request of the TU engine.
 
 ``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
 the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no
@@ -1005,7 +1024,7 @@ engine quantizes with its trellis and the 4x4 loop with its own, both on the rat
 stage builds from its own snapshot, and the issue counts of the trellis section apply. The TU
 engine already passes the luma mode, the chroma mode and the MTS pair to the predictor and the
 transforms, so planar, angular and MTS need no change in the lanes. The reconstruct copy of the
-MIP table is not built yet, so MIP blocks read zero weights.
+MIP table is loaded over APB but not read yet, so MIP blocks read zero weights.
 
 The 4x4 loop of this release predicts DC and transforms with DCT-II only, and a 4x4 CU with
 another mode or MTS pair stops the run in the checker. The schedule of the 4x4 loop section covers
@@ -1202,3 +1221,21 @@ writes the model's levels (``bly_model_trellis``) and dependent dequantization. 
 one TU per 20 cycles as the loop does and checks every level and dequantized value and the result
 cycle. It passes. Planted on a copy, a reversed final tie rule and a missing right-operand tie key
 each fail it.
+
+``make unit-loop4_pred`` runs the loop's preparation (``bly_recon_prep4``) and predictor
+(``bly_recon_pred4``) together against vectors of the C model (``dv/unit/loop4_pred``). A generator
+linked with the model draws 20,000 blocks with the fitted test weights of ``dv/tests/cases`` and
+20,000 with a random table. Each block has a random bit depth, a random 4x4 position in a CTU with
+random neighbours (smooth, noisy, full-scale or flat), the left picture edge, the last column and
+the row above on or off, and a mode from planar, DC, the 33 angles and the 16 MIP matrices with and
+without transpose, about 300 blocks per angle and 400 per matrix in each run. It hands over the raw runs of
+eight with the lane's availability flags, garbage in every unavailable sample, and writes the
+prediction of ``bly_predict``. The testbench prepares each block three cycles before its issue,
+answers the table request one cycle later as the wrapper does, and compares the 16 samples in cycle
+2. Both runs pass. A changed expected sample in the vector file is reported as a mismatch.
+
+The loop itself still builds DC and DCT-II only, so no test yet runs the other modes or the
+DST-VII and DCT-VIII kernels through the whole loop. The loop is to be tested with the 4x4 draws of
+``make unit-recon_modes``, which reconstructs every mode and pair from a decision record with the C
+model, including a fully 4x4-split CTU at the left picture edge with no neighbours, every MIP matrix
+transposed and not at every bit depth, and full-scale residuals through DST-VII and DCT-VIII.
