@@ -49,23 +49,18 @@ module bly_recon_pred4
   line_t raw_line;
   line_t line;
 
-  function automatic int run_first(input int run);
-    case (run)
-      0: return 0;
-      1: return BLOCK4_SIZE;
-      2: return LOOP4_CORNER;
-      3: return LOOP4_CORNER + 1;
-      default: return LOOP4_CORNER + 1 + BLOCK4_SIZE;
-    endcase
-  endfunction
-
-  function automatic int run_last(input int run);
-    return run == 2 ? LOOP4_CORNER : run_first(run) + BLOCK4_SIZE - 1;
+  function automatic int position_run(input int position);
+    if (position < BLOCK4_SIZE) return 0;
+    if (position < LOOP4_CORNER) return 1;
+    if (position == LOOP4_CORNER) return 2;
+    if (position <= LOOP4_CORNER + BLOCK4_SIZE) return 3;
+    return 4;
   endfunction
 
   always_comb begin
     bly_sample_t first_found;
     bly_sample_t carried;
+    line = '0;
 
     for (int i = 0; i < 2 * BLOCK4_SIZE; i++) begin
       raw_line[LOOP4_CORNER-1-i] = loop_pred_left[i];
@@ -74,16 +69,21 @@ module bly_recon_pred4
     raw_line[LOOP4_CORNER] = loop_pred_corner;
 
     first_found = bly_sample_t'(1) << (depth_bits(loop_pred_depth) - 4'd1);
-    for (int run = LOOP4_RUNS - 1; run >= 0; run--) begin
-      if (loop_pred_runs[run]) first_found = raw_line[run_first(run)];
+    for (int i = LOOP4_LINE - 1; i >= 0; i--) begin
+      if (loop_pred_runs[position_run(i)]) first_found = raw_line[i];
     end
 
     carried = first_found;
     for (int run = 0; run < LOOP4_RUNS; run++) begin
-      for (int i = run_first(run); i <= run_last(run); i++) begin
-        line[i] = loop_pred_runs[run] ? raw_line[i] : carried;
+      bly_sample_t run_last;
+      run_last = carried;
+      for (int i = 0; i < LOOP4_LINE; i++) begin
+        if (position_run(i) == run) begin
+          line[i]  = loop_pred_runs[run] ? raw_line[i] : carried;
+          run_last = line[i];
+        end
       end
-      carried = line[run_last(run)];
+      carried = run_last;
     end
   end
 
