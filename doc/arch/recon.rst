@@ -1234,6 +1234,41 @@ prediction of ``bly_predict``. The testbench prepares each block three cycles be
 answers the table request one cycle later as the wrapper does, and compares the 16 samples in cycle
 2. Both runs pass. A changed expected sample in the vector file is reported as a mismatch.
 
+``make unit-loop4_xform`` runs the one-cycle forward row pass (``bly_recon_frow4``) and the
+two-cycle passes (``bly_recon_xform4``) chained as the loop is to use them, forward and inverse,
+against ``bly_forward`` and ``bly_inverse`` of the C model on 20,000 blocks, 4,000 per MTS pair,
+over the three bit depths. The residuals are random, full-scale sign patterns, small or a single
+corner, and the coefficients are random over 16 bits, at the two extremes or sparse. It passes, with
+the bound checker of the row pass asserting that no row output leaves 16 bits.
+
+The new modules were synthesized on their own with ``syn/synth.tcl`` and timed with
+``syn/sta.tcl`` at the slow corner (``make run-synth-<module>`` and ``make run-sta-<module>`` with
+a file list of the packages and the module).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area
+     - worst setup slack
+   * - ``bly_recon_prep4``
+     - 9,528
+     - 1,360 um2
+     - +713 ps
+   * - ``bly_recon_pred4``
+     - 84,434
+     - 9,715 um2
+     - -239 ps
+
+Every one of the ten worst paths of ``bly_recon_pred4`` starts at a prepared MIP weight, an input
+port that the flow delays by 625 ps (30% of the period), and ends at a MIP sum of cycle 1. Its logic
+takes 1,638 ps. In the loop the weights come from the flops of ``bly_recon_prep4`` instead. Timed
+again with the input delay cut to 50 ps in a copy of the constraints, the netlist has no negative
+slack, and its worst path runs from a MIP boundary average of cycle 0 to a MIP sum of cycle 1 with
+294 ps to spare. The loop as a whole has not been synthesized, so the lane gather of cycle 0 and
+the passes of cycles 3 to 5 and 15 to 19 have no measured figure.
+
 The loop itself still builds DC and DCT-II only, so no test yet runs the other modes or the
 DST-VII and DCT-VIII kernels through the whole loop. The loop is to be tested with the 4x4 draws of
 ``make unit-recon_modes``, which reconstructs every mode and pair from a decision record with the C

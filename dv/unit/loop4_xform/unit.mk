@@ -2,7 +2,8 @@
 LOOP4_XFORM_UNIT_DIR   := $(BUILD)/unit/loop4_xform
 LOOP4_XFORM_UNIT_COUNT := 20000
 LOOP4_XFORM_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/recon/bly_recon_pkg.sv \
-                          rtl/recon/bly_recon_frow4.sv rtl/recon/bly_recon_xform4.sv
+                          rtl/recon/bly_recon_frow4.sv rtl/recon/bly_recon_frow4_checker.sv \
+                          rtl/recon/bly_recon_xform4.sv
 LOOP4_XFORM_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_recon_xform4 \
                           -Mdir $(LOOP4_XFORM_UNIT_DIR)/obj -o Vtb_bly_recon_xform4 -Wno-fatal \
                           --x-assign unique --x-initial unique
