@@ -106,11 +106,12 @@ module tb_bly_inv_xform4;
           errors++;
         end
         for (int lane = 0; lane < GROUP_SAMPLES; lane++) begin
-          if (int'($signed(out_residual[lane])) != vectors[index].residual[lane]) begin
+          int value;
+          value = int'($signed(out_residual[lane]));
+          if (value != vectors[index].residual[lane]) begin
             if (errors < 20) begin
               $display("MISMATCH TU %0d pair %0d lane %0d: %0d, want %0d", index,
-                       vectors[index].pair, lane, $signed(out_residual[lane]),
-                       vectors[index].residual[lane]);
+                       vectors[index].pair, lane, value, vectors[index].residual[lane]);
             end
             errors++;
           end
