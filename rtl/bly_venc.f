@@ -101,6 +101,8 @@ rtl/search/bly_search_stage.sv
 rtl/xform/bly_fwd_xform.sv
 rtl/xform/bly_inv_xform.sv
 rtl/xform/bly_inv_xform4.sv
+rtl/xform/bly_mts_column.sv
+rtl/xform/bly_mts_former.sv
 rtl/xform/bly_mts_former4.sv
 rtl/xform/bly_mts_select.sv
 rtl/xform/bly_xform_cols.sv
