@@ -1,6 +1,7 @@
 # Full-width synthesis of one module for make synth: yosys -c syn/synth.tcl
 # Environment: BLY_TOP (module), BLY_BOXES (modules already synthesized, kept as black boxes),
-# BLY_LIST (file list), BLY_MAX_WIDTH, BLY_OUT (output folder).
+# BLY_LIST (file list), BLY_MAX_WIDTH, BLY_OUT (output folder), BLY_GENERIC_ABC (0 skips the generic
+# abc pass of synth).
 yosys -import
 
 set root [file normalize [file join [file dirname [info script]] ..]]
@@ -90,8 +91,13 @@ for {set index 0} {$index < [llength $used_boxes]} {incr index} {
   }
   close $handle
 }
-# Carry chains are mapped to Kogge-Stone lookahead, as in the layout flow.
-synth -top $top -flatten -extra-map [file join $::env(FLOW_HOME) platforms common lcu_kogge_stone.v]
+# Carry chains are mapped to Kogge-Stone lookahead, as in the layout flow. The generic abc pass can
+# be left out, because its fraig step ran for over an hour on the constant-multiplier networks of
+# the 4x4 MTS units, and the cell mapping below restructures the logic in any case.
+set synth_args {}
+if {[setting BLY_GENERIC_ABC 1] == 0} { lappend synth_args -noabc }
+synth -top $top -flatten {*}$synth_args \
+  -extra-map [file join $::env(FLOW_HOME) platforms common lcu_kogge_stone.v]
 # Flops take the names of the signals they drive, so the timing reports name them.
 yosys rename -wire -suffix _reg t:\$_*DFF*
 # The same cells are kept out as in the layout flow.
