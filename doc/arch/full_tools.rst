@@ -261,17 +261,33 @@ the column pass forms the five pairs from them:
      - DCT-VIII
      - DCT-VIII rows
 
-The row pass of ``bly_mts_former`` shares the DCT-II products of one beat between sizes as in
-``bly_xform_rows`` and the sine products between DST-VII and DCT-VIII. Lane ``n`` of the mirrored
-DCT-VIII row needs the magnitudes of DST-VII column ``N - 1 - n``. At 8 points these are the
-lane's own, but lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points need up to 49
-constant multipliers more. The row pass has three adder trees per lane. The five column passes
-are built as in ``bly_xform_cols`` except for their hold registers (below).
+The row pass of ``bly_mts_former`` is three ``bly_xform_rows`` instances on the same beat, one per
+horizontal kernel. Each has its kernel input tied to a constant, so synthesis keeps only that
+kernel's products, and each shares its DCT-II products between sizes as before. The row pass has
+three adder trees per lane. The DCT-VIII instance multiplies the mirrored lanes and does not share
+the sine products of the DST-VII instance. Sharing them would need a row pass of its own, because
+lane ``n`` of the mirrored DCT-VIII row needs the magnitudes of DST-VII column ``N - 1 - n``, and
+lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points would need up to 49 constant
+multipliers more. We leave that until the unit has synthesis figures.
+
+The five column passes keep the slot layout of ``bly_xform_cols``. The operand registers are kept
+once per horizontal kernel and the weight registers once per vertical kernel, so pairs 1 and 3
+share operands, as do pairs 2 and 4. Their lanes are ``bly_mts_column``, which is
+``bly_xform_column`` without the hold registers and readout. The sideband, with the
+``bly_mts_tu_t`` record and the beat index, runs in one ``bly_xform_delay`` of 11 stages beside
+the row and column passes.
 
 ``bly_mts_former4`` does the same for one 4x4 TU per cycle. Its row pass makes three 4-point
 outputs per row and its column pass five per column, all from constant multipliers, in five
 register stages (input, row sums, first shift and clip, column sums, second shift and clip). It
 gives the group in scan order.
+
+``bly_inv_xform4`` takes one group in scan order with its chosen pair and gives the residual in
+raster order. It forms the column sums of all three kernels and keeps the vertical kernel of the
+pair, then the row sums of all three and keeps the horizontal kernel, because constant products
+are smaller than products with a selected kernel entry. It has six register stages (input, column
+sums, first shift and clip, row sums, second shift, residual clip). The second rounding offset is
+added in its own stage, because it depends on the bit depth.
 
 In each column pass the hold registers sit outside the lanes. On the last beat they load all 256
 accumulators at once through a fixed permutation per TU size, so that depth ``d`` of output lane
@@ -675,10 +691,15 @@ read per cycle on the pair store and one group per cycle on each level path.
      - ``stage_former4_valid``, ``stage_former4_tu``, ``stage_former4_residual`` (16 lanes of
        ``RESID_W``, raster order) in. ``former4_stage_valid``, ``former4_stage_tu``,
        ``former4_stage_coef`` (``bly_pair_group_t`` in scan order) out, five cycles later
+   * - ``bly_mts_column``
+     - one lane of a ``bly_mts_former`` column pass
+     - 16 operands and weights of a beat in, the 16 accumulated sums out, read by the hold
+       registers on the last beat
    * - ``bly_inv_xform4``
      - 4x4 inverse transform of any pair, one TU per cycle
-     - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` in,
-       ``inv4_stage_valid``, ``inv4_stage_residual`` (16 lanes of ``RESID_W``) out
+     - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` (scan
+       order) in. ``inv4_stage_valid``, ``inv4_stage_tu``, ``inv4_stage_residual`` (16 lanes of
+       ``RESID_W``, raster order) out, six cycles later
    * - ``bly_trellis_feed``
      - delay line or pair store, slot registers, scalar levels of one path
      - former groups and choice in, the engine's pair inputs, ``stage_trellis_align`` and the
