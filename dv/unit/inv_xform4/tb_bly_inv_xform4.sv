@@ -144,7 +144,8 @@ module tb_bly_inv_xform4;
 
   // SEQUENCE
   // The first half runs back to back, the second with 30% gaps. In the middle a reset hits the
-  // pipeline with TUs in flight, which must not come out.
+  // pipeline with TUs in flight, which must not come out, and the next TU arrives in the first
+  // cycle after the reset.
   initial begin
     string path;
     int reset_index;
@@ -174,9 +175,8 @@ module tb_bly_inv_xform4;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         index += 3;
-        @(negedge clk);
       end
-      while (index > reset_index && $urandom_range(
+      while (index > reset_index + 3 && $urandom_range(
           9
       ) < 3) begin
         idle();
