@@ -328,8 +328,8 @@ covers it, or says that it does not exist yet.
      - medium
      - Specified as a 16-lane large lane with five-pair forward transforms and a 4x4 lane, with
        the area of each choice from the measured transforms.
-     - not yet: the formers and ``bly_inv_xform4`` are not built. ``unit-mts_select`` covers the
-       pair choice
+     - unit-mts_select, unit-mts_former4, unit-mts_former and unit-inv_xform4 cover the pair
+       choice and the transforms of both lanes, each unit alone. The stage does not use them yet
    * - T10
      - Reconstruct cannot reuse decide's rate set, which is rebuilt for the next CTU.
      - medium

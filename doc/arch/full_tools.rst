@@ -760,11 +760,23 @@ Verification plan
      - pass: 2,997 TUs equal in all five pairs, each five cycles after its input. A copy with the
        kernels of pairs 2 and 3 swapped fails it
    * - ``unit-mts_former``
-     - ``bly_mts_former`` against ``xform_model.py`` for all five pairs, group order and latency
-     - not yet written
+     - ``bly_mts_former`` against ``xform_model.py``: 1,500 TUs at 4, 8 and 16 points and 8, 10
+       and 12 bits with random, small, full-scale, single-sample, zero and 13-bit residuals and the
+       full-scale sign patterns of every pair's basis functions. TUs follow at the ready rule, back
+       to back and then with 30% gaps between beats. A reset falls with one TU in the column pass
+       and the first beat of the next in the row pass, and the next TU starts in the first cycle
+       after it
+     - pass: 1,498 TUs (515 at 4x4, 477 at 8x8, 506 at 16x16) and 10,519 groups equal in all five
+       pairs, with the group number and the first and last flags, the first group 13 cycles after
+       the last beat and the others back to back. A copy with the two middle groups of an 8x8 TU
+       swapped fails it
    * - ``unit-inv_xform4``
-     - ``bly_inv_xform4`` against ``xform_model.py``
-     - not yet written
+     - ``bly_inv_xform4`` against ``xform_model.py``: 3,000 TUs at 8, 10 and 12 bits in random
+       pairs, with random, small, full-scale, sparse and zero coefficients and the forward
+       coefficients of random and full-scale residuals, back to back and with 30% gaps, and a
+       reset with three TUs in flight followed by a TU in the first cycle after it
+     - pass: 2,997 TUs equal (637, 614, 601, 550 and 595 in pairs 0 to 4), each six cycles after
+       its input. A copy that takes the vertical kernel from the horizontal one of the pair fails it
    * - ``unit-trellis_feed``
      - feed, engines and level paths against the C model's trellis on the constant table
      - not yet written

@@ -218,7 +218,8 @@ module tb_bly_mts_former;
 
   // SEQUENCE
   // The first half runs back to back, the second with 30% gaps. In the middle a reset hits the
-  // unit with one TU in the column pass and part of the next in the row pass.
+  // unit with one TU in the column pass and part of the next in the row pass, and the next TU
+  // starts in the first cycle after the reset.
   initial begin
     string path;
     int reset_index;
@@ -245,9 +246,8 @@ module tb_bly_mts_former;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         index += 2;
-        @(negedge clk);
       end
-      send_tu(index, (index > reset_index) ? 30 : 0,
+      send_tu(index, (index > reset_index + 2) ? 30 : 0,
               vectors[index].size * vectors[index].size / LANES, 1'b1);
     end
     repeat (LATENCY + MAX_GROUPS + 4) @(negedge clk);

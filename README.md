@@ -278,8 +278,9 @@ failing CI while they are still counted as failed.
 - `.ci/run` of the previous version passed in CI in 4,722 s (79 minutes) of its 120 on the CI
   machine, which has 2 cores. This version adds the top-level tests `dq_depths`, `dq_corners`,
   `dq_switch`, `registers_edges` and `overrun_skew` and the unit targets `unit-recon_rates`,
-  `unit-recon_dq`, `unit-mts_select` and `unit-mts_former4`, so its time on 2 cores will be
-  higher. Each mutant row rebuilds its unit testbench and M38 the top-level testbench.
+  `unit-recon_dq`, `unit-mts_select`, `unit-mts_former4`, `unit-mts_former` and `unit-inv_xform4`,
+  so its time on 2 cores will be higher. The testbench of `unit-mts_former` alone took about four
+  minutes to build with `JOBS=2` on the shared 8-core machine. Each mutant row rebuilds its unit testbench and M38 the top-level testbench.
 - The slot fill target is missed on the C model: 65.1% with every tool and 68.8% with the
   first-release tools, against 95% at 2 bits per pixel. Rate control now sets the QP from the
   complexity of each CTU and raises it after every fallback, which brings noise, edges and texture
