@@ -15,7 +15,9 @@ Decide's schedule with dependent quantization at the DC subset was read the same
 cases DQ1 and DQ2. The datapaths and schedules of search and decide with every tool were read
 against the requirements and the architecture before any of their stage RTL was written, and gave
 cases F1 to F4. Case F5 was found while that chapter was written. The read pipeline of the plane
-RAM was read the same way and gave cases P1 and P2. Each finding below was
+RAM was read the same way and gave cases P1 and P2. The text of the 16-lane five-pair transform
+and the 4x4 inverse transform as built was read the same way and gave cases E1-1 to E1-3. Each
+finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -649,3 +651,29 @@ covers it, or says that it does not exist yet.
      - Both rules are stated in the Microarchitecture, Storage section.
      - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
        and random traffic compared exactly
+   * - E1-1
+     - The verification plan gave no result for ``unit-mts_former`` and ``unit-inv_xform4``, and the
+       11-stage sideband delay of the five-pair transform was not tied to the 13 cycles from the
+       last beat to the first group that the 16x16 chain counts on.
+     - low
+     - Both tests and their results are in the verification plan, and the 13 cycles are broken
+       down by stage. The tests count the coefficients and residuals that reach the clip limits.
+     - unit-mts_former (every size, pair and bit depth, basis sign patterns, size changes under
+       the ready rule, group order and the 13 cycles) and unit-inv_xform4 (every pair, 16-bit
+       full-scale coefficients, residuals clipped at -4096 and 4095)
+   * - E1-2
+     - The area of the decide lanes assumed that DCT-VIII shares the sine products, which the built
+       row pass does not, and the text gave no synthesis figure for the new transform units.
+     - note
+     - The estimate is restated at about 2.28 million cells for the five-pair transform. Synthesis
+       of ``bly_mts_former`` with ``bly_xform_tree`` and ``bly_mts_column`` as black boxes is the
+       run that measures it.
+     - not yet: see the synthesis paragraph of the verification plan
+   * - E1-3
+     - The text did not say where the final shift and clip of the five-pair column pass sit, which
+       sets the hold register width and the stages behind the 13 cycles.
+     - note
+     - They sit in front of the output register, in 80 units, and the hold registers keep 27-bit
+       sums.
+     - unit-mts_former, with the latency of every group and full-scale TUs whose coefficients
+       clip

@@ -197,7 +197,10 @@ once. We compared three datapaths on the measured cells of the 16-lane transform
 (``make run-synth-bly_fwd_xform`` and ``make run-synth-bly_inv_xform``). A forward transform is
 169,559 cells of row pass (16 adder trees of 3,522 and shared products) and 353,200 of column pass
 (16 lanes of 22,075). Forming five pairs needs three row outputs (DCT-II, DST-VII, DCT-VIII) and
-five column passes, which is about 2.05 million cells at 16 lanes.
+five column passes, which is about 2.05 million cells at 16 lanes if DCT-VIII shares the sine
+products of DST-VII. As built, ``bly_mts_former`` has three full row passes, which puts it at
+about 2.28 million (three row passes of 169,559 and five column passes of 353,200). That adds
+about 0.23 million cells to each datapath below and does not change the choice.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +299,13 @@ all five pairs per cycle, from the last group of the scan down to group 0. The t
 the group it needs first, and the hold registers remain a shift chain that nothing indexes. The
 first group leaves 13 cycles after the last residual beat, and the ready rule of ``bly_fwd_xform``
 (twice the distance) still applies.
+
+The 13 cycles are the eight stages of ``bly_xform_rows``, the operand, product and row group sum
+stages of the column pass (which is why the sideband delay has 11 stages), the load of the hold
+registers and the output register. The hold registers keep the sums at ``XFORM_ACC_W`` (27) bits.
+The shift by ``n + 6`` and the clip to 16 bits sit in front of the output register, in 80 units
+(five pairs of 16 positions), as in the readout of ``bly_xform_column``, and not in the 1,280
+lanes.
 
 ``bly_mts_select`` sums ``|C_p|`` of every group for each pair, adds
 ``(LS x mb(p)) >> (bd + n - 5)`` after the last group and returns the pair of lowest ``M(p)``,
@@ -768,15 +778,15 @@ Verification plan
        after it
      - pass: 1,498 TUs (515 at 4x4, 477 at 8x8, 506 at 16x16) and 10,519 groups equal in all five
        pairs, with the group number and the first and last flags, the first group 13 cycles after
-       the last beat and the others back to back. A copy with the two middle groups of an 8x8 TU
-       swapped fails it
+       the last beat and the others back to back. Six expected coefficients are at the clip
+       limits. A copy with the two middle groups of an 8x8 TU swapped fails it
    * - ``unit-inv_xform4``
      - ``bly_inv_xform4`` against ``xform_model.py``: 3,000 TUs at 8, 10 and 12 bits in random
        pairs, with random, small, full-scale, sparse and zero coefficients and the forward
        coefficients of random and full-scale residuals, back to back and with 30% gaps, and a
        reset with three TUs in flight followed by a TU in the first cycle after it
      - pass: 2,997 TUs equal (637, 614, 601, 550 and 595 in pairs 0 to 4), each six cycles after
-       its input. A copy that takes the vertical kernel from the horizontal one of the pair fails it
+       its input, with 5,185 residual samples at the clip limits. A copy that takes the vertical kernel from the horizontal one of the pair fails it
    * - ``unit-trellis_feed``
      - feed, engines and level paths against the C model's trellis on the constant table
      - not yet written

@@ -85,6 +85,7 @@ module tb_bly_inv_xform4;
   // MONITOR
   int checked;
   int errors;
+  int saturated;  // expected residuals at -4096 or 4095
 
   always @(posedge clk) begin
     cycles++;
@@ -108,6 +109,9 @@ module tb_bly_inv_xform4;
         for (int lane = 0; lane < GROUP_SAMPLES; lane++) begin
           int value;
           value = int'($signed(out_residual[lane]));
+          if (vectors[index].residual[lane] == -4096 || vectors[index].residual[lane] == 4095) begin
+            saturated++;
+          end
           if (value != vectors[index].residual[lane]) begin
             if (errors < 20) begin
               $display("MISMATCH TU %0d pair %0d lane %0d: %0d, want %0d", index,
@@ -151,8 +155,9 @@ module tb_bly_inv_xform4;
     int reset_index;
     idle();
     checked = 0;
-    errors  = 0;
-    cycles  = 0;
+    saturated = 0;
+    errors = 0;
+    cycles = 0;
     for (int pair = 0; pair < MTS_PAIRS; pair++) pair_count[pair] = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "missing +vectors=");
     load_vectors(path);
@@ -194,6 +199,7 @@ module tb_bly_inv_xform4;
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors in %0d TUs", path, errors, vector_count);
     $display("PASS %s: %0d TUs (pairs 0 to 4: %0d %0d %0d %0d %0d), three dropped by a reset", path,
              checked, pair_count[0], pair_count[1], pair_count[2], pair_count[3], pair_count[4]);
+    $display("%0d residual samples at the clip limits", saturated);
     $finish;
   end
 

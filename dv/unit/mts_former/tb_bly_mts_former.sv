@@ -101,15 +101,16 @@ module tb_bly_mts_former;
   endfunction
 
   // EXPECTED GROUPS
-  int expected_index [$];
-  int expected_depth [$];
-  int expected_cycle [$];
+  int expected_index[$];
+  int expected_depth[$];
+  int expected_cycle[$];
   int cycles;
 
   // MONITOR
   int checked_groups;
   int checked_tus;
   int errors;
+  int saturated;  // expected coefficients at -32768 or 32767
 
   always @(posedge clk) begin
     cycles++;
@@ -141,6 +142,10 @@ module tb_bly_mts_former;
           for (int position = 0; position < GROUP_SAMPLES; position++) begin
             int value;
             value = int'($signed(out_coef[pair][position]));
+            if (vectors[index].coef[depth_index][pair][position] == -32768 ||
+                vectors[index].coef[depth_index][pair][position] == 32767) begin
+              saturated++;
+            end
             if (value != vectors[index].coef[depth_index][pair][position]) begin
               if (errors < 20) begin
                 $display("MISMATCH TU %0d size %0d group %0d pair %0d position %0d: %0d, want %0d",
@@ -227,6 +232,7 @@ module tb_bly_mts_former;
     in_tu = '0;
     checked_groups = 0;
     checked_tus = 0;
+    saturated = 0;
     errors = 0;
     cycles = 0;
     for (int size = 0; size < 3; size++) size_count[size] = 0;
@@ -258,7 +264,8 @@ module tb_bly_mts_former;
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors in %0d TUs", path, errors, vector_count);
     $display("PASS %s: %0d TUs (%0d at 4x4, %0d at 8x8, %0d at 16x16), %0d groups in five pairs,",
              path, checked_tus, size_count[0], size_count[1], size_count[2], checked_groups);
-    $display("two TUs dropped by a reset in traffic");
+    $display("two TUs dropped by a reset in traffic, %0d coefficients at the clip limits",
+             saturated);
     $finish;
   end
 
