@@ -797,7 +797,32 @@ Verification plan
 ``bly_mts_select`` was synthesized alone with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` at
 the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_select``, with a file
 list of its own four sources). It has 19,252 cells, 2,344 of them flops, in 2,684 square
-micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The same run
-of ``bly_mts_former4`` was stopped after an hour in the abc mapping on the shared machine, so it
-has no figures yet. The other new units have been neither built nor synthesized, so the area
-figures above for them are estimates from the measured transforms.
+micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum.
+
+The same run of ``bly_mts_former4`` stopped after an hour in the generic abc pass of ``synth``,
+whose fraig step is slow on constant-multiplier networks. With ``BLY_GENERIC_ABC=0`` that pass is
+left out and the cell mapping is unchanged. The run then took 41 minutes on the shared machine
+(``make run-synth-bly_mts_former4`` and ``make run-sta-bly_mts_former4`` with its own file list).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - area, square micrometres
+     - worst setup slack at 480 MHz
+   * - ``bly_mts_select``
+     - 19,252
+     - 2,344
+     - 2,684
+     - +781 ps, TU sum
+   * - ``bly_mts_former4``
+     - 178,488
+     - 4,802
+     - 21,277
+     - +429 ps, column sums
+
+``bly_inv_xform4`` and ``bly_mts_former`` have not been synthesized. The former is meant to be run
+with ``bly_xform_tree`` and ``bly_mts_column`` synthesized first and read as black boxes. The area
+figures above for the former and the trellis units are estimates from the measured transforms.

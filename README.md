@@ -203,14 +203,16 @@ failing CI while they are still counted as failed.
   its TU engine for 8x8, 16x16 and chroma TUs (`make unit-trellis_tu`), on rate tables that it
   builds from the snapshot decide used. The datapath of decide and search with every tool is
   specified in the Microarchitecture document (Search and decide with every tool), with the MTS
-  pair selector and the 4x4 five-pair transform built and unit-tested, and the rest not built.
+  pair selector, both five-pair transforms and the 4x4 inverse transform built and unit-tested
+  but not instanced, and the rest not built.
   The 4x4 loop has no 20-cycle schedule yet for planar, angular, MIP, DST-VII or DCT-VIII.
 - The TU trellis of reconstruct has not been synthesized (mapping of its group stage was stopped
   after 45 minutes), and by reasoning two of its pipeline stages may not fit 2.083 ns.
 - Decide with its trellis engines has not been synthesized, so the area of the two engines and
   their stores (about 26 kbit of flops) in the stage is not measured. The engine alone measured
-  98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) was stopped after an hour of
-  mapping without a figure.
+  98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) measured 178,488 cells and
+  +429 ps of setup slack with synth's generic abc pass left out (`BLY_GENERIC_ABC=0`). The 16-lane
+  five-pair transform and the 4x4 inverse transform have not been synthesized.
 - The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
