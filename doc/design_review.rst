@@ -18,6 +18,7 @@ cases F1 to F4. Case F5 was found while that chapter was written. The read pipel
 RAM was read the same way and gave cases P1 and P2. The MIP table reads of reconstruct's TU engine
 and its original park were read the same way and gave cases U1-1 to U1-7. The 4x4 loop's schedule for every luma mode
 and MTS pair was read the same way before the loop's RTL changed, and gave cases K1-1 to K1-7.
+The text of the 16-lane five-pair transform and the 4x4 inverse transform as built was read the same way and gave cases E1-1 to E1-3.
 Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
@@ -331,8 +332,8 @@ covers it, or says that it does not exist yet.
      - medium
      - Specified as a 16-lane large lane with five-pair forward transforms and a 4x4 lane, with
        the area of each choice from the measured transforms.
-     - not yet: the formers and ``bly_inv_xform4`` are not built. ``unit-mts_select`` covers the
-       pair choice
+     - unit-mts_select, unit-mts_former4, unit-mts_former and unit-inv_xform4 cover the pair
+       choice and the transforms of both lanes, each unit alone. The stage does not use them yet
    * - T10
      - Reconstruct cannot reuse decide's rate set, which is rebuilt for the next CTU.
      - medium
@@ -752,3 +753,29 @@ covers it, or says that it does not exist yet.
        and an invalid following record reads nothing.
      - Not yet: the checker's one-requester rule in unit-recon with a MIP 8x8 quadrant next to
        MIP 4x4 CUs
+   * - E1-1
+     - The verification plan gave no result for ``unit-mts_former`` and ``unit-inv_xform4``, and the
+       11-stage sideband delay of the five-pair transform was not tied to the 13 cycles from the
+       last beat to the first group that the 16x16 chain counts on.
+     - low
+     - Both tests and their results are in the verification plan, and the 13 cycles are broken
+       down by stage. The tests count the coefficients and residuals that reach the clip limits.
+     - unit-mts_former (every size, pair and bit depth, basis sign patterns, size changes under
+       the ready rule, group order and the 13 cycles) and unit-inv_xform4 (every pair, 16-bit
+       full-scale coefficients, residuals clipped at -4096 and 4095)
+   * - E1-2
+     - The area of the decide lanes assumed that DCT-VIII shares the sine products, which the built
+       row pass does not, and the text gave no synthesis figure for the new transform units.
+     - note
+     - The estimate is restated at about 2.28 million cells for the five-pair transform. Synthesis
+       of ``bly_mts_former`` with ``bly_xform_tree`` and ``bly_mts_column`` as black boxes is the
+       run that measures it.
+     - not yet: see the synthesis paragraph of the verification plan
+   * - E1-3
+     - The text did not say where the final shift and clip of the five-pair column pass sit, which
+       sets the hold register width and the stages behind the 13 cycles.
+     - note
+     - They sit in front of the output register, in 80 units, and the hold registers keep 27-bit
+       sums.
+     - unit-mts_former, with the latency of every group and full-scale TUs whose coefficients
+       clip

@@ -197,7 +197,10 @@ once. We compared three datapaths on the measured cells of the 16-lane transform
 (``make run-synth-bly_fwd_xform`` and ``make run-synth-bly_inv_xform``). A forward transform is
 169,559 cells of row pass (16 adder trees of 3,522 and shared products) and 353,200 of column pass
 (16 lanes of 22,075). Forming five pairs needs three row outputs (DCT-II, DST-VII, DCT-VIII) and
-five column passes, which is about 2.05 million cells at 16 lanes.
+five column passes, which is about 2.05 million cells at 16 lanes if DCT-VIII shares the sine
+products of DST-VII. As built, ``bly_mts_former`` has three full row passes, which puts it at
+about 2.28 million (three row passes of 169,559 and five column passes of 353,200). That adds
+about 0.23 million cells to each datapath below and does not change the choice.
 
 .. list-table::
    :header-rows: 1
@@ -261,17 +264,33 @@ the column pass forms the five pairs from them:
      - DCT-VIII
      - DCT-VIII rows
 
-The row pass of ``bly_mts_former`` shares the DCT-II products of one beat between sizes as in
-``bly_xform_rows`` and the sine products between DST-VII and DCT-VIII. Lane ``n`` of the mirrored
-DCT-VIII row needs the magnitudes of DST-VII column ``N - 1 - n``. At 8 points these are the
-lane's own, but lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points need up to 49
-constant multipliers more. The row pass has three adder trees per lane. The five column passes
-are built as in ``bly_xform_cols`` except for their hold registers (below).
+The row pass of ``bly_mts_former`` is three ``bly_xform_rows`` instances on the same beat, one per
+horizontal kernel. Each has its kernel input tied to a constant, so synthesis keeps only that
+kernel's products, and each shares its DCT-II products between sizes as before. The row pass has
+three adder trees per lane. The DCT-VIII instance multiplies the mirrored lanes and does not share
+the sine products of the DST-VII instance. Sharing them would need a row pass of its own, because
+lane ``n`` of the mirrored DCT-VIII row needs the magnitudes of DST-VII column ``N - 1 - n``, and
+lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points would need up to 49 constant
+multipliers more. We leave that until the unit has synthesis figures.
+
+The five column passes keep the slot layout of ``bly_xform_cols``. The operand registers are kept
+once per horizontal kernel and the weight registers once per vertical kernel, so pairs 1 and 3
+share operands, as do pairs 2 and 4. Their lanes are ``bly_mts_column``, which is
+``bly_xform_column`` without the hold registers and readout. The sideband, with the
+``bly_mts_tu_t`` record and the beat index, runs in one ``bly_xform_delay`` of 11 stages beside
+the row and column passes.
 
 ``bly_mts_former4`` does the same for one 4x4 TU per cycle. Its row pass makes three 4-point
 outputs per row and its column pass five per column, all from constant multipliers, in five
 register stages (input, row sums, first shift and clip, column sums, second shift and clip). It
 gives the group in scan order.
+
+``bly_inv_xform4`` takes one group in scan order with its chosen pair and gives the residual in
+raster order. It forms the column sums of all three kernels and keeps the vertical kernel of the
+pair, then the row sums of all three and keeps the horizontal kernel, because constant products
+are smaller than products with a selected kernel entry. It has six register stages (input, column
+sums, first shift and clip, row sums, second shift, residual clip). The second rounding offset is
+added in its own stage, because it depends on the bit depth.
 
 In each column pass the hold registers sit outside the lanes. On the last beat they load all 256
 accumulators at once through a fixed permutation per TU size, so that depth ``d`` of output lane
@@ -280,6 +299,13 @@ all five pairs per cycle, from the last group of the scan down to group 0. The t
 the group it needs first, and the hold registers remain a shift chain that nothing indexes. The
 first group leaves 13 cycles after the last residual beat, and the ready rule of ``bly_fwd_xform``
 (twice the distance) still applies.
+
+The 13 cycles are the eight stages of ``bly_xform_rows``, the operand, product and row group sum
+stages of the column pass (which is why the sideband delay has 11 stages), the load of the hold
+registers and the output register. The hold registers keep the sums at ``XFORM_ACC_W`` (27) bits.
+The shift by ``n + 6`` and the clip to 16 bits sit in front of the output register, in 80 units
+(five pairs of 16 positions), as in the readout of ``bly_xform_column``, and not in the 1,280
+lanes.
 
 ``bly_mts_select`` sums ``|C_p|`` of every group for each pair, adds
 ``(LS x mb(p)) >> (bd + n - 5)`` after the last group and returns the pair of lowest ``M(p)``,
@@ -675,10 +701,15 @@ read per cycle on the pair store and one group per cycle on each level path.
      - ``stage_former4_valid``, ``stage_former4_tu``, ``stage_former4_residual`` (16 lanes of
        ``RESID_W``, raster order) in. ``former4_stage_valid``, ``former4_stage_tu``,
        ``former4_stage_coef`` (``bly_pair_group_t`` in scan order) out, five cycles later
+   * - ``bly_mts_column``
+     - one lane of a ``bly_mts_former`` column pass
+     - 16 operands and weights of a beat in, the 16 accumulated sums out, read by the hold
+       registers on the last beat
    * - ``bly_inv_xform4``
      - 4x4 inverse transform of any pair, one TU per cycle
-     - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` in,
-       ``inv4_stage_valid``, ``inv4_stage_residual`` (16 lanes of ``RESID_W``) out
+     - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` (scan
+       order) in. ``inv4_stage_valid``, ``inv4_stage_tu``, ``inv4_stage_residual`` (16 lanes of
+       ``RESID_W``, raster order) out, six cycles later
    * - ``bly_trellis_feed``
      - delay line or pair store, slot registers, scalar levels of one path
      - former groups and choice in, the engine's pair inputs, ``stage_trellis_align`` and the
@@ -739,11 +770,23 @@ Verification plan
      - pass: 2,997 TUs equal in all five pairs, each five cycles after its input. A copy with the
        kernels of pairs 2 and 3 swapped fails it
    * - ``unit-mts_former``
-     - ``bly_mts_former`` against ``xform_model.py`` for all five pairs, group order and latency
-     - not yet written
+     - ``bly_mts_former`` against ``xform_model.py``: 1,500 TUs at 4, 8 and 16 points and 8, 10
+       and 12 bits with random, small, full-scale, single-sample, zero and 13-bit residuals and the
+       full-scale sign patterns of every pair's basis functions. TUs follow at the ready rule, back
+       to back and then with 30% gaps between beats. A reset falls with one TU in the column pass
+       and the first beat of the next in the row pass, and the next TU starts in the first cycle
+       after it
+     - pass: 1,498 TUs (515 at 4x4, 477 at 8x8, 506 at 16x16) and 10,519 groups equal in all five
+       pairs, with the group number and the first and last flags, the first group 13 cycles after
+       the last beat and the others back to back. Six expected coefficients are at the clip
+       limits. A copy with the two middle groups of an 8x8 TU swapped fails it
    * - ``unit-inv_xform4``
-     - ``bly_inv_xform4`` against ``xform_model.py``
-     - not yet written
+     - ``bly_inv_xform4`` against ``xform_model.py``: 3,000 TUs at 8, 10 and 12 bits in random
+       pairs, with random, small, full-scale, sparse and zero coefficients and the forward
+       coefficients of random and full-scale residuals, back to back and with 30% gaps, and a
+       reset with three TUs in flight followed by a TU in the first cycle after it
+     - pass: 2,997 TUs equal (637, 614, 601, 550 and 595 in pairs 0 to 4), each six cycles after
+       its input, with 5,185 residual samples at the clip limits. A copy that takes the vertical kernel from the horizontal one of the pair fails it
    * - ``unit-trellis_feed``
      - feed, engines and level paths against the C model's trellis on the constant table
      - not yet written
@@ -754,7 +797,32 @@ Verification plan
 ``bly_mts_select`` was synthesized alone with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` at
 the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_select``, with a file
 list of its own four sources). It has 19,252 cells, 2,344 of them flops, in 2,684 square
-micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The same run
-of ``bly_mts_former4`` was stopped after an hour in the abc mapping on the shared machine, so it
-has no figures yet. The other new units have been neither built nor synthesized, so the area
-figures above for them are estimates from the measured transforms.
+micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum.
+
+The same run of ``bly_mts_former4`` stopped after an hour in the generic abc pass of ``synth``,
+whose fraig step is slow on constant-multiplier networks. With ``BLY_GENERIC_ABC=0`` that pass is
+left out and the cell mapping is unchanged. The run then took 41 minutes on the shared machine
+(``make run-synth-bly_mts_former4`` and ``make run-sta-bly_mts_former4`` with its own file list).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - area, square micrometres
+     - worst setup slack at 480 MHz
+   * - ``bly_mts_select``
+     - 19,252
+     - 2,344
+     - 2,684
+     - +781 ps, TU sum
+   * - ``bly_mts_former4``
+     - 178,488
+     - 4,802
+     - 21,277
+     - +429 ps, column sums
+
+``bly_inv_xform4`` and ``bly_mts_former`` have not been synthesized. The former is meant to be run
+with ``bly_xform_tree`` and ``bly_mts_column`` synthesized first and read as black boxes. The area
+figures above for the former and the trellis units are estimates from the measured transforms.

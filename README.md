@@ -205,14 +205,16 @@ failing CI while they are still counted as failed.
   its TU engine for 8x8, 16x16 and chroma TUs (`make unit-trellis_tu`), on rate tables that it
   builds from the snapshot decide used. The datapath of decide and search with every tool is
   specified in the Microarchitecture document (Search and decide with every tool), with the MTS
-  pair selector and the 4x4 five-pair transform built and unit-tested, and the rest not built.
+  pair selector, both five-pair transforms and the 4x4 inverse transform built and unit-tested
+  but not instanced, and the rest not built.
   The 4x4 loop has no 20-cycle schedule yet for planar, angular, MIP, DST-VII or DCT-VIII.
 - The TU trellis of reconstruct has not been synthesized (mapping of its group stage was stopped
   after 45 minutes), and by reasoning two of its pipeline stages may not fit 2.083 ns.
 - Decide with its trellis engines has not been synthesized, so the area of the two engines and
   their stores (about 26 kbit of flops) in the stage is not measured. The engine alone measured
-  98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) was stopped after an hour of
-  mapping without a figure.
+  98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) measured 178,488 cells and
+  +429 ps of setup slack with synth's generic abc pass left out (`BLY_GENERIC_ABC=0`). The 16-lane
+  five-pair transform and the 4x4 inverse transform have not been synthesized.
 - The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
   its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
@@ -280,8 +282,9 @@ failing CI while they are still counted as failed.
 - `.ci/run` of the previous version passed in CI in 4,722 s (79 minutes) of its 120 on the CI
   machine, which has 2 cores. This version adds the top-level tests `dq_depths`, `dq_corners`,
   `dq_switch`, `registers_edges` and `overrun_skew` and the unit targets `unit-recon_rates`,
-  `unit-recon_dq`, `unit-mts_select` and `unit-mts_former4`, so its time on 2 cores will be
-  higher. Each mutant row rebuilds its unit testbench and M38 the top-level testbench.
+  `unit-recon_dq`, `unit-mts_select`, `unit-mts_former4`, `unit-mts_former` and `unit-inv_xform4`,
+  so its time on 2 cores will be higher. The testbench of `unit-mts_former` alone took about four
+  minutes to build with `JOBS=2` on the shared 8-core machine. Each mutant row rebuilds its unit testbench and M38 the top-level testbench.
 - The slot fill target is missed on the C model: 65.1% with every tool and 68.8% with the
   first-release tools, against 95% at 2 bits per pixel. Rate control now sets the QP from the
   complexity of each CTU and raises it after every fallback, which brings noise, edges and texture
