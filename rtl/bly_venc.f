@@ -9,6 +9,7 @@ rtl/ec/bly_ec_pkg.sv
 rtl/ec/bly_ec_bin_pkg.sv
 rtl/search/bly_search_pkg.sv
 rtl/decide/bly_decide_pkg.sv
+rtl/decide/bly_decide_table_pkg.sv
 rtl/recon/bly_recon_pkg.sv
 rtl/ctrl/bly_cfg_check.sv
 rtl/ctrl/bly_frame_ctx.sv
