@@ -25,6 +25,8 @@ rtl/decide/bly_decide_residual.sv
 rtl/decide/bly_decide_stage.sv
 rtl/decide/bly_decide_trellis.sv
 rtl/decide/bly_decision_buffer.sv
+rtl/decide/bly_level_path.sv
+rtl/decide/bly_trellis_feed.sv
 rtl/ec/bly_ec_binarizer.sv
 rtl/ec/bly_ec_bin_output.sv
 rtl/ec/bly_ec_coder.sv

@@ -254,6 +254,7 @@ def sv_package(tus):
         f"  localparam int DECIDE_TUS = {len(tus)};",
         "  localparam int DECIDE_TU_W = 7;",
         "  localparam int DECIDE_PATHS = 3;",
+        f"  localparam int DECIDE_ENGINES = {1 + max(e for slots in FEED_SLOTS for e, _ in slots)};",
         "  localparam int PATH_INDEX_W = 6;",
         f"  localparam int TRACE_LIST_MAX = {trace_max};",
         f"  localparam int READ_LEAD = {READ_LEAD};",
@@ -274,6 +275,7 @@ def sv_package(tus):
         "    logic                    chroma;",
         "    bly_decide_path_e        path;",
         "    logic [PATH_INDEX_W-1:0] path_index;  // TU within its path, in feed order",
+        "    logic [2:0]              feed_slot;",
         "    logic [2:0]              engine;",
         "    logic                    slot;",
         "    logic [SLOT_COUNT_W-1:0] request;  // to P0 or P1",
@@ -294,7 +296,7 @@ def sv_package(tus):
         lines.append(
             f"      '{{log2_size_m2: 2'd{tu.log2_size_m2}, chroma: 1'b{tu.chroma}, "
             f"path: {PATH_NAMES[tu.path]}, path_index: 6'd{tu.path_index}, "
-            f"engine: 3'd{tu.engine}, slot: 1'b{tu.slot}, request: 9'd{tu.request}, "
+            f"feed_slot: 3'd{tu.feed_slot}, engine: 3'd{tu.engine}, slot: 1'b{tu.slot}, request: 9'd{tu.request}, "
             f"last_group: 9'd{tu.last_group}, choice: 9'd{tu.choice}, "
             f"first_quad: 9'd{tu.first_quad}, trace_first: 9'd{tu.trace_first}, "
             f"trace_last: 9'd{tu.trace_last}, inverse: 9'd{tu.inverse}}}{comma}  // {index}, {tu.name}")
@@ -344,6 +346,9 @@ def sv_package(tus):
         rows.append("      '{" + ", ".join(f"{{3'd{engine}, 1'b{slot}}}"
                                            for engine, slot in reversed(slots)) + "}")
     lines += [",\n".join(rows), "  };", ""]
+    lines += ["  localparam logic [DECIDE_PATHS-1:0][5:0] PATH_TUS = '{" +
+              ", ".join(f"6'd{sum(1 for tu in tus if tu.path == path)}"
+                        for path in reversed(range(3))) + "};"]
     lines += [f"  localparam logic [DECIDE_PATHS-1:0][6:0] PATH_LEVEL_WORDS = '{{" +
               ", ".join(f"7'd{PATH_WORDS[path]}" for path in reversed(range(3))) + "};", ""]
 

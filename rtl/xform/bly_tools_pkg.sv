@@ -24,4 +24,17 @@ package bly_tools_pkg;
     logic               mts_en;
   } bly_mts_tu_t;
 
+  // levels of one group after the trellis, scan position 16g at index 0
+  typedef struct packed {
+    logic [GROUP_SAMPLES-1:0][LEVEL_W-2:0] magnitude;
+    logic [GROUP_SAMPLES-1:0]              sign;
+    logic [GROUP_SAMPLES-1:0][1:0]         state;
+  } bly_level_group_t;
+
+  // one level RAM word, the scalar levels and coefficient signs of a group
+  typedef struct packed {
+    logic [GROUP_SAMPLES-1:0]              sign;
+    logic [GROUP_SAMPLES-1:0][LEVEL_W-2:0] magnitude;
+  } bly_level_word_t;
+
 endpackage
