@@ -410,7 +410,11 @@ Decide schedule
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
 forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
 from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 5 and
-``bly_inv_xform4`` 6. Engine drains are the measured maxima (53, 29 and 47 cycles).
+``bly_inv_xform4`` 6. From its last quad an engine returns group 0 of a TU 23 cycles later and
+one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
+4x4 TU in 23. The 47 cycles that ``make unit-trellis`` measures for a 4x4 TU include a wait behind
+the traceback of a 16x16 TU on the same slot, and no slot of this schedule holds both sizes. The
+generator of ``bly_decide_table_pkg`` checks that no traceback waits.
 
 Large lane
 ''''''''''
@@ -535,12 +539,14 @@ The decision buffer loads at 447, which leaves 47 cycles.
      - ``69 + 3i``
    * - first quad, rounded up to the turn of the slot
      - ``72 + 3i`` or ``73 + 3i``
-   * - last group out of the engine, at most
-     - ``126 + 3i``
-   * - dequantizer and ``bly_inv_xform4``
-     - ``136 + 3i``
+   * - last group out of the engine
+     - ``101 + 3i`` or ``102 + 3i``
+   * - level path and dequantizer, group into ``bly_inv_xform4``
+     - ``107 + 3i`` or ``108 + 3i``
+   * - ``bly_inv_xform4``
+     - ``113 + 3i`` or ``114 + 3i``
    * - reconstruction, squared error, ``J``
-     - ``146 + 3i`` (287 for the last)
+     - ``123 + 3i`` or ``124 + 3i`` (265 for the last)
 
 Modes other than the worst case
 '''''''''''''''''''''''''''''''
