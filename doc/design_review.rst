@@ -315,14 +315,15 @@ covers it, or says that it does not exist yet.
      - Five pairs stay in flops until the choice, and the chosen pair goes to a RAM in front of its
        engine. With every tool, 16x16 TUs wait in a pair store of group words read by one slot at a
        time, and 8x8 and 4x4 TUs in delay lines that meet the choice.
-     - not yet: ``unit-trellis_feed`` (not yet written)
+     - unit-trellis_feed, on the worst-case table with random choices of all five pairs
    * - T8
      - One TU-wide level store had up to eight writers per cycle.
      - medium
      - A level queue per engine, drained in the order of the constant table. With every tool,
        three level paths take the engines' groups, each at most one per cycle by the constant
        table.
-     - not yet: ``unit-trellis_feed`` (not yet written)
+     - unit-trellis_feed, whose level path checker asserts one group per cycle and each group at
+       its count
    * - T9
      - The 64-lane datapath was named but not specified.
      - medium
@@ -582,8 +583,8 @@ covers it, or says that it does not exist yet.
      - P0 loads the lists of blocks 16 to 20 into registers at counts 1 to 5, and P1 reads the list
        of block ``b`` at ``47 + 9b`` and holds it for the three candidates. The checker asserts
        one read per cycle.
-     - not yet: the decide checker assertion, and ``unit-trellis_feed`` with lists whose three
-       candidates differ in every block (not yet written)
+     - not yet: the decide checker assertion. ``unit-trellis_feed`` starts at the former outputs
+       and does not read the candidate buffer
    * - F2
      - From count 198 to 219 the search Hadamard unit is asked for two jobs in four cycles (16x16
        step 2, chroma and 4x4 step 3). A delayed 16x16 job would put ``a2`` after the step 3

@@ -404,6 +404,20 @@ queue (a ``bly_plane_ram`` of 16-bit words, one aligned 4x4 block per write) fro
 transform reads one row or one 8x8 beat per cycle. The 4x4 path passes its group straight to
 ``bly_inv_xform4``, because the group is the whole TU.
 
+The feed and level path are built as follows:
+
+- TUs are numbered in the order of ``bly_decide_table_pkg``: chroma 0 to 5, 16x16 candidates 6 to
+  8, 8x8 TUs 9 to 20 and 4x4 TUs 21 to 68. The former, the selectors and both units carry this
+  number in ``bly_mts_tu_t``.
+- The feed asserts ``stage_trellis_align`` at count 1, which puts turn 0 on the even counts.
+- A 16x16 slot reads the pair store three cycles before the first quad of each group. An 8x8 or
+  4x4 group is taken from the delay line exit into its slot register and its ``bly_quant``.
+- Each level path keeps one list of TUs for the groups that leave the engines at odd counts and
+  one for those at even counts. It reads the level RAM one cycle before a group leaves its engine,
+  gives the ``bly_level_group_t`` one cycle after it and the dequantized group, in raster order of
+  the 4x4 block with its TU number and group, six cycles after it.
+- The TU rate is not built yet. The path gives the level record to the rate unit instead.
+
 Decide schedule
 """""""""""""""
 
@@ -751,8 +765,15 @@ Verification plan
      - ``bly_inv_xform4`` against ``xform_model.py``
      - not yet written
    * - ``unit-trellis_feed``
-     - feed, engines and level paths against the C model's trellis on the constant table
-     - not yet written
+     - the three feeds, eight engines and three level paths against the C model's trellis, scalar
+       quantizer and dequantizer, with every former group and choice at its count of the constant
+       table: one CTU of 69 TUs at every QP of 8, 10 and 12 bits with dependent quantization on
+       (random and initial snapshots by turns), one in three of those QPs again with it off,
+       choices of every pair or of pair 0 only, 5% zero and 7% full-scale coefficient sets, 20
+       random CTUs and four resets in traffic
+     - pass on seeds 1 and 2: 19,458 TUs in 282 CTUs each, levels, signs, states and dequantized
+       coefficients equal, every group of the level paths and every dequantized group at its count
+       of the table, and the feed, level path and engine checkers quiet. The TU rate is not built
    * - ``unit-search_lane``
      - lane, lists and MIP cost unit against the C model's candidate lists
      - not yet written
