@@ -783,5 +783,35 @@ the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_se
 list of its own four sources). It has 19,252 cells, 2,344 of them flops, in 2,684 square
 micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The same run
 of ``bly_mts_former4`` was stopped after an hour in the abc mapping on the shared machine, so it
-has no figures yet. The other new units have been neither built nor synthesized, so the area
-figures above for them are estimates from the measured transforms.
+has no figures yet.
+
+``bly_trellis_feed`` and ``bly_level_path`` were synthesized the same way at their default path,
+the 8x8 path (``make run-synth-bly_trellis_feed``, ``make run-synth-bly_level_path`` and the
+``run-sta`` targets, with a file list of their own sources):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - area, square micrometres
+     - worst setup slack at 480 MHz
+     - worst path
+   * - ``bly_trellis_feed``, 8x8 path
+     - 123,538
+     - 22,814
+     - 17,723
+     - +492 ps
+     - the magnitude times scale product of its ``bly_quant``
+   * - ``bly_level_path``, 8x8 path
+     - 31,282
+     - 1,976
+     - 3,692
+     - +562 ps
+     - the level times scale product of its ``bly_dequant``
+
+The feed's flops are mostly its delay line of ten five-pair groups (12,920 bits) and the TU
+registers of its eight slots (8,192 bits). The 16x16 and 4x4 paths, the level RAMs and the pair
+store were not synthesized. The other new units have been neither built nor synthesized, so the
+area figures above for them are estimates from the measured transforms.
