@@ -15,7 +15,9 @@ Decide's schedule with dependent quantization at the DC subset was read the same
 cases DQ1 and DQ2. The datapaths and schedules of search and decide with every tool were read
 against the requirements and the architecture before any of their stage RTL was written, and gave
 cases F1 to F4. Case F5 was found while that chapter was written. The read pipeline of the plane
-RAM was read the same way and gave cases P1 and P2. Each finding below was
+RAM was read the same way and gave cases P1 and P2. The counts of the 4x4 lane after the
+trellis, with the drain of a 4x4 TU in decide's own schedule, were read the same way and gave
+cases N1-1 and N1-2. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -650,3 +652,24 @@ covers it, or says that it does not exist yet.
      - Both rules are stated in the Microarchitecture, Storage section.
      - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
        and random traffic compared exactly
+   * - N1-1
+     - The 23-cycle drain of a 4x4 TU, on which the counts of the 4x4 lane rest, was derived from
+       the 16x16 and 8x8 figures with no run or checker behind it, and the chapter gave no result
+       for the feed and level path.
+     - gap
+     - The Verification plan gives the draws and results of ``unit-trellis_feed`` and the
+       synthesis of both units. The feed checker asserts every first quad and the level path
+       checker every group at its count of the table, which is the last quad plus 23 plus two
+       cycles per group.
+     - unit-trellis_feed, all 48 4x4 TUs of every CTU, including those of engine 1 slot 1 beside
+       16x16 candidate 2 on slot 0, with dependent quantization on and off
+   * - N1-2
+     - Prediction and transform units did not say which earlier TU a 4x4 TU waits for, and the
+       chapter named the generator's check but not its rule.
+     - note
+     - Both texts are aligned, and the chapter states the rule. The rule now compares a TU with
+       every earlier TU of its slot rather than the one before it, because the engine traces a
+       slot's TUs one at a time in the order they started.
+     - a copy of the generator with the 4x4 TUs of engine 1 slot 1 moved to engine 0 slot 1 fails
+       with 4x4 TU 19 starting before 16x16 candidate 1 ends and waiting for its traceback (run by
+       hand, not part of any target)

@@ -138,19 +138,21 @@ def check(tus):
             if tu.log2_size_m2 in spacing and previous.log2_size_m2 == tu.log2_size_m2:
                 spacing[tu.log2_size_m2] = min(spacing[tu.log2_size_m2],
                                                tu.first_quad - previous.first_quad)
-            expect(tu.first_quad > previous.last_quad,
-                   f"engine {key[0]} slot {key[1]}: {tu.name} starts before {previous.name} ends")
-            expect(tu.trace_first > previous.trace_last,
-                   f"engine {key[0]} slot {key[1]}: {tu.name} waits for the traceback of "
-                   f"{previous.name}")
+            last_quad = max(other.last_quad for other in slot_tus[:index])
+            last_trace = max(other.trace_last for other in slot_tus[:index])
+            expect(tu.first_quad > last_quad,
+                   f"engine {key[0]} slot {key[1]}: {tu.name} starts before an earlier TU ends")
+            # The engine traces the TUs of a slot one at a time in the order they started.
+            expect(tu.trace_first > last_trace,
+                   f"engine {key[0]} slot {key[1]}: {tu.name} waits for an earlier traceback")
             busy = [other for other in slot_tus[:index] if other.trace_last >= tu.first_quad]
             expect(len(busy) < ENGINE_BANKS,
                    f"engine {key[0]} slot {key[1]}: no free bank for {tu.name}")
             if tu.path != PATH_16X16:
-                register_free = previous.last_quad
+                register_free = last_quad
                 first_exit = tu.former_out(tu.groups - 1) + DELAY_GROUPS[tu.path]
                 expect(first_exit > register_free,
-                       f"{tu.name} overwrites the slot register of {previous.name}")
+                       f"{tu.name} overwrites the slot register of an earlier TU")
     expect(spacing[1] >= 34, f"8x8 slot spacing {spacing[1]} below 34")
     expect(spacing[0] >= 14, f"4x4 slot spacing {spacing[0]} below 14")
 

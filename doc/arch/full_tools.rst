@@ -428,7 +428,11 @@ from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_
 one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
 4x4 TU in 23. The 47 cycles that ``make unit-trellis`` measures for a 4x4 TU include a wait behind
 the traceback of a 16x16 TU on the same slot, and no slot of this schedule holds both sizes. The
-generator of ``bly_decide_table_pkg`` checks that no traceback waits.
+generator of ``bly_decide_table_pkg`` fails unless, on every engine slot, each TU's first quad
+comes after the last quad of every TU that started before it, its group 0 leaves after the last
+group of every such TU, and at most two of them are still busy (first quad to last group) at its
+first quad. The feed checker asserts every first quad at its count and the level path checker
+every group at its count, so the 23 cycles are checked on every TU that ``unit-trellis_feed`` runs.
 
 Large lane
 ''''''''''

@@ -696,8 +696,8 @@ TUs. The unit test measures:
      - 128
      - 53
 
-The largest drain of a 4x4 TU comes from waiting behind the traceback of an earlier TU of its
-slot. With four positions per step a 4x4 TU takes 8 cycles, and the three banks limit a slot to a
+The largest drain of a 4x4 TU comes from waiting behind the traceback of a 16x16 TU that started
+before it on the same slot. Without such a wait a 4x4 TU drains in 23 cycles. With four positions per step a 4x4 TU takes 8 cycles, and the three banks limit a slot to a
 4x4 TU every 12 cycles.
 
 A slot that follows a 16x16 TU with three short TUs waits for the 16x16 bank, so the fourth TU
