@@ -9,7 +9,6 @@ rtl/ec/bly_ec_pkg.sv
 rtl/ec/bly_ec_bin_pkg.sv
 rtl/search/bly_search_pkg.sv
 rtl/decide/bly_decide_pkg.sv
-rtl/decide/bly_decide_table_pkg.sv
 rtl/recon/bly_recon_pkg.sv
 rtl/ctrl/bly_cfg_check.sv
 rtl/ctrl/bly_frame_ctx.sv
@@ -25,8 +24,6 @@ rtl/decide/bly_decide_residual.sv
 rtl/decide/bly_decide_stage.sv
 rtl/decide/bly_decide_trellis.sv
 rtl/decide/bly_decision_buffer.sv
-rtl/decide/bly_level_path.sv
-rtl/decide/bly_trellis_feed.sv
 rtl/ec/bly_ec_binarizer.sv
 rtl/ec/bly_ec_bin_output.sv
 rtl/ec/bly_ec_coder.sv

@@ -3,8 +3,6 @@ rtl/ctrl/bly_ctrl_checker.sv
 rtl/ctrl/bly_frame_ctx_checker.sv
 rtl/decide/bly_decide_checker.sv
 rtl/decide/bly_decide_trellis_checker.sv
-rtl/decide/bly_level_path_checker.sv
-rtl/decide/bly_trellis_feed_checker.sv
 rtl/ec/bly_ec_coder_checker.sv
 rtl/ec/bly_ec_front_checker.sv
 rtl/ec/bly_ec_packer_checker.sv
