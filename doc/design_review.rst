@@ -19,6 +19,7 @@ RAM was read the same way and gave cases P1 and P2. The MIP table reads of recon
 and its original park were read the same way and gave cases U1-1 to U1-7. The 4x4 loop's schedule for every luma mode
 and MTS pair was read the same way before the loop's RTL changed, and gave cases K1-1 to K1-7.
 The text of the 16-lane five-pair transform and the 4x4 inverse transform as built was read the same way and gave cases E1-1 to E1-3.
+The counts of the 4x4 lane after the trellis, with the drain of a 4x4 TU in decide's own schedule, were read the same way and gave cases N1-1 and N1-2.
 Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
@@ -319,14 +320,15 @@ covers it, or says that it does not exist yet.
      - Five pairs stay in flops until the choice, and the chosen pair goes to a RAM in front of its
        engine. With every tool, 16x16 TUs wait in a pair store of group words read by one slot at a
        time, and 8x8 and 4x4 TUs in delay lines that meet the choice.
-     - not yet: ``unit-trellis_feed`` (not yet written)
+     - unit-trellis_feed, on the worst-case table with random choices of all five pairs
    * - T8
      - One TU-wide level store had up to eight writers per cycle.
      - medium
      - A level queue per engine, drained in the order of the constant table. With every tool,
        three level paths take the engines' groups, each at most one per cycle by the constant
        table.
-     - not yet: ``unit-trellis_feed`` (not yet written)
+     - unit-trellis_feed, whose level path checker asserts one group per cycle and each group at
+       its count
    * - T9
      - The 64-lane datapath was named but not specified.
      - medium
@@ -586,8 +588,8 @@ covers it, or says that it does not exist yet.
      - P0 loads the lists of blocks 16 to 20 into registers at counts 1 to 5, and P1 reads the list
        of block ``b`` at ``47 + 9b`` and holds it for the three candidates. The checker asserts
        one read per cycle.
-     - not yet: the decide checker assertion, and ``unit-trellis_feed`` with lists whose three
-       candidates differ in every block (not yet written)
+     - not yet: the decide checker assertion. ``unit-trellis_feed`` starts at the former outputs
+       and does not read the candidate buffer
    * - F2
      - From count 198 to 219 the search Hadamard unit is asked for two jobs in four cycles (16x16
        step 2, chroma and 4x4 step 3). A delayed 16x16 job would put ``a2`` after the step 3
@@ -779,3 +781,24 @@ covers it, or says that it does not exist yet.
        sums.
      - unit-mts_former, with the latency of every group and full-scale TUs whose coefficients
        clip
+   * - N1-1
+     - The 23-cycle drain of a 4x4 TU, on which the counts of the 4x4 lane rest, was derived from
+       the 16x16 and 8x8 figures with no run or checker behind it, and the chapter gave no result
+       for the feed and level path.
+     - gap
+     - The Verification plan gives the draws and results of ``unit-trellis_feed`` and the
+       synthesis of both units. The feed checker asserts every first quad and the level path
+       checker every group at its count of the table, which is the last quad plus 23 plus two
+       cycles per group.
+     - unit-trellis_feed, all 48 4x4 TUs of every CTU, including those of engine 1 slot 1 beside
+       16x16 candidate 2 on slot 0, with dependent quantization on and off
+   * - N1-2
+     - Prediction and transform units did not say which earlier TU a 4x4 TU waits for, and the
+       chapter named the generator's check but not its rule.
+     - note
+     - Both texts are aligned, and the chapter states the rule. The rule now compares a TU with
+       every earlier TU of its slot rather than the one before it, because the engine traces a
+       slot's TUs one at a time in the order they started.
+     - a copy of the generator with the 4x4 TUs of engine 1 slot 1 moved to engine 0 slot 1 fails
+       with 4x4 TU 19 starting before 16x16 candidate 1 ends and waiting for its traceback (run by
+       hand, not part of any target)

@@ -430,13 +430,35 @@ queue (a ``bly_plane_ram`` of 16-bit words, one aligned 4x4 block per write) fro
 transform reads one row or one 8x8 beat per cycle. The 4x4 path passes its group straight to
 ``bly_inv_xform4``, because the group is the whole TU.
 
+The feed and level path are built as follows:
+
+- TUs are numbered in the order of ``bly_decide_table_pkg``: chroma 0 to 5, 16x16 candidates 6 to
+  8, 8x8 TUs 9 to 20 and 4x4 TUs 21 to 68. The former, the selectors and both units carry this
+  number in ``bly_mts_tu_t``.
+- The feed asserts ``stage_trellis_align`` at count 1, which puts turn 0 on the even counts.
+- A 16x16 slot reads the pair store three cycles before the first quad of each group. An 8x8 or
+  4x4 group is taken from the delay line exit into its slot register and its ``bly_quant``.
+- Each level path keeps one list of TUs for the groups that leave the engines at odd counts and
+  one for those at even counts. It reads the level RAM one cycle before a group leaves its engine,
+  gives the ``bly_level_group_t`` one cycle after it and the dequantized group, in raster order of
+  the 4x4 block with its TU number and group, six cycles after it.
+- The TU rate is not built yet. The path gives the level record to the rate unit instead.
+
 Decide schedule
 """""""""""""""
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
 forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
 from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 5 and
-``bly_inv_xform4`` 6. Engine drains are the measured maxima (53, 29 and 47 cycles).
+``bly_inv_xform4`` 6. From its last quad an engine returns group 0 of a TU 23 cycles later and
+one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
+4x4 TU in 23. The 47 cycles that ``make unit-trellis`` measures for a 4x4 TU include a wait behind
+the traceback of a 16x16 TU on the same slot, and no slot of this schedule holds both sizes. The
+generator of ``bly_decide_table_pkg`` fails unless, on every engine slot, each TU's first quad
+comes after the last quad of every TU that started before it, its group 0 leaves after the last
+group of every such TU, and at most two of them are still busy (first quad to last group) at its
+first quad. The feed checker asserts every first quad at its count and the level path checker
+every group at its count, so the 23 cycles are checked on every TU that ``unit-trellis_feed`` runs.
 
 Large lane
 ''''''''''
@@ -561,12 +583,14 @@ The decision buffer loads at 447, which leaves 47 cycles.
      - ``69 + 3i``
    * - first quad, rounded up to the turn of the slot
      - ``72 + 3i`` or ``73 + 3i``
-   * - last group out of the engine, at most
-     - ``126 + 3i``
-   * - dequantizer and ``bly_inv_xform4``
-     - ``136 + 3i``
+   * - last group out of the engine
+     - ``101 + 3i`` or ``102 + 3i``
+   * - level path and dequantizer, group into ``bly_inv_xform4``
+     - ``107 + 3i`` or ``108 + 3i``
+   * - ``bly_inv_xform4``
+     - ``113 + 3i`` or ``114 + 3i``
    * - reconstruction, squared error, ``J``
-     - ``146 + 3i`` (287 for the last)
+     - ``123 + 3i`` or ``124 + 3i`` (265 for the last)
 
 Modes other than the worst case
 '''''''''''''''''''''''''''''''
@@ -788,8 +812,15 @@ Verification plan
      - pass: 2,997 TUs equal (637, 614, 601, 550 and 595 in pairs 0 to 4), each six cycles after
        its input, with 5,185 residual samples at the clip limits. A copy that takes the vertical kernel from the horizontal one of the pair fails it
    * - ``unit-trellis_feed``
-     - feed, engines and level paths against the C model's trellis on the constant table
-     - not yet written
+     - the three feeds, eight engines and three level paths against the C model's trellis, scalar
+       quantizer and dequantizer, with every former group and choice at its count of the constant
+       table: one CTU of 69 TUs at every QP of 8, 10 and 12 bits with dependent quantization on
+       (random and initial snapshots by turns), one in three of those QPs again with it off,
+       choices of every pair or of pair 0 only, 5% zero and 7% full-scale coefficient sets, 20
+       random CTUs and four resets in traffic
+     - pass on seeds 1 and 2: 19,458 TUs in 282 CTUs each, levels, signs, states and dequantized
+       coefficients equal, every group of the level paths and every dequantized group at its count
+       of the table, and the feed, level path and engine checkers quiet. The TU rate is not built
    * - ``unit-search_lane``
      - lane, lists and MIP cost unit against the C model's candidate lists
      - not yet written
@@ -803,6 +834,10 @@ The same run of ``bly_mts_former4`` stopped after an hour in the generic abc pas
 whose fraig step is slow on constant-multiplier networks. With ``BLY_GENERIC_ABC=0`` that pass is
 left out and the cell mapping is unchanged. The run then took 41 minutes on the shared machine
 (``make run-synth-bly_mts_former4`` and ``make run-sta-bly_mts_former4`` with its own file list).
+
+``bly_trellis_feed`` and ``bly_level_path`` were synthesized the same way at their default path,
+the 8x8 path (``make run-synth-bly_trellis_feed``, ``make run-synth-bly_level_path`` and the
+``run-sta`` targets, with a file list of their own sources).
 
 .. list-table::
    :header-rows: 1
@@ -822,7 +857,20 @@ left out and the cell mapping is unchanged. The run then took 41 minutes on the 
      - 4,802
      - 21,277
      - +429 ps, column sums
+   * - ``bly_trellis_feed``, 8x8 path
+     - 123,538
+     - 22,814
+     - 17,723
+     - +492 ps, magnitude times scale product of its ``bly_quant``
+   * - ``bly_level_path``, 8x8 path
+     - 31,282
+     - 1,976
+     - 3,692
+     - +562 ps, level times scale product of its ``bly_dequant``
 
-``bly_inv_xform4`` and ``bly_mts_former`` have not been synthesized. The former is meant to be run
-with ``bly_xform_tree`` and ``bly_mts_column`` synthesized first and read as black boxes. The area
-figures above for the former and the trellis units are estimates from the measured transforms.
+The feed's flops are mostly its delay line of ten five-pair groups (12,920 bits) and the TU
+registers of its eight slots (8,192 bits). The 16x16 and 4x4 paths, the level RAMs and the pair
+store were not synthesized. ``bly_inv_xform4`` and ``bly_mts_former`` have not been synthesized.
+The former is meant to be run with ``bly_xform_tree`` and ``bly_mts_column`` synthesized first and
+read as black boxes. The area figures above for the former and the units not yet built are
+estimates from the measured transforms.
