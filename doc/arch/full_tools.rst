@@ -45,9 +45,14 @@ work depends on the level:
      - every four cycles
      - the 8x8 block
 
-Each instance writes its residual beats into four gather registers of 64 samples. A 4x4 job
-takes one gather entry of 16 samples from each instance, an 8x8 or chroma job one gather, and a
-16x16 instance fills two gathers at row 7 and two at row 15. The Hadamard unit (``bly_satd``)
+Each instance writes its predicted beats into four gather registers of 64 samples, laid out as
+the four 4x4 quadrants of an 8x8 region in the ``PLANE_BEAT8`` order. A 4x4 beat takes a gather of
+its own and fills its first quadrant, an 8x8 or chroma block fills one gather, and a 16x16
+instance fills two gathers at row 7 and two at row 15. A 4x4 job takes the first quadrant of one
+gather from each instance. The instance takes its next gather in turn at the first beat of each of
+these units, so the gather of every beat is a constant. The residual is formed when the job is
+issued: the job reads the 64 originals of its 8x8 region from the original store in the same
+cycle, and the lane subtracts the gathered prediction one cycle later. The Hadamard unit (``bly_satd``)
 takes one job per cycle in the order of the lane's constant table. Within a level the stagger
 keeps the jobs apart. Where windows overlap, two jobs can complete in one cycle. The table then
 serves the 16x16 jobs first and the others oldest first. From 198 to 219 the 16x16 jobs of step 2
@@ -119,6 +124,20 @@ update). The order of the windows below keeps every step behind the result it ne
      -
      - last regular result in the lists
 
+Within a window the lane's constant table places the requests as follows. At 4x4, mode ``m`` of
+quadrant ``q`` is requested at ``24 + 4m + q`` in step 1 and step ``s`` sends its two modes ``k``
+at ``164 + 4k + q`` and ``202 + 4k + q``. At 8x8, instance ``i`` sends mode ``m`` at
+``68 + 4m + i``, and its two modes of steps 2 and 3 at ``172 + 4k + i`` and ``210 + 4k + i``. At
+16x16, round ``r`` sends mode ``4r + i`` on instance ``i`` at ``112 + 16r + 2i``. The 11 modes of
+step 1 are planar, DC and the angles 2, 6, ... 34 in this order. Step 2 sends ``a1 - 2`` and then
+``a1 + 2``, and step 3 sends ``a2 - 1`` and then ``a2 + 1``. Chroma request ``n`` (0 to 7) is mode
+``n mod 4`` on Cb for ``n`` below 4 and on Cr above, and goes to I2 at ``183 + 2n`` for even ``n``
+and to I3 at ``183 + 2n`` for odd ``n``.
+
+A step 2 or step 3 angle outside 2 to 34 is still requested, so the counts do not change, but its
+job is marked empty and its result never reaches a list. The model skips these angles in the same
+way.
+
 The lane does 188 jobs, exactly the 12,032 samples of 15 modes at three levels and four chroma
 modes on two components, divided by 64.
 
@@ -172,8 +191,8 @@ Search lists
 """"""""""""
 
 Each lane keeps its own list of three per block, because both write in the same cycles. A list
-entry holds the three best modes and costs, plus ``a1`` and ``a2`` in the regular list. Blocks
-``4q + p`` and ``16 + p`` sit in bank ``p`` (a ``bly_sram_1r1w`` of 5 words of 132 bits, flops). An
+entry holds the three best modes and costs, ranked by cost and then by mode code. Blocks
+``4q + p`` and ``16 + p`` sit in bank ``p`` (a ``bly_sram_1r1w`` of 5 words of 120 bits, flops). An
 update reads the block's word, inserts the new cost by ``JS`` and mode code and writes it back two
 cycles later, so a block in a bank must not be updated again within three cycles. The job orders
 keep this:
@@ -184,7 +203,13 @@ keep this:
 - the MIP lane takes the blocks of one transpose before the other.
 
 Block 20 is updated every two cycles by the staggered 16x16 instances, so it has its own register,
-which inserts a cost in one cycle. At count ``421 + b`` both lists of block ``b`` are read and
+which inserts a cost in one cycle.
+
+The regular list has only two modes that are not angles, so from step 1 on it always holds an
+angle, and its best angle is ``a1`` after step 1 and ``a2`` after step 2. The lists unit keeps the
+best angle of every block in a register of 6 bits, written with each regular update, and the lane
+reads ``a1`` and ``a2`` from these 21 registers when it sets up a step 2 or step 3 request. Equal
+costs go to the lower angle, as in the model, because the list ranks equal costs by mode code. At count ``421 + b`` both lists of block ``b`` are read and
 merged into the three best of six, so the list leaves at ``424 + b`` as today. The four chroma
 costs are kept in registers and sorted at count 240.
 
@@ -571,7 +596,7 @@ choice of the fewest register-file macros.
      - one quadrant or chroma block at counts 2 to 7
      - one Hadamard job
    * - search list banks, regular and MIP
-     - 8 banks of 5 x 132
+     - 8 banks of 5 x 120
      - flops
      - one update per bank
      - one update per bank, and one block at ``421 + b``
