@@ -131,8 +131,8 @@ at ``164 + 4k + q`` and ``202 + 4k + q``. At 8x8, instance ``i`` sends mode ``m`
 16x16, round ``r`` sends mode ``4r + i`` on instance ``i`` at ``112 + 16r + 2i``. The 11 modes of
 step 1 are planar, DC and the angles 2, 6, ... 34 in this order. Step 2 sends ``a1 - 2`` and then
 ``a1 + 2``, and step 3 sends ``a2 - 1`` and then ``a2 + 1``. Chroma request ``n`` (0 to 7) is mode
-``n mod 4`` on Cb for ``n`` below 4 and on Cr above, and goes to I2 at ``183 + 2n`` for even ``n``
-and to I3 at ``183 + 2n`` for odd ``n``.
+``n mod 4`` on Cb for ``n`` below 4 and on Cr above. With ``n = 2k + j`` it is sent at
+``183 + 4k + j``, by I2 for ``j = 0`` and by I3 for ``j = 1``.
 
 A step 2 or step 3 angle outside 2 to 34 is still requested, so the counts do not change, but its
 job is marked empty and its result never reaches a list. The model skips these angles in the same
