@@ -21,4 +21,6 @@ rtl/sched/bly_seq_checker.sv
 rtl/sched/bly_slice_buffer_checker.sv
 rtl/sched/bly_slot_sched_checker.sv
 rtl/search/bly_search_checker.sv
+rtl/search/bly_search_lane_checker.sv
+rtl/search/bly_search_lists_checker.sv
 rtl/xform/bly_xform_checker.sv

@@ -24,4 +24,29 @@ package bly_tools_pkg;
     logic               mts_en;
   } bly_mts_tu_t;
 
+  // SEARCH JOBS
+  localparam int SEARCH_TABLE_COUNTS = 256;  // the lane's tables end before count 256
+  localparam int SEARCH_TABLE_COUNT_W = 8;
+  localparam int SEARCH_WORD_W = 3;  // original store word, 4 and 5 for Cb and Cr
+  localparam int SEARCH_ANGLE_W = 6;
+
+  typedef enum logic [1:0] {
+    SEARCH_LEVEL_16     = 2'd0,
+    SEARCH_LEVEL_8      = 2'd1,
+    SEARCH_LEVEL_4      = 2'd2,
+    SEARCH_LEVEL_CHROMA = 2'd3
+  } bly_search_level_e;
+
+  // One Hadamard job. A 4x4 job covers blocks block + 0 to block + 3, each with its own mode, and
+  // the other levels use index 0 only. Part is the quadrant of a 16x16 job and the component of a
+  // chroma job (0 for Cb).
+  typedef struct packed {
+    bly_search_level_e          level;
+    logic [BLOCK_ID_W-1:0]      block;
+    bly_luma_mode_t [3:0]       mode;
+    logic [3:0]                 empty;
+    logic [1:0]                 part;
+    logic [1:0]                 predictor;
+  } bly_search_job_t;
+
 endpackage
