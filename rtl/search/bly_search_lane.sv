@@ -60,51 +60,52 @@ module bly_search_lane
     return m < 2 ? 6'(m) : 6'(4 * m - 6);
   endfunction
 
-  function automatic lane_request_t make_request(input bly_search_level_e level, input int block,
-                                                 input int step, input int mode,
-                                                 input int upper);
+  function automatic lane_request_t make_request(
+      input bly_search_level_e level, input logic [BLOCK_ID_W-1:0] block, input logic [1:0] step,
+      input logic [5:0] mode, input logic upper);
     lane_request_t request;
     request.valid = 1'b1;
     request.level = level;
-    request.block = BLOCK_ID_W'(block);
-    request.step = 2'(step);
-    request.mode = 6'(mode);
-    request.upper = 1'(upper);
+    request.block = block;
+    request.step  = step;
+    request.mode  = mode;
+    request.upper = upper;
     return request;
   endfunction
 
   function automatic request_table_t build_requests();
     request_table_t table_out;
-    table_out = '0;
+    for (int c = 0; c < SEARCH_TABLE_COUNTS; c++) table_out[c] = '0;
     for (int i = 0; i < PREDICTORS; i++) begin
       for (int m = 0; m < 11; m++) begin
         for (int q = 0; q < 4; q++) begin
           table_out[24+4*m+q][i] =
-              make_request(SEARCH_LEVEL_4, 4 * q + i, 1, int'(step1_mode(m)), 0);
+              make_request(SEARCH_LEVEL_4, 5'(4 * q + i), 2'd1, step1_mode(m), 1'b0);
         end
-        table_out[68+4*m+i][i] = make_request(SEARCH_LEVEL_8, 16 + i, 1, int'(step1_mode(m)), 0);
+        table_out[68+4*m+i][i] = make_request(SEARCH_LEVEL_8, 5'(16 + i), 2'd1, step1_mode(m), 1'b0);
       end
       for (int r = 0; r < 3; r++) begin
         if (4 * r + i < 11) begin
           table_out[112+16*r+2*i][i] =
-              make_request(SEARCH_LEVEL_16, BLOCK_16X16, 1, int'(step1_mode(4 * r + i)), 0);
+              make_request(SEARCH_LEVEL_16, 5'(BLOCK_16X16), 2'd1, step1_mode(4 * r + i),
+                           1'b0);
         end
       end
       for (int k = 0; k < 2; k++) begin
         for (int q = 0; q < 4; q++) begin
-          table_out[164+4*k+q][i] = make_request(SEARCH_LEVEL_4, 4 * q + i, 2, 0, k);
-          table_out[202+4*k+q][i] = make_request(SEARCH_LEVEL_4, 4 * q + i, 3, 0, k);
+          table_out[164+4*k+q][i] = make_request(SEARCH_LEVEL_4, 5'(4 * q + i), 2'd2, '0, 1'(k));
+          table_out[202+4*k+q][i] = make_request(SEARCH_LEVEL_4, 5'(4 * q + i), 2'd3, '0, 1'(k));
         end
-        table_out[172+4*k+i][i] = make_request(SEARCH_LEVEL_8, 16 + i, 2, 0, k);
-        table_out[210+4*k+i][i] = make_request(SEARCH_LEVEL_8, 16 + i, 3, 0, k);
+        table_out[172+4*k+i][i] = make_request(SEARCH_LEVEL_8, 5'(16 + i), 2'd2, '0, 1'(k));
+        table_out[210+4*k+i][i] = make_request(SEARCH_LEVEL_8, 5'(16 + i), 2'd3, '0, 1'(k));
       end
     end
     for (int k = 0; k < 2; k++) begin
-      table_out[183+2*k][k] = make_request(SEARCH_LEVEL_16, BLOCK_16X16, 2, 0, k);
-      table_out[220+2*k][k] = make_request(SEARCH_LEVEL_16, BLOCK_16X16, 3, 0, k);
+      table_out[183+2*k][k] = make_request(SEARCH_LEVEL_16, 5'(BLOCK_16X16), 2'd2, '0, 1'(k));
+      table_out[220+2*k][k] = make_request(SEARCH_LEVEL_16, 5'(BLOCK_16X16), 2'd3, '0, 1'(k));
     end
     for (int n = 0; n < 8; n++) begin
-      table_out[183+4*(n/2)+n%2][2+n%2] = make_request(SEARCH_LEVEL_CHROMA, n / 4, 1, n % 4, 0);
+      table_out[183+4*(n/2)+n%2][2+n%2] = make_request(SEARCH_LEVEL_CHROMA, 5'(n / 4), 2'd1, 6'(n % 4), 1'b0);
     end
     return table_out;
   endfunction
@@ -147,7 +148,7 @@ module bly_search_lane
     write_table_t table_out;
     int pointer[PREDICTORS];
     int t;
-    table_out = '0;
+    for (int c = 0; c < SEARCH_TABLE_COUNTS; c++) table_out[c] = '0;
     for (int i = 0; i < PREDICTORS; i++) pointer[i] = 0;
     for (int c = 0; c < SEARCH_TABLE_COUNTS; c++) begin
       for (int i = 0; i < PREDICTORS; i++) begin
@@ -363,6 +364,7 @@ module bly_search_lane
     endcase
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bly_ref_avail_t chroma_availability(input bly_token_t token);
     bly_ref_avail_t avail;
     avail = '0;
@@ -374,11 +376,16 @@ module bly_search_lane
     end
     return avail;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // The beats arrive on the counts of the write table, so the handshake outputs of the predictors
+  // are read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PREDICTORS-1:0] pred_ready;
   logic [PREDICTORS-1:0] pred_valid;
   logic [PREDICTORS-1:0] pred_first;
   logic [PREDICTORS-1:0] pred_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   bly_sample_t [PREDICTORS-1:0][LANES-1:0] pred_samples;
 
   for (genvar i = 0; i < PREDICTORS; i++) begin : g_pred
@@ -466,7 +473,9 @@ module bly_search_lane
   lane_write_t [PREDICTORS-1:0] write_entry;
   gather_t [PREDICTORS-1:0][GATHERS-1:0] gather;
   unit_info_t [PREDICTORS-1:0][GATHERS-1:0] gather_info;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PREDICTORS-1:0][GATHERS-1:0] gather_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < PREDICTORS; i++) begin
@@ -520,7 +529,7 @@ module bly_search_lane
   // JOB ISSUE
   lane_issue_t issue;
   logic issue_valid_s1;
-  lane_issue_t issue_s1;
+  bly_search_level_e issue_level_s1;
   gather_t prediction_s1;
   bly_search_job_t job_s1;
 
@@ -570,26 +579,23 @@ module bly_search_lane
 
   always_ff @(posedge clk) begin
     if (issue.valid) begin
-      unit_info_t info;
-      issue_s1 <= issue;
-      info = gather_info[issue.predictor][issue.gather[0]];
+      issue_level_s1 <= issue.level;
       job_s1.level <= issue.level;
       job_s1.part <= issue.part;
       job_s1.predictor <= issue.predictor;
       if (issue.level == SEARCH_LEVEL_4) begin
-        info = gather_info[0][issue.gather[0]];
-        job_s1.block <= info.block;
+        job_s1.block <= gather_info[0][issue.gather[0]].block;
         for (int k = 0; k < 4; k++) begin
           prediction_s1[k] <= gather[k][issue.gather[k]][0];
           job_s1.mode[k] <= gather_info[k][issue.gather[k]].mode;
           job_s1.empty[k] <= gather_info[k][issue.gather[k]].empty;
         end
       end else begin
-        job_s1.block <= info.block;
+        job_s1.block <= gather_info[issue.predictor][issue.gather[0]].block;
         prediction_s1 <= gather[issue.predictor][issue.gather[0]];
         for (int k = 0; k < 4; k++) begin
-          job_s1.mode[k]  <= info.mode;
-          job_s1.empty[k] <= info.empty;
+          job_s1.mode[k]  <= gather_info[issue.predictor][issue.gather[0]].mode;
+          job_s1.empty[k] <= gather_info[issue.predictor][issue.gather[0]].empty;
         end
       end
     end
@@ -630,7 +636,7 @@ module bly_search_lane
       .write_data   (stage_lane_original)
   );
 
-  assign original_s1 = issue_s1.level == SEARCH_LEVEL_CHROMA ? chroma_original : luma_original;
+  assign original_s1 = issue_level_s1 == SEARCH_LEVEL_CHROMA ? chroma_original : luma_original;
 
   // RESIDUAL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -644,7 +650,7 @@ module bly_search_lane
   always_ff @(posedge clk) begin
     if (issue_valid_s1) begin
       lane_satd_job   <= job_s1;
-      lane_satd_size8 <= issue_s1.level != SEARCH_LEVEL_4;
+      lane_satd_size8 <= issue_level_s1 != SEARCH_LEVEL_4;
       for (int k = 0; k < 4; k++) begin
         for (int index = 0; index < 16; index++) begin
           lane_satd_residual[k][index] <= $signed({1'b0, original_s1[k][index]}) -

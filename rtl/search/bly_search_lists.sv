@@ -57,9 +57,11 @@ module bly_search_lists
   assign count  = stage_lists_slot.count;
   assign active = stage_lists_slot.busy;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic at_count(input int value);
     return active && count == SLOT_COUNT_W'(value);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RANKING
   // Entries rank by cost and then by mode code, so equal costs go to the lower code.
@@ -100,11 +102,11 @@ module bly_search_lists
   endfunction
 
   function automatic bits_e mode_bits(input int lane, input bly_search_level_e level,
-                                      input bly_luma_mode_t mode);
-    if (level == SEARCH_LEVEL_CHROMA) return mode.index <= 6'd1 ? BITS_2 : BITS_3;
+                                      input logic [5:0] index);
+    if (level == SEARCH_LEVEL_CHROMA) return index <= 6'd1 ? BITS_2 : BITS_3;
     if (lane == 1) return level == SEARCH_LEVEL_4 ? BITS_6 : BITS_5;
-    if (mode.index == MODE_PLANAR) return BITS_2;
-    if (mode.index == MODE_DC) return BITS_3;
+    if (index == MODE_PLANAR) return BITS_2;
+    if (index == MODE_DC) return BITS_3;
     return BITS_6;
   endfunction
 
@@ -147,9 +149,12 @@ module bly_search_lists
   logic [LANES_IN-1:0][BANKS-1:0][BANK_ADDR_W-1:0] update_word_w;
   bly_cand_list_t [LANES_IN-1:0][BANKS-1:0] update_list_w;
   logic [LANES_IN-1:0] block20_write;
+  // The update reads and block 20 results are read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES_IN-1:0] block20_done;
   logic [LANES_IN-1:0][BANKS-1:0] update_read;
   logic [LANES_IN-1:0][BANK_ADDR_W-1:0] update_read_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar lane = 0; lane < LANES_IN; lane++) begin : g_lane
 
@@ -171,7 +176,7 @@ module bly_search_lists
         for (int k = 0; k < 4; k++) begin
           norm4_n[k] <= (satd_lists_sum[lane][k] + SATD_W'(1)) >> 1;
           bits_n[k] <= bits_cost[mode_bits(
-              lane, satd_lists_job[lane].level, satd_lists_job[lane].mode[k]
+              lane, satd_lists_job[lane].level, satd_lists_job[lane].mode[k].index
           )];
         end
         norm8_n <= (NORM_W'(satd_lists_sum[lane][0]) + NORM_W'(satd_lists_sum[lane][1]) +
@@ -224,7 +229,10 @@ module bly_search_lists
     logic read_c;
     logic [BANK_ADDR_W-1:0] read_word_c;
     logic valid_i;
+    // The part and predictor fields are not needed after the costs.
+    /* verilator lint_off UNUSEDSIGNAL */
     bly_search_job_t job_i;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [3:0][COST_W-1:0] cost_i;
     logic [BANK_ADDR_W-1:0] word_i;
 
