@@ -15,7 +15,9 @@ Decide's schedule with dependent quantization at the DC subset was read the same
 cases DQ1 and DQ2. The datapaths and schedules of search and decide with every tool were read
 against the requirements and the architecture before any of their stage RTL was written, and gave
 cases F1 to F4. Case F5 was found while that chapter was written. The read pipeline of the plane
-RAM was read the same way and gave cases P1 and P2. Each finding below was
+RAM was read the same way and gave cases P1 and P2. The placement of the search lane's requests,
+gathers and best angles was read the same way before the lane was instanced, and gave cases H1-1
+to H1-5. Each finding below was
 fixed in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -649,3 +651,40 @@ covers it, or says that it does not exist yet.
      - Both rules are stated in the Microarchitecture, Storage section.
      - unit-mem, every legal shape written in its read's request cycle and again in the next cycle,
        and random traffic compared exactly
+   * - H1-1
+     - The lane reads the original store in every cycle in which a job issues. From 79 to 122 the
+       MIP lane's 8x8 groups also make one job per cycle, so one store would see two reads in a
+       cycle.
+     - high
+     - ``bly_search_mip_cost`` keeps an original store of its own, written with the lane's at
+       counts 2 to 7.
+     - not yet: ``bly_search_mip_cost`` is not built
+   * - H1-2
+     - The subtraction cycle moves every result one count later, and the text did not say when
+       the step 2 and step 3 requests of block 20 read ``a1`` and ``a2``.
+     - medium
+     - The lane reads the angle two counts ahead and the block 20 register directly in the count
+       before the request. ``a1`` is written at 181 and seen at 182 for the request at 183, and
+       ``a2`` is written at 218 and seen at 219 for 220.
+     - ``unit-search_lane``, with the lists checker's assertions at 182 and 219 on every CTU
+   * - H1-3
+     - The text did not say in which cycle a job takes its gather, and a 4x4 job that waits two
+       cycles meets the instance's next 4x4 beat into the same gather.
+     - low
+     - The job registers its gathers at issue, and a write in that cycle lands after the read. The
+       checker binds "taken before written again" at the issue cycle.
+     - ``unit-search_lane``, with the lane checker's gather assertions and the longest wait per
+       level reported
+   * - H1-4
+     - A 4x4 step 2 or step 3 job has four blocks with their own angles, so one block can be out
+       of range while the others are not.
+     - medium
+     - A job has an empty flag per block, and the lists skip only that block's update.
+     - ``unit-search_lane``, which fails unless mixed 4x4 jobs occur
+   * - H1-5
+     - The best angle of a block is right only if it comes from the updated list word, and it
+       holds an older CTU's value until step 1 writes it.
+     - medium
+     - The angle is loaded from the first angle of every written regular word and block 20 list.
+     - ``unit-search_lane`` from random initial state, with flat blocks, a reset in mid-slot
+       followed by compared CTUs, and a failure unless ``a1`` and ``a2`` each fall on 2 and 34

@@ -50,16 +50,18 @@ the four 4x4 quadrants of an 8x8 region in the ``PLANE_BEAT8`` order. A 4x4 beat
 its own and fills its first quadrant, an 8x8 or chroma block fills one gather, and a 16x16
 instance fills two gathers at row 7 and two at row 15. A 4x4 job takes the first quadrant of one
 gather from each instance. The instance takes its next gather in turn at the first beat of each of
-these units, so the gather of every beat is a constant. The residual is formed when the job is
-issued: the job reads the 64 originals of its 8x8 region from the original store in the same
-cycle, and the lane subtracts the gathered prediction one cycle later. The Hadamard unit (``bly_satd``)
+these units, so the gather of every beat is a constant. A job takes its gathers in the cycle in
+which it is issued. The gathered prediction is registered in that cycle, and the 64 originals of
+its 8x8 region are read from the original store. The lane subtracts one from the other in the next
+cycle. A beat written into a gather in its issue cycle lands after the read, so a gather is free
+for its instance's next unit in the cycle of its job. The Hadamard unit (``bly_satd``)
 takes one job per cycle in the order of the lane's constant table. Within a level the stagger
 keeps the jobs apart. Where windows overlap, two jobs can complete in one cycle. The table then
 serves the 16x16 jobs first and the others oldest first. From 198 to 219 the 16x16 jobs of step 2
 meet the chroma jobs and step 3 at 4x4, so a chroma job waits up to four cycles and a 4x4 job up
 to two. An instance then holds at most three full gathers, and no 16x16 job waits, so ``a2`` is
 in the list by 218. A gather is always taken before its instance writes it again, which the
-checker asserts.
+checker asserts at the issue cycle.
 
 Originals and references
 ''''''''''''''''''''''''
@@ -134,9 +136,19 @@ step 1 are planar, DC and the angles 2, 6, ... 34 in this order. Step 2 sends ``
 ``n mod 4`` on Cb for ``n`` below 4 and on Cr above. With ``n = 2k + j`` it is sent at
 ``183 + 4k + j``, by I2 for ``j = 0`` and by I3 for ``j = 1``.
 
-A step 2 or step 3 angle outside 2 to 34 is still requested, so the counts do not change, but its
-job is marked empty and its result never reaches a list. The model skips these angles in the same
-way.
+A step 2 or step 3 angle outside 2 to 34 is still requested, so the counts do not change, but it
+is marked empty and its result never reaches a list. The model skips these angles in the same way.
+A 4x4 job carries four blocks with their own angles, so it has an empty flag per block.
+
+The lane reads its table two counts ahead. For a request at count ``c`` it reads the best angle
+at ``c - 2``, forms the mode and the empty flag at ``c - 1`` and sends the request at ``c``. A job
+issued at ``t`` reaches ``bly_satd`` at ``t + 2`` and its sums at ``t + 7``. The lists unit
+normalizes them at ``t + 8`` and makes the cost at ``t + 9``. Block 20 inserts its cost at
+``t + 9``. A bank word is read at ``t + 9``, updated at ``t + 10`` and written at ``t + 11``. The
+last step 1 job of block 20 issues at 172, so ``a1`` is written at 181. The register of block 20 is
+read directly at ``c - 1``, so the request at 183 sees it at 182. In the same way ``a2`` is
+written at 218 and seen at 219 for the request at 220. Both have no cycle to spare, and the lists
+checker asserts both counts.
 
 The lane does 188 jobs, exactly the 12,032 samples of 15 modes at three levels and four chroma
 modes on two components, divided by 64.
@@ -206,12 +218,17 @@ Block 20 is updated every two cycles by the staggered 16x16 instances, so it has
 which inserts a cost in one cycle.
 
 The regular list has only two modes that are not angles, so from step 1 on it always holds an
-angle, and its best angle is ``a1`` after step 1 and ``a2`` after step 2. The lists unit keeps the
-best angle of every block in a register of 6 bits, written with each regular update, and the lane
-reads ``a1`` and ``a2`` from these 21 registers when it sets up a step 2 or step 3 request. Equal
-costs go to the lower angle, as in the model, because the list ranks equal costs by mode code. At count ``421 + b`` both lists of block ``b`` are read and
-merged into the three best of six, so the list leaves at ``424 + b`` as today. The four chroma
-costs are kept in registers and sorted at count 240.
+angle, and its best angle is ``a1`` after step 1 and ``a2`` after step 2. Beside each regular bank
+the lists unit keeps an angle store (a ``bly_sram_1r1w`` of 5 words of 6 bits, flops), and block
+20 keeps its angle in a register. Each is loaded from the first angle of the updated list word
+whenever that word is written, never from a running compare, so a value left from an earlier CTU
+or from before a reset is overwritten by step 1 before step 2 reads it. Instance ``i`` reads the
+store of bank ``i`` at every level, because its 4x4 and 8x8 blocks all sit in bank ``i``. Equal
+costs go to the lower angle, as in the model, because the list ranks equal costs by mode code.
+
+At count ``421 + b`` both lists of block ``b`` are read and merged into the three best of six, so
+the list leaves at ``424 + b`` as today. The four chroma costs are kept in registers and sorted at
+count 240.
 
 Decide lanes
 """"""""""""
@@ -590,11 +607,11 @@ choice of the fewest register-file macros.
      - built as
      - written, per cycle
      - read, per cycle
-   * - search original store
-     - 4 x 768 and 2 x 768
+   * - search original stores, lane and MIP cost unit
+     - 4 x 768 and 2 x 768 each
      - flops
-     - one quadrant or chroma block at counts 2 to 7
-     - one Hadamard job
+     - one quadrant or chroma block at counts 2 to 7, into both
+     - one Hadamard job of its own unit
    * - search list banks, regular and MIP
      - 8 banks of 5 x 120
      - flops
@@ -720,7 +737,9 @@ read per cycle on the pair store and one group per cycle on each level path.
      - Hadamard results of both lanes in, ``bly_cand_list_t`` at ``421 + b`` out
    * - ``bly_search_mip_cost``
      - reduced sample buffer, upsampling and job issue of the MIP lane
-     - ``mip_search_*`` of ``bly_search_mip`` and the block boundaries in, a job to ``bly_satd`` out
+     - ``mip_search_*`` of ``bly_search_mip``, the block boundaries and the original words in, a
+       job to ``bly_satd`` out. It keeps its own original store, because the lane reads the other
+       one in every cycle in which a job issues
 
 ``bly_mip_table`` gets the parameters ``ROW_FIRST`` and ``ROWS`` for the two decide copies.
 
@@ -735,8 +754,8 @@ The stage checkers assert the counts of the tables above:
   ``bly_decide_table_pkg``, and ``trellis_stage_ready`` is high at every first quad,
 - each level path takes at most one group per cycle, and neither coefficient queue overflows,
 - each search gather is taken before its instance writes it again, no list word in a bank is
-  updated twice within three cycles, and ``a1`` and ``a2`` of block 20 are in its list by 181 and
-  218,
+  updated twice within three cycles, and the angle register of block 20 holds ``a1`` from 182
+  and ``a2`` from 219,
 - the candidate buffer is read at most once per cycle,
 - the MIP list of block 0 is final by count 421, and the decision record by 447.
 

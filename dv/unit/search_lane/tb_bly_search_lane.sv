@@ -236,11 +236,49 @@ module tb_bly_search_lane;
   int angle_firsts;
   int cycles = 0;
 
-  // Refinement angles past 2 or 34 are requested but marked empty.
+  // Refinement angles past 2 or 34 are requested but marked empty, at 4x4 block by block.
   int empty_jobs = 0;
+  int mixed_jobs = 0;
+  int edge_angles[2][2];  // [step 2 or 3][angle 2 or 34]
+  int last_update = 0;
+
+  // Cycles a full gather waits for its job, by level, and the most full gathers of one instance.
+  int filled_at[4][4];
+  int longest_wait[4];
+  int most_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 4; i++) begin
+        if ($countones(u_lane.gather_full[i]) > most_full) most_full = $countones(u_lane.gather_full[i]);
+        for (int g = 0; g < 4; g++) begin
+          if (u_lane.gather_taken[i][g] && int'(slot.count) - filled_at[i][g] - 1 >
+              longest_wait[u_lane.issue.level]) begin
+            longest_wait[u_lane.issue.level] = int'(slot.count) - filled_at[i][g] - 1;
+          end
+          if (u_lane.gather_filled[i][g]) filled_at[i][g] = int'(slot.count);
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job.empty != '0) empty_jobs++;
+    if (rst_n && job_valid && job.level == SEARCH_LEVEL_4 && job.empty != '0 &&
+        job.empty != 4'hf) begin
+      mixed_jobs++;
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (rst_n && u_lane.request_valid_s1[i] && u_lane.request_s1[i].step != 2'd1 &&
+          u_lane.request_s1[i].level != SEARCH_LEVEL_CHROMA) begin
+        if (angle[i] == 6'd2) edge_angles[u_lane.request_s1[i].step - 2][0]++;
+        if (angle[i] == 6'd34) edge_angles[u_lane.request_s1[i].step - 2][1]++;
+      end
+    end
+    if (rst_n && slot.busy && (u_lists.update_write[0] != '0 || u_lists.block20_write[0]) &&
+        int'(slot.count) > last_update) begin
+      last_update = int'(slot.count);
+    end
   end
 
   always @(posedge clk) begin
@@ -275,6 +313,33 @@ module tb_bly_search_lane;
   end
 
   // STIMULUS
+  // A CTU cut by a reset is not compared. Its slot ends at the reset, as the sequencer's would.
+  int resets = 0;
+
+  task automatic cut_ctu(input int row, input int column, input int reset_count);
+    load_ctu(row, column);
+    slot.token = '0;
+    slot.token.above_available = row > 0;
+    slot.token.left_available = column > 0;
+    for (int count = 0; count < reset_count; count++) begin
+      slot.busy = 1'b1;
+      slot.start = count == 0;
+      slot.count = SLOT_COUNT_W'(count);
+      original_valid = count < 6;
+      original_word = SEARCH_WORD_W'(count);
+      original = original_word_of(count < 6 ? count : 0);
+      @(posedge clk);
+      #0.1;
+    end
+    rst_n = 1'b0;
+    slot = '0;
+    original_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    resets++;
+  endtask
+
   task automatic run_ctu(input int row, input int column, input bit inter_row, input int gap);
     int above_available;
     int left_available;
@@ -326,6 +391,9 @@ module tb_bly_search_lane;
     depth = DEPTH_8;
     base_qp = '0;
     angle_firsts = 0;
+    edge_angles = '{default: 0};
+    longest_wait = '{default: 0};
+    filled_at = '{default: 0};
     repeat (3) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -344,6 +412,7 @@ module tb_bly_search_lane;
                inter_row ? "on" : "off");
       for (int row = 0; row < ROWS; row++) begin
         for (int column = 0; column < COLUMNS; column++) begin
+          if (run % 2 == 0 && row == 1 && column == 1) cut_ctu(row, column, 100 + 50 * run);
           run_ctu(row, column, inter_row, (row + column) % 3 == 0 ? 5 : 0);
         end
       end
@@ -352,8 +421,20 @@ module tb_bly_search_lane;
       $display("ERROR %0d lists for %0d CTUs", lists_checked, ctus_checked);
       errors++;
     end
-    if (empty_jobs == 0) begin
-      $display("ERROR no refinement angle fell outside 2 to 34");
+    if (empty_jobs == 0 || mixed_jobs == 0) begin
+      $display("ERROR refinement angles outside 2 to 34: %0d jobs, %0d of them mixed", empty_jobs,
+               mixed_jobs);
+      errors++;
+    end
+    for (int step = 0; step < 2; step++) begin
+      if (edge_angles[step][0] == 0 || edge_angles[step][1] == 0) begin
+        $display("ERROR step %0d read angle 2 %0d times and angle 34 %0d times", step + 2,
+                 edge_angles[step][0], edge_angles[step][1]);
+        errors++;
+      end
+    end
+    if (resets == 0) begin
+      $display("ERROR no reset in mid-slot");
       errors++;
     end
     if (angle_firsts == 0) begin
@@ -361,8 +442,16 @@ module tb_bly_search_lane;
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS search lane: %0d CTUs, %0d lists equal to the model, %0d headed by an angle, %0d empty jobs",
-               ctus_checked, lists_checked, angle_firsts, empty_jobs);
+      $display("PASS search lane: %0d CTUs, %0d lists equal to the model", ctus_checked,
+               lists_checked);
+      $display("  %0d lists headed by an angle, %0d empty jobs (%0d mixed 4x4 jobs)", angle_firsts,
+               empty_jobs, mixed_jobs);
+      $display("  a1 at 2 and 34: %0d %0d, a2 at 2 and 34: %0d %0d", edge_angles[0][0],
+               edge_angles[0][1], edge_angles[1][0], edge_angles[1][1]);
+      $display("  %0d resets in mid-slot, last regular update at count %0d", resets, last_update);
+      $display("  longest gather waits at 16x16, 8x8, 4x4 and chroma: %0d %0d %0d %0d", longest_wait[0],
+               longest_wait[1], longest_wait[2], longest_wait[3]);
+      $display("  at most %0d full gathers in one instance", most_full);
     end else begin
       $display("FAIL search lane: %0d errors in %0d lists", errors, lists_checked);
     end
