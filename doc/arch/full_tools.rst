@@ -792,13 +792,25 @@ Verification plan
      - feed, engines and level paths against the C model's trellis on the constant table
      - not yet written
    * - ``unit-search_lane``
-     - lane, lists and MIP cost unit against the C model's candidate lists
-     - not yet written
+     - ``bly_search_lane``, ``bly_satd`` and ``bly_search_lists`` against the C model's full search
+       with MIP off: three seeds of six frames of 4 x 3 CTUs at 8, 10 and 12 bits, QP over the
+       whole range, the row above on and off, picture edges, gaps between CTUs, a reset in
+       mid-slot in three frames, random initial state, and the lane and lists checkers on
+     - pass: 216 CTUs, 4,536 lists equal to the model in mode and cost, and the chroma lists
+       equal. Every seed has mixed 4x4 jobs and ``a1`` and ``a2`` at 2 and at 34. The last regular
+       update is at 255, a gather waits at most 2 cycles at 4x4 and 4 at chroma, and an instance
+       holds at most three full gathers. The MIP cost unit is not built, so the MIP list stays
+       empty
 
 ``bly_mts_select`` was synthesized alone with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` at
 the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_select``, with a file
 list of its own four sources). It has 19,252 cells, 2,344 of them flops, in 2,684 square
 micrometres, and its worst setup slack at 480 MHz is +781 ps, on the 24-bit TU sum. The same run
 of ``bly_mts_former4`` was stopped after an hour in the abc mapping on the shared machine, so it
-has no figures yet. The other new units have been neither built nor synthesized, so the area
+has no figures yet.
+
+``bly_search_lists`` was synthesized and timed the same way (``make run-synth-bly_search_lists`` and
+``make run-sta-bly_search_lists``). It has 51,529 cells, 8,984 of them flops, in 7,294 square
+micrometres, and its worst setup slack at 480 MHz is +169 ps, from the Hadamard sums at the input
+to the 8x8 normalization. The other new units have been neither built nor synthesized, so the area
 figures above for them are estimates from the measured transforms.
