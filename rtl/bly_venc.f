@@ -79,16 +79,20 @@ rtl/recon/bly_recon_chroma.sv
 rtl/recon/bly_recon_engine.sv
 rtl/recon/bly_recon_fallback.sv
 rtl/recon/bly_recon_fdct4.sv
+rtl/recon/bly_recon_frow4.sv
 rtl/recon/bly_recon_idct4.sv
 rtl/recon/bly_recon_level_rows.sv
 rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_luma.sv
+rtl/recon/bly_recon_pred4.sv
+rtl/recon/bly_recon_prep4.sv
 rtl/recon/bly_recon_rates.sv
 rtl/recon/bly_recon_stage.sv
 rtl/recon/bly_recon_trellis4.sv
 rtl/recon/bly_recon_trellis_group.sv
 rtl/recon/bly_recon_trellis_tu.sv
 rtl/recon/bly_recon_tu.sv
+rtl/recon/bly_recon_xform4.sv
 rtl/sched/bly_rate_ctrl.sv
 rtl/sched/bly_seq.sv
 rtl/sched/bly_seq_slot.sv

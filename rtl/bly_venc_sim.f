@@ -12,6 +12,7 @@ rtl/nbr/bly_line_store_checker.sv
 rtl/pred/bly_mip_table_checker.sv
 rtl/pred/bly_pred_checker.sv
 rtl/recon/bly_recon_checker.sv
+rtl/recon/bly_recon_frow4_checker.sv
 rtl/quant/bly_trellis_checker.sv
 rtl/quant/bly_trellis_step_checker.sv
 rtl/recon/bly_recon_trellis4_checker.sv

@@ -69,11 +69,11 @@ make -k lint elab test
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
 whose own tests pass. It builds every testbench through ccache (`OBJCACHE=ccache`), so a mutant
-row recompiles only the C++ files that its changed line touches. The CI run of the previous version
-passed in 4,722 s on the CI machine, which has 2 cores. This version's `.ci/run` on a clean clone
-with an empty HOME, before ccache was added, took 47 minutes for `make -k lint elab test` on this
-8-core machine shared with a layout run, and its mutant rows 31 more minutes to the last row but
-one. It has not been timed on 2 cores. Other targets are `make formal`,
+row recompiles only the C++ files that its changed line touches. The last CI run that passed took
+4,722 s on the CI machine, which has 2 cores. The run of the version after it, with ccache, failed
+after 4,434 s on the same machine, because a file list of two unit tests lacked a package (fixed in
+this version). This version's time on 2 cores is not measured; the timing of its run on this
+8-core machine is given in the known issues. Other targets are `make formal`,
 `make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
 top level. Each check leaves a log and a result under `build/results/` and the run closes with a
 line `N passed, N failed`.
@@ -206,8 +206,18 @@ failing CI while they are still counted as failed.
   builds from the snapshot decide used. The datapath of decide and search with every tool is
   specified in the Microarchitecture document (Search and decide with every tool), with the MTS
   pair selector, both five-pair transforms and the 4x4 inverse transform built and unit-tested
-  but not instanced, and the rest not built.
-  The 4x4 loop has no 20-cycle schedule yet for planar, angular, MIP, DST-VII or DCT-VIII.
+  but not instanced. Decide's constant table, trellis feed and level paths are built and match the
+  C model's trellis (`make unit-trellis_feed`), and the search predictor lane and its lists match
+  the C model's candidate lists with MIP off (`make unit-search_lane`), neither instanced yet. The
+  search MIP cost unit is not built.
+- The 20-cycle schedule of the 4x4 loop for every luma mode and MTS pair is written and was
+  reviewed (cases K1-1 to K1-7), and its prediction and transform units are built and match the C
+  model (`make unit-loop4_pred`, `make unit-loop4_xform`), but the loop does not use them yet. It
+  still builds DC and DCT-II only, so a 4x4 CU with another mode or pair stops a run in the
+  reconstruct checker, and `make unit-recon_modes` fails on its draws with 4x4 CUs.
+- `bly_recon_pred4` misses 480 MHz by 239 ps with the flow's input delay on its prepared inputs
+  (84,434 cells, worst path from the MIP boundary average to the MIP sum), and meets it with 294 ps
+  to spare when those inputs come straight from flops.
 - The TU trellis of reconstruct has not been synthesized (mapping of its group stage was stopped
   after 45 minutes), and by reasoning two of its pipeline stages may not fit 2.083 ns.
 - Decide with its trellis engines has not been synthesized, so the area of the two engines and
@@ -215,8 +225,10 @@ failing CI while they are still counted as failed.
   98,809 cells. The 4x4 five-pair transform (`bly_mts_former4`) measured 178,488 cells and
   +429 ps of setup slack with synth's generic abc pass left out (`BLY_GENERIC_ABC=0`). The 16-lane
   five-pair transform and the 4x4 inverse transform have not been synthesized.
-- The MIP table copies in search, decide and reconstruct are loaded over APB, but no stage reads
-  its copy yet. The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
+- The MIP table copies in search, decide and reconstruct are loaded over APB. Only reconstruct's
+  TU engine reads its copy, for 8x8 and 16x16 MIP TUs; its MIP cycle figures are derived, not
+  measured (case U1-1), and the path from the table's read data to the MIP products is not timed
+  (case U1-6). The search MIP lane (`bly_search_mip`) is built and unit-tested and is not
   instanced in search. Decide's schedule does not yet count the MIP table reads of its predictor.
 - Timing at 480 MHz is not closed. The control, scheduling, line store and coder units, the input
   unit, the search stage and both transforms meet it before placement. The decide stage missed by
@@ -279,12 +291,13 @@ failing CI while they are still counted as failed.
   the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
   `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
   `make mutants` has not completed since these changes.
-- `.ci/run` of the previous version passed in CI in 4,722 s (79 minutes) of its 120 on the CI
-  machine, which has 2 cores. This version adds the top-level tests `dq_depths`, `dq_corners`,
-  `dq_switch`, `registers_edges` and `overrun_skew` and the unit targets `unit-recon_rates`,
-  `unit-recon_dq`, `unit-mts_select`, `unit-mts_former4`, `unit-mts_former` and `unit-inv_xform4`,
-  so its time on 2 cores will be higher. The testbench of `unit-mts_former` alone took about four
-  minutes to build with `JOBS=2` on the shared 8-core machine. Each mutant row rebuilds its unit testbench and M38 the top-level testbench.
+- The time of `.ci/run` on 2 cores is not measured for this version. The last passing CI run took
+  4,722 s of its 7,200, and the failing run of the version after it 4,434 s with ccache. This
+  version adds the top-level tests `mip_corner`, `mip_sizes`, `angular_edges` and `mts_pairs_12`
+  and the unit targets `unit-recon_modes`, `unit-mts_former`, `unit-inv_xform4`,
+  `unit-trellis_feed`, `unit-search_lane`, `unit-loop4_pred` and `unit-loop4_xform`, and
+  `unit-recon` gained draws from the C model, so its time on 2 cores will be higher. Each mutant
+  row rebuilds its unit testbench and M38 the top-level testbench.
 - The slot fill target is missed on the C model: 65.1% with every tool and 68.8% with the
   first-release tools, against 95% at 2 bits per pixel. Rate control now sets the QP from the
   complexity of each CTU and raises it after every fallback, which brings noise, edges and texture
