@@ -197,8 +197,10 @@ failing CI while they are still counted as failed.
   MIP or MTS enabled, or with dependent quantization and the model's every-tool decisions, do not
   match the model. The tests `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`,
   `corners_tools`, `mip_corner`, `mip_sizes`, `angular_edges` and `mts_pairs_12` fail for that
-  reason, and so does `make unit-recon_modes`, which holds reconstruct to the C model on given
-  decision records with every mode, pair and quantizer.
+  reason. `make unit-recon_modes` holds reconstruct to the C model on given decision records with
+  every mode, pair and quantizer. Its draws with 8x8 and 16x16 CUs pass, so the TU engine rebuilds
+  planar, every angle, MIP, all five MTS pairs and every chroma mode, but its draws with 4x4 CUs
+  fail, because the 4x4 loop still builds DC and DCT-II only.
 - With dependent quantization on, decide takes the levels of its luma TUs from two trellis
   engines with the four-position step on the stages' DC subset, and matches its reference
   (`make unit-decide`). Reconstruct runs the trellis in its 4x4 loop (`make unit-trellis4`) and in
