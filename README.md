@@ -313,16 +313,21 @@ failing CI while they are still counted as failed.
   the model, whose decisions the stages will make once they run every tool. The new rule falls
   back on more CTUs than the old one: 102 of the 717 CTUs of the images against about 61.
 - The register tests from the top do not pass whole. `registers_edges` shows three groups of
-  errors: `STATUS.SHADOW_VALID` is still old in a read five edges after a shadow write, where the
-  Interface specification gives four cycles; a counter clear one edge before an event leaves the
-  counter at 0, and the specification does not give the edge at which an event is counted; and a
-  start of frame that waits through a core reset with a committed bank is taken nine edges earlier
-  than the test expects, after which no slice of that frame is seen. The last may be a fault of
-  the RTL (a frame lost across a core reset), and has not been traced. The specification also
-  leaves open whether lines after an overrun closes a frame count as `NO_SOF_LINE`, whether
+  errors: `STATUS.SHADOW_VALID` is still old in a read five edges after a shadow write, a counter
+  clear one edge before an event leaves the counter at 0, and a start of frame offered while a core
+  reset begins is taken nine edges earlier than the test expects, after which no slice of that
+  frame is seen. Traced in simulation, each comes from the test's expectation, not from the RTL
+  (a read returns the value of its setup phase, the event is counted at the third edge after
+  `tlast`, and the start of frame was offered while `tready` was still high and was lost with the
+  reset, as the reset rule gives). The Interface specification does not yet state those edges,
+  nor whether lines after an overrun closes a frame count as `NO_SOF_LINE`, whether
   `m_slice_tvalid` may be high in the warning cycle of `rst_n`, and whether `FRAME_NUMBER` wraps.
-  Chroma falling behind luma cannot be made by the ISP model, and no test saturates a counter,
-  because no port can preset one.
+  The corrected test and those rules are written but were not run at the top level, so they are
+  not part of this version. Chroma falling behind luma cannot be made by the ISP model, and no
+  test saturates a counter, because no port can preset one.
+- `dq_depths` matches the model and the decoder in every slot and reconstruction, but its stimulus
+  check fails: under the present rate control its three frames at the highest base QP' stay at
+  `QP_BASE - 6`, so the highest QP' with the dependent quantizer is not exercised at the top.
 - The reference of `unit-recon` reads lambda and the cost bound from the text of the
   specification, so a change of those tables' layout breaks it.
 - The rough search runs its predictor at 16 samples per cycle, not 64.
