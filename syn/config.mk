@@ -37,3 +37,8 @@ export ADDER_MAP_FILE :=
 # FLOORPLAN
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
+
+# TIMING REPAIR
+# The bin buffer's register-file read addresses missed hold at the fast corner by 2.7 ps without a
+# margin for the repair.
+export HOLD_SLACK_MARGIN = 15
