@@ -266,13 +266,14 @@ failing CI while they are still counted as failed.
   DRC or antenna violation after three passes (65 minutes and 7.8 GB for detailed routing), no
   setup violation at the slow corner (worst slack +70.6 ps), but 14 hold violations at the fast
   corner, worst -2.7 ps and total -16.9 ps, all on the read addresses of the bin buffer's
-  register-file macros. A fourth run, on the previous version with a hold margin of 15 ps for the
-  flow's repair (`HOLD_SLACK_MARGIN`, now set in `syn/config.mk`), completed in 2 hours 1 minute
-  of detailed routing at 7.7 GB peak: no router DRC or antenna violation after six passes, worst
-  setup slack +74.9 ps at the slow corner and worst hold slack +11.2 ps at the fast corner, with
-  no violation of either. The arithmetic coder's layout at 1280 wide therefore meets 480 MHz. It
-  is not a make target, and the whole design has not been laid out. The earlier run on the line store stopped in detailed
-  routing after one hour. The gate-level check from X in Icarus has not been run.
+  register-file macros. A fourth run, on RTL of the coder unchanged in this version, with a hold
+  margin of 15 ps for the flow's repair (`HOLD_SLACK_MARGIN`, now set in `syn/config.mk`),
+  completed in 2 hours 1 minute of detailed routing at 7.7 GB peak: no router DRC or antenna
+  violation after six passes, worst setup slack +74.9 ps at the slow corner and worst hold slack
+  +11.2 ps at the fast corner, with no violation of either. The arithmetic coder's layout at 1280
+  wide therefore meets 480 MHz. It is not a make target, and the whole design has not been laid
+  out. The earlier run on the line store stopped in detailed routing after one hour. The gate-
+  level check from X in Icarus has not been run.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
