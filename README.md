@@ -272,8 +272,8 @@ failing CI while they are still counted as failed.
   violation after six passes, worst setup slack +74.9 ps at the slow corner and worst hold slack
   +11.2 ps at the fast corner, with no violation of either. The arithmetic coder's layout at 1280
   wide therefore meets 480 MHz. It is not a make target, and the whole design has not been laid
-  out. The earlier run on the line store stopped in detailed routing after one hour. The gate-
-  level check from X in Icarus has not been run.
+  out. The earlier run on the line store stopped in detailed routing after one hour. The
+  gate-level check from X in Icarus has not been run.
 - The stage copies of the CTU buffer are flop register files of about 57 kbit in all, against
   18 kbit for the single buffer they replace, because every bank holds fewer than 4,096 bits.
 - Coverage has not been measured since the storage change. Before it, branch coverage was 88.2%
