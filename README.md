@@ -72,8 +72,9 @@ whose own tests pass. It builds every testbench through ccache (`OBJCACHE=ccache
 row recompiles only the C++ files that its changed line touches. The last CI run that passed took
 4,722 s on the CI machine, which has 2 cores. The run of the version after it, with ccache, failed
 after 4,434 s on the same machine, because a file list of two unit tests lacked a package (fixed in
-this version). This version's time on 2 cores is not measured; the timing of its run on this
-8-core machine is given in the known issues. Other targets are `make formal`,
+this version). This version's `.ci/run` on a clean clone with an empty HOME took 85 minutes on
+this 8-core machine, shared with a layout run and other builds: 38 minutes for `make -k lint elab
+test` and 47 for `make mutants`. Its time on 2 cores is not measured. Other targets are `make formal`,
 `make coverage`, `make synth` and `make pnr`, which stay outside CI until every tool runs at the
 top level. Each check leaves a log and a result under `build/results/` and the run closes with a
 line `N passed, N failed`.
@@ -97,7 +98,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 308 s on 8 shared cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
-| mutants killed | 30, at most two waived | 32 rows. In this version's run, 25 killed, M09, M10 and M24 proved equivalent by eqy (M24 on its line's new text, which indexes the rate table by state group), M05 and M11 waived, M14 survives with no proof, and M38 (against `chroma_lead`, which killed it in a run by hand) was still building the top-level testbench at the landing | `make mutants` |
+| mutants killed | 30, at most two waived | 32 rows. In this version's run, 26 killed (M38 against `chroma_lead` included), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, and M14 survives with no proof | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end misses by 100 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model | at least 95%, no slice over budget | 65.1% mean over 57 slots with every tool and 68.8% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.47% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
@@ -295,8 +296,8 @@ failing CI while they are still counted as failed.
   of a mutant row, so no configuration is committed and the proof is undecided. M10 and M24 are proved
   equivalent by eqy in about two minutes each since the rate unit of decide no longer divides by
   the TU width. M38 runs against `chroma_lead`, which kills it. M05 and M11 are waived with their reasons in
-  `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. A whole
-  `make mutants` has not completed since these changes.
+  `dv/mutants/waivers.tsv`, and M09 is proved equivalent by eqy in the mutant run. This version's
+  `make mutants` completed all 32 rows in 47 minutes within `.ci/run`.
 - The time of `.ci/run` on 2 cores is not measured for this version. The last passing CI run took
   4,722 s of its 7,200, and the failing run of the version after it 4,434 s with ccache. This
   version adds the top-level tests `mip_corner`, `mip_sizes`, `angular_edges` and `mts_pairs_12`
