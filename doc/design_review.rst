@@ -772,7 +772,7 @@ yet.
        row pass does not, and the text gave no synthesis figure for the new transform units.
      - note
      - The estimate is restated at about 2.28 million cells for the five-pair transform. Synthesis
-       of ``bly_mts_former`` with ``bly_xform_tree`` and ``bly_mts_column`` as black boxes is the
+       of ``bly_mts_former`` with ``bly_xform_tree`` and ``bly_xform_sums`` as black boxes is the
        run that measures it.
      - not yet: see the synthesis paragraph of the verification plan
    * - E1-3

@@ -107,7 +107,6 @@ rtl/search/bly_search_stage.sv
 rtl/xform/bly_fwd_xform.sv
 rtl/xform/bly_inv_xform.sv
 rtl/xform/bly_inv_xform4.sv
-rtl/xform/bly_mts_column.sv
 rtl/xform/bly_mts_former.sv
 rtl/xform/bly_mts_former4.sv
 rtl/xform/bly_mts_select.sv
@@ -115,5 +114,6 @@ rtl/xform/bly_xform_cols.sv
 rtl/xform/bly_xform_column.sv
 rtl/xform/bly_xform_delay.sv
 rtl/xform/bly_xform_rows.sv
+rtl/xform/bly_xform_sums.sv
 rtl/xform/bly_xform_tree.sv
 rtl/bly_venc_top.sv

@@ -317,8 +317,9 @@ multipliers more. We leave that until the unit has synthesis figures.
 
 The five column passes keep the slot layout of ``bly_xform_cols``. The operand registers are kept
 once per horizontal kernel and the weight registers once per vertical kernel, so pairs 1 and 3
-share operands, as do pairs 2 and 4. Their lanes are ``bly_mts_column``, which is
-``bly_xform_column`` without the hold registers and readout. The sideband, with the
+share operands, as do pairs 2 and 4. Their lanes are ``bly_xform_sums``, the products, group
+sums and accumulators that ``bly_xform_column`` also instances under its hold registers and
+readout. The sideband, with the
 ``bly_mts_tu_t`` record and the beat index, runs in one ``bly_xform_delay`` of 11 stages beside
 the row and column passes.
 
@@ -767,8 +768,8 @@ read per cycle on the pair store and one group per cycle on each level path.
      - ``stage_former4_valid``, ``stage_former4_tu``, ``stage_former4_residual`` (16 lanes of
        ``RESID_W``, raster order) in. ``former4_stage_valid``, ``former4_stage_tu``,
        ``former4_stage_coef`` (``bly_pair_group_t`` in scan order) out, five cycles later
-   * - ``bly_mts_column``
-     - one lane of a ``bly_mts_former`` column pass
+   * - ``bly_xform_sums``
+     - one lane of a column pass, in ``bly_mts_former`` and in ``bly_xform_column``
      - 16 operands and weights of a beat in, the 16 accumulated sums out, read by the hold
        registers on the last beat
    * - ``bly_inv_xform4``
@@ -928,6 +929,6 @@ the 8x8 path (``make run-synth-bly_trellis_feed``, ``make run-synth-bly_level_pa
 The feed's flops are mostly its delay line of ten five-pair groups (12,920 bits) and the TU
 registers of its eight slots (8,192 bits). The 16x16 and 4x4 paths, the level RAMs and the pair
 store were not synthesized. ``bly_inv_xform4`` and ``bly_mts_former`` have not been synthesized.
-The former is meant to be run with ``bly_xform_tree`` and ``bly_mts_column`` synthesized first and
+The former is meant to be run with ``bly_xform_tree`` and ``bly_xform_sums`` synthesized first and
 read as black boxes. The area figures above for the former and the units not yet built are
 estimates from the measured transforms.

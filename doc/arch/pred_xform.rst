@@ -349,7 +349,9 @@ beat it is copied to the hold registers, which shift one beat per cycle into the
 stage while the next TU accumulates. Neither array is read by index, so both stay in flops.
 
 The products, row group sums, accumulator, hold registers and output clip of one lane are one
-``bly_xform_column``, instanced 16 times in each direction. It has no parameters, because both
+``bly_xform_column``, instanced 16 times in each direction. Its products, group sums and
+accumulator are ``bly_xform_sums``, which the five-pair transform of decide instances too. It has
+no parameters, because both
 directions take and give 16-bit coefficients. The operand and kernel entry registers and the
 readout count stay in ``bly_xform_cols``, which chooses them by lane.
 

@@ -217,17 +217,17 @@ module bly_mts_former
     localparam int VER = int'(mts_ver(bly_mts_t'(pair)));
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      bly_mts_column u_column (
+      bly_xform_sums u_sums (
           .clk                      (clk),
-          .former_column_operand_s1 (operand_s1[HOR][lane]),
-          .former_column_weight_s1  (weight_s1[VER][lane]),
-          .former_column_valid_s1   (valid_pipe[STAGES-3]),
-          .former_column_valid_s2   (valid_pipe[STAGES-2]),
-          .former_column_size_s2    (sideband_s2.tu.log2_size_m2),
-          .former_column_valid_s3   (valid_pipe[STAGES-1]),
-          .former_column_first_s3   (sideband_s3.first),
-          .former_column_rounding_s3(rounding),
-          .column_former_total      (total[pair][lane])
+          .lane_sums_operand_s1 (operand_s1[HOR][lane]),
+          .lane_sums_weight_s1  (weight_s1[VER][lane]),
+          .lane_sums_valid_s1   (valid_pipe[STAGES-3]),
+          .lane_sums_valid_s2   (valid_pipe[STAGES-2]),
+          .lane_sums_size_s2    (sideband_s2.tu.log2_size_m2),
+          .lane_sums_valid_s3   (valid_pipe[STAGES-1]),
+          .lane_sums_first_s3   (sideband_s3.first),
+          .lane_sums_rounding_s3(rounding),
+          .sums_lane_total      (total[pair][lane])
       );
     end
   end

@@ -22,57 +22,27 @@ module bly_xform_column
 
   // The module has no parameters of its own, so that synthesis can keep one netlist for all lanes.
   typedef logic signed [XFORM_ACC_W-1:0] acc_t;
-  typedef logic signed [PRODUCT_W+1:0] group_t;  // sum of four products
 
-  // PRODUCTS
-  logic signed [PRODUCT_W-1:0] products_s2[LANES];
-
-  always_ff @(posedge clk) begin
-    if (cols_column_valid_s1) begin
-      for (int slot = 0; slot < LANES; slot++) begin
-        products_s2[slot] <= cols_column_operand_s1[slot] * cols_column_weight_s1[slot];
-      end
-    end
-  end
-
-  // ROW GROUP SUMS
-  group_t groups_s3[LANES];
-
-  always_ff @(posedge clk) begin
-    if (cols_column_valid_s2) begin
-      for (int slot = 0; slot < LANES; slot++) begin
-        if (cols_column_size_s2 == SIZE_16) begin
-          groups_s3[slot] <= group_t'(products_s2[slot]);
-        end else if (cols_column_size_s2 == SIZE_8) begin
-          groups_s3[slot] <= (slot < 4) ?
-              group_t'(products_s2[slot]) + group_t'(products_s2[slot+4]) : '0;
-        end else begin
-          groups_s3[slot] <= (slot == 0) ?
-              group_t'(products_s2[0]) + group_t'(products_s2[4]) +
-              group_t'(products_s2[8]) + group_t'(products_s2[12]) : '0;
-        end
-      end
-    end
-  end
-
-  // ACCUMULATE
+  // SUMS
   // Slot s holds output beat s, and the rounding offset is the starting value.
-  acc_t accumulator[LANES];
-  acc_t hold       [LANES];
-  acc_t total      [LANES];
+  acc_t total[LANES];
 
-  always_comb begin
-    for (int slot = 0; slot < LANES; slot++) begin
-      total[slot] = (cols_column_first_s3 ? cols_column_rounding_s3 : accumulator[slot]) +
-                    acc_t'(groups_s3[slot]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cols_column_valid_s3) accumulator <= total;
-  end
+  bly_xform_sums u_sums (
+      .clk                  (clk),
+      .lane_sums_operand_s1 (cols_column_operand_s1),
+      .lane_sums_weight_s1  (cols_column_weight_s1),
+      .lane_sums_valid_s1   (cols_column_valid_s1),
+      .lane_sums_valid_s2   (cols_column_valid_s2),
+      .lane_sums_size_s2    (cols_column_size_s2),
+      .lane_sums_valid_s3   (cols_column_valid_s3),
+      .lane_sums_first_s3   (cols_column_first_s3),
+      .lane_sums_rounding_s3(cols_column_rounding_s3),
+      .sums_lane_total      (total)
+  );
 
   // HOLD AND READOUT
+  acc_t hold[LANES];
+
   always_ff @(posedge clk) begin
     if (cols_column_capture) begin
       hold <= total;

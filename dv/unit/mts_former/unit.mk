@@ -3,7 +3,7 @@ MTS_FORMER_UNIT_DIR   := $(BUILD)/unit/mts_former
 MTS_FORMER_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/bly_tools_pkg.sv \
                          rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv rtl/xform/bly_xform_delay.sv \
                          rtl/xform/bly_xform_tree.sv rtl/xform/bly_xform_rows.sv \
-                         rtl/xform/bly_mts_column.sv rtl/xform/bly_mts_former.sv
+                         rtl/xform/bly_xform_sums.sv rtl/xform/bly_mts_former.sv
 MTS_FORMER_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_mts_former \
                          -Mdir $(MTS_FORMER_UNIT_DIR)/obj -o Vtb_bly_mts_former -Wno-fatal \
                          --x-assign unique --x-initial unique

@@ -2,7 +2,8 @@
 XFORM_UNIT_DIR   := $(BUILD)/unit/xform
 XFORM_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/bly_xform_delay.sv \
                     rtl/xform/bly_xform_tree.sv rtl/xform/bly_xform_rows.sv \
-                    rtl/xform/bly_xform_column.sv rtl/xform/bly_xform_cols.sv rtl/xform/bly_fwd_xform.sv \
+                    rtl/xform/bly_xform_sums.sv rtl/xform/bly_xform_column.sv rtl/xform/bly_xform_cols.sv \
+                    rtl/xform/bly_fwd_xform.sv \
                     rtl/xform/bly_inv_xform.sv rtl/xform/bly_xform_checker.sv
 XFORM_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_xform \
                     -Mdir $(XFORM_UNIT_DIR)/obj -o Vtb_bly_xform -Wno-fatal \
