@@ -211,15 +211,25 @@ For each non-empty candidate ``i`` of block ``b`` the steps are:
 4. Quantize the coefficients of the chosen pair. With dependent quantization disabled in the frame
    context, the Decoding process's encoder quantization rule (section Encoder quantization) is used
    at ``QP``. With it enabled, the trellis below chooses the levels.
-5. Dequantize and inverse transform the levels as the Decoding process does and form the
-   reconstruction ``R = clip(P + r', 0, 2^bd - 1)``.
-6. Compute ``D = sum (O - R)^2`` over the block and the rate ``Rt`` below.
-7. Form the cost ``J = 4096 D + lambda x Rt``.
+5. Dequantize the levels as the Decoding process does, which gives the coefficients ``C'`` with
+   their clip to the coefficient range.
+6. Compute the distortion in the transform domain, ``Dt = sum (C - C')^2`` over the positions of
+   the TU, and the rate ``Rt`` below.
+7. Form the cost ``J = (Dt << (12 + K)) + lambda x Rt`` with ``K = 2 (bd + n - 15)``.
 
-``lambda`` is the integer of the Decoding process's lambda table (section Lambda) at ``QP``, which
-has 8 fractional bits, and ``Rt`` is in sixteenths of a bit. ``J`` is therefore 4096 times the
-cost in squared sample units and needs no rounding. The candidate of lowest ``J`` is the block's
-choice, ties to the lower candidate number. Its cost is ``Jb``.
+``K`` is the scale of section Branch cost. The forward transform of every pair carries the gain
+``2^(15 - bd - n)`` over the orthonormal transform, so ``Dt << K`` is the distortion in squared
+sample units and no inverse transform is needed. ``12 + K`` lies between 2 and 14 for every bit
+depth and size, so the shift is exact. ``lambda`` is the integer of the Decoding process's lambda
+table (section Lambda) at ``QP``, which has 8 fractional bits, and ``Rt`` is in sixteenths of a
+bit. ``J`` is therefore 4096 times the cost in squared sample units and needs no rounding. The
+candidate of lowest ``J`` is the block's choice, ties to the lower candidate number. Its cost is
+``Jb``.
+
+``Dt`` differs from the squared error of the reconstruction by the rounding of the integer
+transforms and by the clips, so it is an estimate, and every implementation must follow the rule
+as written. ``J`` needs at most 56 bits: ``Dt`` of a 16x16 TU is below ``2^39`` and the largest
+shift is 14.
 
 Rate estimate
 ~~~~~~~~~~~~~
