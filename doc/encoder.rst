@@ -340,10 +340,11 @@ Chroma choice
 
 In 4:2:0 each of the three chroma candidates is priced on both components. Cb and Cr are predicted
 in that mode, transformed with the 8-point DCT-II, quantized as luma is (scalar or trellis) at the
-CTU's QP, which chroma shares with luma, dequantized and reconstructed. Its cost is ``J = 4096
-(DCb + DCr) + lambda x (16 x b(m) + RrCb + RrCr)`` with ``b(m)`` from the chroma rows of the mode bit
-table. The candidate of lowest ``J`` is chosen, ties to the lower candidate number. In 4:0:0 the
-chroma mode is written as DC.
+CTU's QP, which chroma shares with luma, and dequantized. Its cost is ``J = ((DtCb + DtCr) << (12 +
+K)) + lambda x (16 x b(m) + RrCb + RrCr)``, with ``Dt`` of each component and ``K`` as in section
+Candidate price at ``n = 3`` and ``b(m)`` from the chroma rows of the mode bit table. The
+candidate of lowest ``J`` is chosen, ties to the lower candidate number. In 4:0:0 the chroma mode
+is written as DC.
 
 Trellis
 -------

@@ -293,7 +293,8 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
 
     /* Decide, reconstruct and the fallback beside it */
     bly_decision_t decision;
-    int64_t rd_cost = bly_decide(&pos, &candidates, &snapshot, &decision);
+    int64_t rd_sample_cost = 0;
+    int64_t rd_cost = bly_decide(&pos, &candidates, &snapshot, &decision, &rd_sample_cost);
     if (cfg->forced) {
       const bly_model_ctu_t *forced = &cfg->forced[(size_t)row * columns + k];
       decision.split16 = forced->split16;
@@ -303,9 +304,11 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
       decision.chroma_mode = forced->chroma_mode;
     }
     int64_t rd_cost_exhaustive = 0;
+    int64_t rd_sample_cost_exhaustive = 0;
     if (cfg->exhaustive_reference && trace && trace->ctus) {
       bly_decision_t reference;
-      rd_cost_exhaustive = bly_decide_exhaustive(&pos, &snapshot, &reference);
+      rd_cost_exhaustive =
+          bly_decide_exhaustive(&pos, &snapshot, &reference, &rd_sample_cost_exhaustive);
     }
     uint16_t luma[CTU_SIZE * CTU_SIZE], cb[64], cr[64];
     uint16_t fallback_luma[CTU_SIZE * CTU_SIZE], fallback_cb[64], fallback_cr[64];
@@ -374,6 +377,8 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
       record->bypass_switch = bypass_switch;
       record->rd_cost = rd_cost;
       record->rd_cost_exhaustive = rd_cost_exhaustive;
+      record->rd_sample_cost = rd_sample_cost;
+      record->rd_sample_cost_exhaustive = rd_sample_cost_exhaustive;
       memcpy(record->snapshot, snapshot.state, sizeof(record->snapshot));
     }
   }

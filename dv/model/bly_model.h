@@ -72,6 +72,8 @@ typedef struct bly_model_ctu {
   int bypass_switch;     /* the normal coding switched to bypass mode */
   int64_t rd_cost;       /* J of the decision, luma partition plus chroma */
   int64_t rd_cost_exhaustive; /* J of the exhaustive decision, when asked for */
+  int64_t rd_sample_cost;     /* the decision priced by the squared error of its reconstruction */
+  int64_t rd_sample_cost_exhaustive; /* likewise for the exhaustive decision */
   uint8_t snapshot[BLY_MODEL_CONTEXTS]; /* states S(k - 1) that decide and reconstruct used */
   uint16_t coded_luma;   /* bit b: the luma CU at z-order block b has a nonzero level */
 } bly_model_ctu_t;

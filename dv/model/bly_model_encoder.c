@@ -377,8 +377,9 @@ int bly_model_trellis(int size, int luma, int qp, int bit_depth, const uint8_t *
 
 /* TU CODING */
 typedef struct {
-  int64_t distortion;
-  long rate; /* residual rate in sixteenths */
+  int64_t distortion;           /* squared sample error of the reconstruction */
+  int64_t transform_distortion; /* Dt, squared error of the dequantized coefficients */
+  long rate;                    /* residual rate in sixteenths */
   int32_t levels[256];
   uint16_t recon[256];
 } tu_result_t;
@@ -401,6 +402,11 @@ static void code_tu(const bly_frame_t *frame, const rate_ctx_t *rate, int size, 
   else
     bly_quant_scalar(size, qp, frame->bit_depth, coefficients, result->levels);
   bly_dequant(size, qp, frame->bit_depth, frame->dq_en, result->levels, dequantized);
+  result->transform_distortion = 0;
+  for (int i = 0; i < size * size; i++) {
+    int64_t error = (int64_t)coefficients[i] - dequantized[i];
+    result->transform_distortion += error * error;
+  }
   bly_inverse(size, pair, dequantized, rebuilt, frame->bit_depth);
 
   int maximum = (1 << frame->bit_depth) - 1;
@@ -417,6 +423,18 @@ static void code_tu(const bly_frame_t *frame, const rate_ctx_t *rate, int size, 
 }
 
 static int mts_bits(int pair) { return pair == 0 ? 1 : 3; }
+
+/* Decide's price of a TU, from Dt scaled to 4096 times squared sample units */
+static int64_t tu_price(const bly_frame_t *frame, int size, const tu_result_t *result,
+                        int64_t lambda, long rate_total) {
+  int shift = 12 + 2 * (frame->bit_depth + log2_size(size) - 15);
+  return (result->transform_distortion << shift) + lambda * rate_total;
+}
+
+/* The same rate with the squared sample error of the reconstruction, for the RD-cost figure */
+static int64_t tu_sample_price(const tu_result_t *result, int64_t lambda, long rate_total) {
+  return (result->distortion << (bly_lambda_frac_bits() + 4)) + lambda * rate_total;
+}
 
 static int choose_pair(const bly_frame_t *frame, int size, const uint16_t *original, int stride,
                        const int16_t *prediction) {
@@ -445,6 +463,7 @@ static int choose_pair(const bly_frame_t *frame, int size, const uint16_t *origi
 /* DECIDE */
 typedef struct {
   int64_t cost;
+  int64_t sample_cost; /* the choice priced by its reconstruction error */
   uint8_t mode;
   uint8_t pair;
 } block_choice_t;
@@ -454,12 +473,11 @@ static block_choice_t price_block(const bly_ctu_pos_t *pos, const uint16_t *orig
                                   const bly_states_t *snapshot, int block, const int *modes,
                                   int count, int exhaustive) {
   const bly_frame_t *frame = pos->frame;
-  int fraction = bly_lambda_frac_bits();
   int64_t lambda = bly_lambda(pos->qp, frame->bit_depth);
   int x0, y0, size;
   bly_block_position(block, &x0, &y0, &size);
   rate_ctx_t rate = {snapshot, frame->dq_en, 1, CTX_CBF_LUMA + (size == 4 ? 0 : size == 8 ? 1 : 2)};
-  block_choice_t best = {INT64_MAX / 4, MODE_DC, 0};
+  block_choice_t best = {INT64_MAX / 4, INT64_MAX / 4, MODE_DC, 0};
   int chosen = 0;
   const uint16_t *samples = &original[y0 * CTU_SIZE + x0];
   for (int i = 0; i < count; i++) {
@@ -479,10 +497,11 @@ static block_choice_t price_block(const bly_ctu_pos_t *pos, const uint16_t *orig
       int nonzero = 0;
       for (int i = 0; i < size * size; i++) nonzero |= result.levels[i] != 0;
       if (frame->mts_en && nonzero) rate_total += 16L * mts_bits(pair);
-      int64_t cost_total = (result.distortion << (fraction + 4)) + lambda * rate_total;
+      int64_t cost_total = tu_price(frame, size, &result, lambda, rate_total);
       if (!chosen || cost_total < best.cost) {
         chosen = 1;
         best.cost = cost_total;
+        best.sample_cost = tu_sample_price(&result, lambda, rate_total);
         best.mode = (uint8_t)mode;
         best.pair = (uint8_t)pair;
       }
@@ -491,13 +510,16 @@ static block_choice_t price_block(const bly_ctu_pos_t *pos, const uint16_t *orig
   return best;
 }
 
-static int64_t price_chroma(const bly_ctu_pos_t *pos, const bly_states_t *snapshot, int mode) {
+/* Prices a chroma mode on both components. The sample-domain price goes to sample_cost. */
+static int64_t price_chroma(const bly_ctu_pos_t *pos, const bly_states_t *snapshot, int mode,
+                            int64_t *sample_cost) {
   const bly_frame_t *frame = pos->frame;
   int fraction = bly_lambda_frac_bits();
   int64_t lambda = bly_lambda(pos->qp, frame->bit_depth);
   int chroma_qp = bly_chroma_qp(pos->qp, frame->bit_depth);
   int intra = chroma_to_intra(mode);
   int64_t distortion = 0;
+  int64_t transform_distortion = 0;
   long rate_total = 16L * chroma_mode_bits(mode);
   for (int c = 1; c <= 2; c++) {
     uint16_t block[64];
@@ -508,25 +530,41 @@ static int64_t price_chroma(const bly_ctu_pos_t *pos, const bly_states_t *snapsh
     tu_result_t result;
     code_tu(frame, &rate, 8, 0, chroma_qp, block, CHROMA_SIZE, prediction, &result);
     distortion += result.distortion;
+    transform_distortion += result.transform_distortion;
     rate_total += result.rate;
   }
-  return (distortion << (fraction + 4)) + lambda * rate_total;
+  *sample_cost = (distortion << (fraction + 4)) + lambda * rate_total;
+  int shift = 12 + 2 * (frame->bit_depth + log2_size(CHROMA_SIZE) - 15);
+  return (transform_distortion << shift) + lambda * rate_total;
 }
 
+/* Chooses the partition on the decision costs. The same partition priced with the sample-domain
+   costs of its CUs goes to sample_cost. */
 static int64_t choose_partition(const bly_ctu_pos_t *pos, const bly_states_t *snapshot,
-                                const block_choice_t choice[21], bly_decision_t *decision) {
+                                const block_choice_t choice[21], bly_decision_t *decision,
+                                int64_t *sample_cost) {
   int64_t lambda = bly_lambda(pos->qp, pos->frame->bit_depth);
   int64_t split_total = lambda * bly_bin_cost(snapshot, CTX_SPLIT16, 1);
+  int64_t split_sample = split_total;
   for (int q = 0; q < 4; q++) {
-    int64_t keep = choice[16 + q].cost + lambda * bly_bin_cost(snapshot, CTX_SPLIT8, 0);
-    int64_t split = choice[4 * q].cost + choice[4 * q + 1].cost + choice[4 * q + 2].cost +
-                    choice[4 * q + 3].cost + lambda * bly_bin_cost(snapshot, CTX_SPLIT8, 1);
+    int64_t keep_flag = lambda * bly_bin_cost(snapshot, CTX_SPLIT8, 0);
+    int64_t split_flag = lambda * bly_bin_cost(snapshot, CTX_SPLIT8, 1);
+    int64_t keep = choice[16 + q].cost + keep_flag;
+    int64_t split = split_flag;
+    int64_t split_quality = split_flag;
+    for (int b = 4 * q; b < 4 * q + 4; b++) {
+      split += choice[b].cost;
+      split_quality += choice[b].sample_cost;
+    }
     decision->split8[q] = split < keep;
     split_total += split < keep ? split : keep;
+    split_sample += split < keep ? split_quality : choice[16 + q].sample_cost + keep_flag;
   }
-  int64_t whole = choice[20].cost + lambda * bly_bin_cost(snapshot, CTX_SPLIT16, 0);
+  int64_t whole_flag = lambda * bly_bin_cost(snapshot, CTX_SPLIT16, 0);
+  int64_t whole = choice[20].cost + whole_flag;
   decision->split16 = split_total < whole;
   if (!decision->split16) memset(decision->split8, 0, sizeof(decision->split8));
+  *sample_cost = decision->split16 ? split_sample : choice[20].sample_cost + whole_flag;
 
   bly_cu_t cus[16];
   int count = bly_cu_list(decision, cus);
@@ -539,7 +577,7 @@ static int64_t choose_partition(const bly_ctu_pos_t *pos, const bly_states_t *sn
 }
 
 int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
-                   const bly_states_t *snapshot, bly_decision_t *decision) {
+                   const bly_states_t *snapshot, bly_decision_t *decision, int64_t *sample_cost) {
   const bly_frame_t *frame = pos->frame;
   uint16_t original[CTU_SIZE * CTU_SIZE];
   load_original(pos, 0, original);
@@ -554,7 +592,7 @@ int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
       if (candidates->cost[b][i] != EMPTY_COST) modes[count++] = candidates->mode[b][i];
     choice[b] = price_block(pos, original, snapshot, b, modes, count, 0);
   }
-  int64_t total = choose_partition(pos, snapshot, choice, decision);
+  int64_t total = choose_partition(pos, snapshot, choice, decision, sample_cost);
 
   /* Chroma, priced only when the list holds more than one mode */
   decision->chroma_mode = CHROMA_DC;
@@ -565,24 +603,31 @@ int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
     for (int j = 0; j < i; j++) repeat |= candidates->chroma_mode[j] == candidates->chroma_mode[i];
     distinct += !repeat;
   }
+  int64_t chroma_sample = 0;
   if (distinct <= 1) {
     decision->chroma_mode = candidates->chroma_mode[0];
-    return total + price_chroma(pos, snapshot, decision->chroma_mode);
+    total += price_chroma(pos, snapshot, decision->chroma_mode, &chroma_sample);
+    *sample_cost += chroma_sample;
+    return total;
   }
   int64_t best = 0;
+  int64_t best_sample = 0;
   for (int i = 0; i < 3; i++) {
-    int64_t cost_total = price_chroma(pos, snapshot, candidates->chroma_mode[i]);
+    int64_t cost_total = price_chroma(pos, snapshot, candidates->chroma_mode[i], &chroma_sample);
     if (i == 0 || cost_total < best) {
       best = cost_total;
+      best_sample = chroma_sample;
       decision->chroma_mode = candidates->chroma_mode[i];
     }
   }
+  *sample_cost += best_sample;
   return total + best;
 }
 
-/* Every regular and enabled MIP mode, every enabled pair and every partition */
+/* Every regular and enabled MIP mode, every enabled pair and every partition, priced as decide
+   prices its candidates */
 int64_t bly_decide_exhaustive(const bly_ctu_pos_t *pos, const bly_states_t *snapshot,
-                              bly_decision_t *decision) {
+                              bly_decision_t *decision, int64_t *sample_cost) {
   const bly_frame_t *frame = pos->frame;
   uint16_t original[CTU_SIZE * CTU_SIZE];
   load_original(pos, 0, original);
@@ -600,17 +645,21 @@ int64_t bly_decide_exhaustive(const bly_ctu_pos_t *pos, const bly_states_t *snap
           modes[count++] = MODE_MIP | transpose * MODE_TRANSPOSE | matrix;
     choice[b] = price_block(pos, original, snapshot, b, modes, count, 1);
   }
-  int64_t total = choose_partition(pos, snapshot, choice, decision);
+  int64_t total = choose_partition(pos, snapshot, choice, decision, sample_cost);
   decision->chroma_mode = CHROMA_DC;
   if (!frame->chroma_420) return total;
   int64_t best = 0;
+  int64_t best_sample = 0;
   for (int mode = CHROMA_PLANAR; mode <= CHROMA_VER; mode++) {
-    int64_t cost_total = price_chroma(pos, snapshot, mode);
+    int64_t chroma_sample = 0;
+    int64_t cost_total = price_chroma(pos, snapshot, mode, &chroma_sample);
     if (mode == CHROMA_PLANAR || cost_total < best) {
       best = cost_total;
+      best_sample = chroma_sample;
       decision->chroma_mode = mode;
     }
   }
+  *sample_cost += best_sample;
   return total + best;
 }
 

@@ -234,9 +234,9 @@ typedef struct {
 
 void bly_search(const bly_ctu_pos_t *pos, bly_candidates_t *candidates);
 int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
-                   const bly_states_t *snapshot, bly_decision_t *decision);
+                   const bly_states_t *snapshot, bly_decision_t *decision, int64_t *sample_cost);
 int64_t bly_decide_exhaustive(const bly_ctu_pos_t *pos, const bly_states_t *snapshot,
-                              bly_decision_t *decision);
+                              bly_decision_t *decision, int64_t *sample_cost);
 void bly_reconstruct(const bly_ctu_pos_t *pos, const bly_decision_t *decision,
                      const bly_states_t *snapshot, bly_levels_t *levels, uint16_t *luma,
                      uint16_t *cb, uint16_t *cr);

@@ -234,13 +234,17 @@ int main(int argc, char **argv) {
   long payload = 0;
   double cost_sum = 0;
   double reference_sum = 0;
+  double price_sum = 0;
+  double reference_price_sum = 0;
   for (int row = 0; row < result; row++) {
     payload += trace.payload_bytes[row];
     for (int k = 0; k < columns; k++) {
       const bly_model_ctu_t *ctu = &trace.ctus[(size_t)row * columns + k];
       fallbacks += ctu->fallback;
-      cost_sum += (double)ctu->rd_cost;
-      reference_sum += (double)ctu->rd_cost_exhaustive;
+      cost_sum += (double)ctu->rd_sample_cost;
+      reference_sum += (double)ctu->rd_sample_cost_exhaustive;
+      price_sum += (double)ctu->rd_cost;
+      reference_price_sum += (double)ctu->rd_cost_exhaustive;
       if (verbose)
         printf("row %d col %d qp %d fallback %d split %d %d%d%d%d chroma %d bits %u bound %u "
                "normal %u bins %d bypass %d cycles %d switch %d complexity %u\n",
@@ -258,8 +262,13 @@ int main(int argc, char **argv) {
   printf("rows %d slot %ld bytes payload %ld of %ld bytes (%.1f%%) fallbacks %ld\n", result, slot,
          payload, budget_bytes, budget_bytes ? 100.0 * payload / budget_bytes : 0.0, fallbacks);
   printf("largest slice %ld of %ld bytes\n", largest, slice_budget);
-  if (cfg.exhaustive_reference && reference_sum > 0)
+  /* Both decision sets are chosen by decide's price and measured by their reconstruction error */
+  if (cfg.exhaustive_reference && reference_sum > 0 && reference_price_sum > 0) {
     printf("RD cost of the decisions is %.2f%% above the exhaustive search (%.0f against %.0f)\n",
            100.0 * (cost_sum / reference_sum - 1.0), cost_sum, reference_sum);
+    printf("decide's price of the decisions is %.2f%% above the exhaustive search's (%.0f and "
+           "%.0f)\n",
+           100.0 * (price_sum / reference_price_sum - 1.0), price_sum, reference_price_sum);
+  }
   return 0;
 }

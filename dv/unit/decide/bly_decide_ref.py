@@ -25,6 +25,7 @@ WORD_SPLIT8 = 475
 WORD_DISTORTION = 476
 WORD_RATE = 497
 WORD_DQ = 518
+WORD_DISTORTION_HIGH = 519
 
 NUM_CONTEXTS = 128
 CTX_SPLIT16 = 2
@@ -260,17 +261,6 @@ def forward_transform(residual, size, depth_bits):
              for u in range(size)] for v in range(size)]
 
 
-def inverse_transform(coefs, size, depth_bits):
-    matrix = dct2_matrix(size)
-    first = 7
-    second = 20 - depth_bits
-    columns = [[clip(-32768, 32767,
-                     round_shift(sum(matrix[v][y] * coefs[v][u] for v in range(size)), first))
-                for u in range(size)] for y in range(size)]
-    return [[round_shift(sum(matrix[u][x] * columns[y][u] for u in range(size)), second)
-             for x in range(size)] for y in range(size)]
-
-
 QUANT_SCALE = [26214, 23302, 20560, 18396, 16384, 14564]
 DEQUANT_SCALE = [40, 45, 51, 57, 64, 72]
 
@@ -486,17 +476,14 @@ def encode_ctu(ctu):
         else:
             levels = quantize(coefs, size, qp, depth_bits)
             dequantized = dequantize(levels, size, qp, depth_bits)
-        recon_residual = inverse_transform(dequantized, size, depth_bits)
-        top = (1 << depth_bits) - 1
-        distortion = 0
-        for y in range(size):
-            for x in range(size):
-                recon = clip(0, top, prediction[y][x] + recon_residual[y][x])
-                distortion += (original[y][x] - recon) ** 2
+        # Encoder algorithm, candidate price: distortion of the dequantized coefficients
+        distortion = sum((coefs[y][x] - dequantized[y][x]) ** 2
+                         for y in range(size) for x in range(size))
+        scale = 12 + 2 * (depth_bits + int(math.log2(size)) - 15)
         rate = residual_rate(states, levels, size, ctu["dq"])
         result["distortion"][block] = distortion
         result["rate"][block] = rate
-        block_cost[block] = (distortion << (LAMBDA_FRAC + 4)) + lam * (16 * MODE_BITS_DC + rate)
+        block_cost[block] = (distortion << scale) + lam * (16 * MODE_BITS_DC + rate)
 
     split8 = 0
     quadrant_cost = []
@@ -575,6 +562,7 @@ def record(ctu, result):
     words[WORD_SPLIT16] = result["split16"]
     words[WORD_SPLIT8] = result["split8"]
     words[WORD_DISTORTION:WORD_DISTORTION + 21] = [d & 0xFFFFFFFF for d in result["distortion"]]
+    words[WORD_DISTORTION_HIGH:WORD_DISTORTION_HIGH + 21] = [d >> 32 for d in result["distortion"]]
     words[WORD_RATE:WORD_RATE + 21] = result["rate"]
     words[WORD_DQ] = int(ctu["dq"])
     assert len(words) == RECORD_WORDS

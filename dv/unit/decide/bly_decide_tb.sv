@@ -21,6 +21,7 @@ module bly_decide_tb;
   localparam int WORD_DISTORTION = 476;
   localparam int WORD_RATE = 497;
   localparam int WORD_DQ = 518;
+  localparam int WORD_DISTORTION_HIGH = 519;
   localparam int WORD_CTUS = 0;  // word 0 of the file header record
   localparam int WATCHDOG_CYCLES = 448 * (MAX_CTUS + 4);
 
@@ -244,6 +245,7 @@ module bly_decide_tb;
   always @(posedge clk) begin
     int block;
     int ctu;
+    logic [63:0] expected_distortion;
     ctu = ctu_in_search(slot - 1);
     if (rst_n && u_decide.tu_rate_valid) begin
       rates_checked++;
@@ -257,9 +259,12 @@ module bly_decide_tb;
     if (rst_n && u_decide.tu_distortion_valid) begin
       distortions_checked++;
       block = BLOCK_ORDER[u_decide.u_cost.distortion_order];
-      if (32'(u_decide.tu_distortion) != 32'(word(ctu, WORD_DISTORTION + block))) begin
+      expected_distortion = {
+        32'(word(ctu, WORD_DISTORTION_HIGH + block)), 32'(word(ctu, WORD_DISTORTION + block))
+      };
+      if (64'(u_decide.tu_distortion) != expected_distortion) begin
         $display("BLY_TB ERROR ctu %0d block %0d distortion %0d expected %0d", ctu, block,
-                 u_decide.tu_distortion, word(ctu, WORD_DISTORTION + block));
+                 u_decide.tu_distortion, expected_distortion);
         errors++;
       end
     end

@@ -580,6 +580,17 @@ static void test_exhaustive(void) {
   for (int k = 0; k < 4 && ordered; k++)
     ordered = ctus[k].rd_cost_exhaustive > 0 && ctus[k].rd_cost_exhaustive <= ctus[k].rd_cost;
   check(ordered, "exhaustive decision never costs more than the candidate decision");
+
+  /* Decide's price of a decision is compared with the same decision priced by its reconstruction
+     error. They differ by the transforms' rounding, so only a loose bound is checked. */
+  int close = result == 1;
+  for (int k = 0; k < 4 && close; k++) {
+    double ratio = (double)ctus[k].rd_cost / (double)ctus[k].rd_sample_cost;
+    double reference_ratio =
+        (double)ctus[k].rd_cost_exhaustive / (double)ctus[k].rd_sample_cost_exhaustive;
+    close = ratio > 0.8 && ratio < 1.25 && reference_ratio > 0.8 && reference_ratio < 1.25;
+  }
+  check(close, "transform-domain price within 25% of the sample-domain price of each decision");
 }
 
 /* TRELLIS AGAINST EXHAUSTIVE ENUMERATION */
