@@ -185,6 +185,17 @@ table of the testbench, and reads the model's own report.
 The per-picture ratio is used because the cost of a 12-bit picture is about 256 times that of the
 same picture at 8 bits, so a pooled mean would only show the 12-bit pictures.
 
+Decide and the exhaustive search both choose by the candidate price of the Encoder algorithm, whose
+distortion ``Dt`` is taken on the dequantized coefficients. ``Dt`` is only an estimate of the
+reconstruction error, so the figure does not compare these prices. Each chosen decision set is
+priced again as ``J = 4096 D + lambda x Rt``, summed over its CUs, split flags and chroma, with
+``D = sum (O - R)^2`` over the samples of decide's own reconstruction from original references and
+the rates of the candidate price. The figure therefore measures the quality that the choices give.
+The model also prints the ratio of the two sets' own prices, which is not a target.
+
+The last run of ``make measure-rd-cost`` gave a mean 2.18% above the exhaustive search over the 18
+pictures, with the largest picture at 5.61% (the gradient at 8 bits).
+
 Tests
 -----
 

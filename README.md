@@ -100,8 +100,8 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows. In this version's run, 26 killed (M38 against `chroma_lead` included), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, and M14 survives with no proof | `make mutants` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end misses by 100 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
-| slot fill at 2 bits per pixel over the synthetic images, C model | at least 95%, no slice over budget | 65.1% mean over 57 slots with every tool and 68.8% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill` |
-| mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.47% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
+| slot fill at 2 bits per pixel over the synthetic images, C model | at least 95%, no slice over budget | 65.4% mean over 57 slots with every tool and 68.8% with the first-release tools (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
+| mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.18% above, mean of 18 pictures at 8, 10 and 12 bits, both decision sets chosen by the transform-domain price and measured by their reconstruction error | `make measure-rd-cost` |
 
 Per-unit synthesis at MAX_WIDTH 3840 with `syn/synth.tcl` and `syn/sta.tcl` as `make synth` calls
 them. Area is in square micrometres with macros. The runs of the stages, the input unit and the
@@ -305,14 +305,15 @@ failing CI while they are still counted as failed.
   `unit-trellis_feed`, `unit-search_lane`, `unit-loop4_pred` and `unit-loop4_xform`, and
   `unit-recon` gained draws from the C model, so its time on 2 cores will be higher. Each mutant
   row rebuilds its unit testbench and M38 the top-level testbench.
-- The slot fill target is missed on the C model: 65.1% with every tool and 68.8% with the
+- The slot fill target is missed on the C model: 65.4% with every tool and 68.8% with the
   first-release tools, against 95% at 2 bits per pixel. Rate control now sets the QP from the
   complexity of each CTU and raises it after every fallback, which brings noise, edges and texture
   to between 86% and 98%. The flat (31%) and gradient (7%) images would need a QP far below
   `QP_BASE`, but search ranks its candidates with the lambda of `QP_BASE`. In runs of
   `make measure-rd-cost` on variants of the model, the mean RD cost was 3.81% with the QP floor at
   `QP_BASE - 12` (gradient 10% to 13%), 4.02% at `QP_BASE - 15`, and 5.1% with no floor, where the
-  fill was 87.1% and 90.4%. The floor is therefore at `QP_BASE - 6`, with 2.47%. The third row of the text image holds only white lines and padding and codes 100 to
+  fill was 87.1% and 90.4%. The floor is therefore at `QP_BASE - 6`, with 2.47% then and 2.18% with the price
+  in the transform domain. The third row of the text image holds only white lines and padding and codes 100 to
   220 bits at any QP, so the target cannot be reached on these images even with every other slot
   full. A search lambda that follows the QP would lift the first limit. The figures are taken on
   the model, whose decisions the stages will make once they run every tool. The new rule falls
