@@ -421,9 +421,9 @@ that must leave the encoder enabled writes 0x3.
      - ``STATUS``
      - RO
      - 0
-     - status of the core and the banks, see below. Its bits follow their sources and are not reset
-       by ``preset_n``, so the reset value holds only after both resets and until ``SHADOW_VALID``
-       rises
+     - status of the core and the banks, see below. ``BUSY``, ``CTX0_USED``, ``CTX1_USED`` and
+       ``CORE_RESET`` follow the core and are not reset by ``preset_n``, so the reset value holds
+       only after both resets and until ``SHADOW_VALID`` rises
    * - 0x00C
      - ``FRAME_NUMBER``
      - RO
@@ -747,7 +747,7 @@ after ``rst_n`` rises, when ``tready`` is first high, and is handled as any othe
    * - registers, pending and active banks
      - kept
      - reset values, ``ENABLE`` cleared
-   * - counters, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``FRAME_NUMBER``
+   * - counters, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``FRAME_NUMBER``, ``LAST_SLICE``
      - kept, events of the core are not counted while it is in reset
      - cleared
    * - ``irq``
