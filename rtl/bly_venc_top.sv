@@ -308,6 +308,7 @@ module bly_venc_top
   bly_slot_sched u_slot_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
+      .core_rst_warn             (core_rst_warn),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
       .seq_sched_push            (seq_sched_push),
       .seq_sched_slot            (seq_sched_slot),

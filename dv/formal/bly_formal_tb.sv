@@ -139,6 +139,7 @@ module bly_formal_tb;
   bly_slot_sched u_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
+      .core_rst_warn             (core_rst_warn),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
       .seq_sched_push            (seq_sched_push),
       .seq_sched_slot            (seq_sched_slot),

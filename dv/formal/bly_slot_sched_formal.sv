@@ -66,6 +66,7 @@ module bly_slot_sched_formal
   bly_slot_sched u_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
+      .core_rst_warn             (core_rst_warn),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
       .seq_sched_push            (seq_sched_push),
       .seq_sched_slot            (seq_sched_slot),
@@ -172,11 +173,11 @@ module bly_slot_sched_formal
     // k-induction.
     always_comb begin
       if (core_rst_n) begin
-        assert (m_slice_tvalid == (u_sched.bus_q != 3'd0));
+        assert (m_slice_tvalid == ((u_sched.bus_q != 3'd0) && !core_rst_warn));
         assert (!m_slice_tvalid || (m_slice_tuser != 2'b11));
         assert (!m_slice_tvalid || !m_slice_tuser[1] || (m_slice_tlast && (m_slice_tdata == '0)));
       end
-      if (core_rst_n && core_rst_n_q && stall_q) begin
+      if (core_rst_n && core_rst_n_q && stall_q && !core_rst_warn) begin
         assert (m_slice_tvalid);
         assert (m_slice_tdata == tdata_q);
         assert (m_slice_tlast == tlast_q);
@@ -184,8 +185,9 @@ module bly_slot_sched_formal
       end
     end
   end else begin : g_slots
+    // The warning cycle withdraws the beat on the bus and is always followed by the reset.
     always_comb begin
-      if (core_rst_n) begin
+      if (core_rst_n && !core_rst_warn) begin
         assert (m_slice_tvalid || between_q);
         assert (!accepted || (m_slice_tuser[0] == between_q));
         assert (!accepted || (beats_q < fixed_beats));

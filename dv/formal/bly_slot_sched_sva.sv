@@ -4,6 +4,7 @@ module bly_slot_sched_sva
 (
     input logic                              clk,
     input logic                              core_rst_n,
+    input logic                              core_rst_warn,
     input logic                              seq_sched_push,
     input bly_slot_desc_t                    seq_sched_slot,
     input logic                              m_slice_tvalid,
@@ -24,7 +25,8 @@ module bly_slot_sched_sva
     if (!core_rst_n) reset_seen_q <= 1'b1;
   end
 
-  assign checking = core_rst_n && reset_seen_q;
+  // The warning cycle withdraws the beat on the bus and is always followed by the reset.
+  assign checking = core_rst_n && reset_seen_q && !core_rst_warn;
 
   localparam int TIME_W = 32;
   localparam int DEPTH = 8;
@@ -106,13 +108,13 @@ module bly_slot_sched_sva
   // STREAM
   a_beat_held :
   assert property (@(posedge clk) disable iff (!checking)
-      m_slice_tvalid && !m_slice_tready |=> m_slice_tvalid && $stable(
+      m_slice_tvalid && !m_slice_tready |=> core_rst_warn || (m_slice_tvalid && $stable(
       m_slice_tdata
   ) && $stable(
       m_slice_tlast
   ) && $stable(
       m_slice_tuser
-  ))
+  )))
   else $error("stalled slice beat changed before it was taken");
 
   a_user_values :
@@ -172,6 +174,7 @@ endmodule
 bind bly_slot_sched bly_slot_sched_sva u_slot_sched_sva (
     .clk                     (clk),
     .core_rst_n              (core_rst_n),
+    .core_rst_warn           (core_rst_warn),
     .seq_sched_push          (seq_sched_push),
     .seq_sched_slot          (seq_sched_slot),
     .m_slice_tvalid          (m_slice_tvalid),

@@ -5,6 +5,7 @@ module bly_slot_sched
 (
     input logic clk,
     input logic core_rst_n,
+    input logic core_rst_warn,
 
     input bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
     input logic                 seq_sched_push,
@@ -108,6 +109,11 @@ module bly_slot_sched
   logic stall;
   logic accepted;
   bus_state_e bus_q;
+  logic bus_valid_q;
+
+  // The beat on the bus is withdrawn in the warning cycle, as the input streams drop tready, so
+  // no transfer completes in the cycle before the core reset takes it.
+  assign m_slice_tvalid = bus_valid_q & ~core_rst_warn;
 
   assign accepted = m_slice_tvalid & m_slice_tready;
   assign stall = m_slice_tvalid & ~m_slice_tready;
@@ -244,25 +250,25 @@ module bly_slot_sched
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      bus_q          <= BUS_IDLE;
-      m_slice_tvalid <= 1'b0;
-      m_slice_tdata  <= '0;
-      m_slice_tlast  <= 1'b0;
-      m_slice_tuser  <= '0;
+      bus_q         <= BUS_IDLE;
+      bus_valid_q   <= 1'b0;
+      m_slice_tdata <= '0;
+      m_slice_tlast <= 1'b0;
+      m_slice_tuser <= '0;
     end else if (load_send) begin
-      bus_q          <= BUS_SEND;
-      m_slice_tvalid <= 1'b1;
-      m_slice_tdata  <= beat_data;
-      m_slice_tlast  <= load_last;
-      m_slice_tuser  <= (load_beat == '0) ? USER_HEADER : 2'b00;
+      bus_q         <= BUS_SEND;
+      bus_valid_q   <= 1'b1;
+      m_slice_tdata <= beat_data;
+      m_slice_tlast <= load_last;
+      m_slice_tuser <= (load_beat == '0) ? USER_HEADER : 2'b00;
     end else begin
       case (bus_q)
         BUS_SEND: begin
           if (stall) begin
             bus_q <= m_slice_tlast ? BUS_HOLD_LAST : BUS_HOLD_CUT;
           end else begin
-            bus_q          <= BUS_IDLE;
-            m_slice_tvalid <= 1'b0;
+            bus_q       <= BUS_IDLE;
+            bus_valid_q <= 1'b0;
           end
         end
         BUS_HOLD_CUT: begin
@@ -275,11 +281,11 @@ module bly_slot_sched
         end
         BUS_CLOSE, BUS_HOLD_LAST: begin
           if (accepted) begin
-            bus_q          <= BUS_IDLE;
-            m_slice_tvalid <= 1'b0;
+            bus_q       <= BUS_IDLE;
+            bus_valid_q <= 1'b0;
           end
         end
-        default: m_slice_tvalid <= 1'b0;
+        default: bus_valid_q <= 1'b0;
       endcase
     end
   end

@@ -5,6 +5,7 @@ module bly_slot_sched_checker
 (
     input logic                               clk,
     input logic                               core_rst_n,
+    input logic                               core_rst_warn,
     input logic                               m_slice_tvalid,
     input logic                               m_slice_tready,
     input logic            [SLICE_BEAT_W-1:0] m_slice_tdata,
@@ -25,14 +26,18 @@ module bly_slot_sched_checker
   // STREAM
   a_beat_held :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      m_slice_tvalid && !m_slice_tready |=> m_slice_tvalid && $stable(
+      m_slice_tvalid && !m_slice_tready |=> core_rst_warn || (m_slice_tvalid && $stable(
       m_slice_tdata
   ) && $stable(
       m_slice_tlast
   ) && $stable(
       m_slice_tuser
-  ))
+  )))
   else $error("stalled slice beat changed before it was taken");
+
+  a_quiet_in_warning :
+  assert property (@(posedge clk) core_rst_warn |-> !m_slice_tvalid)
+  else $error("slice beat offered in the warning cycle of the core reset");
 
   a_user_values :
   assert property (@(posedge clk) disable iff (!core_rst_n)
@@ -66,6 +71,7 @@ endmodule
 bind bly_slot_sched bly_slot_sched_checker u_slot_sched_checker (
     .clk            (clk),
     .core_rst_n     (core_rst_n),
+    .core_rst_warn  (core_rst_warn),
     .m_slice_tvalid (m_slice_tvalid),
     .m_slice_tready (m_slice_tready),
     .m_slice_tdata  (m_slice_tdata),

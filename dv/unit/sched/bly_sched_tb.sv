@@ -178,6 +178,7 @@ module bly_sched_tb;
   bly_slot_sched u_slot_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
+      .core_rst_warn             (1'b0),
       .ctrl_all_frame_ctx        (all_ctx),
       .seq_sched_push            (sched_push),
       .seq_sched_slot            (sched_slot),
