@@ -543,8 +543,8 @@ change if it completes at the edge given plus 2 or later.
    * - ``STATUS.BUSY``, ``CTX0_USED``, ``CTX1_USED``
      - set at ``t`` of the start of frame that opens the entry, cleared when the entry is released
      - release is at the later of ``slot_end`` of the last row of the frame that became ready and
-       edge ``x + 3``, where ``x`` is the edge of the beat that closes the frame (the ``tlast`` of its
-       last line, the next start-of-frame beat, or the beat that overruns). Two frames closed at one
+       edge ``x + 3``, where ``x`` is the edge of the beat that closes the frame (the ``tlast`` beat
+       that completes its last row, the next start-of-frame beat, or the beat that overruns). Two frames closed at one
        edge are released one edge apart
    * - ``STATUS.CORE_RESET``
      - not a register

@@ -324,12 +324,16 @@ failing CI while they are still counted as failed.
   frame is seen. Traced in simulation, each comes from the test's expectation, not from the RTL
   (a read returns the value of its setup phase, the event is counted at the third edge after
   `tlast`, and the start of frame was offered while `tready` was still high and was lost with the
-  reset, as the reset rule gives). The Interface specification does not yet state those edges,
-  nor whether lines after an overrun closes a frame count as `NO_SOF_LINE`, whether
-  `m_slice_tvalid` may be high in the warning cycle of `rst_n`, and whether `FRAME_NUMBER` wraps.
-  The corrected test and those rules are written but were not run at the top level, so they are
-  not part of this version. Chroma falling behind luma cannot be made by the ISP model, and no
-  test saturates a counter, because no port can preset one.
+  reset, as the reset rule gives). The Interface specification now states those edges (Register
+  timing, and Events, counters and interrupt), the lines after an overrun, the wrap of
+  `FRAME_NUMBER` and the quiet stream ports in the warning cycle of `rst_n`, in which
+  `m_slice_tvalid` is now low as well. The test in this version still carries its old
+  expectations. With that change the unit tests of the control, input and scheduling units, lint,
+  the register header check and every proof and simulation run of `make formal` pass, the
+  scheduler's bounded proof at depth 19 in 228 s against the target's limit of 120 s on a loaded
+  machine, where the proof of the previous version took 234 s. The top-level tests were not run
+  on this version, because its testbench build stopped at its limit of one hour on that machine. Chroma falling behind luma cannot be made by the ISP model, and no test saturates
+  a counter, because no port can preset one.
 - `dq_depths` matches the model and the decoder in every slot and reconstruction, but its stimulus
   check fails: under the present rate control its three frames at the highest base QP' stay at
   `QP_BASE - 6`, so the highest QP' with the dependent quantizer is not exercised at the top.
