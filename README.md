@@ -328,10 +328,11 @@ failing CI while they are still counted as failed.
   timing, and Events, counters and interrupt), the lines after an overrun, the wrap of
   `FRAME_NUMBER` and the quiet stream ports in the warning cycle of `rst_n`, in which
   `m_slice_tvalid` is now low as well. The test in this version still carries its old
-  expectations. With that change the unit tests of the control, input and scheduling units, lint,
-  the register header check and every proof and simulation run of `make formal` pass, the
-  scheduler's bounded proof at depth 19 in 228 s against the target's limit of 120 s on a loaded
-  machine, where the proof of the previous version took 234 s. The top-level tests were not run
+  expectations. With that change the unit tests of the control, input and scheduling units, lint
+  and the register header check pass. `make formal` failed on a loaded machine, because the
+  scheduler's bounded proof at depth 19 ran past its limit of 120 s. Run alone with a longer limit
+  it passed in 228 s, and the proof of the previous version took 234 s on the same machine. The
+  other proofs and both simulation runs of the target passed. The top-level tests were not run
   on this version, because its testbench build stopped at its limit of one hour on that machine. Chroma falling behind luma cannot be made by the ISP model, and no test saturates
   a counter, because no port can preset one.
 - `dq_depths` matches the model and the decoder in every slot and reconstruction, but its stimulus
