@@ -8,6 +8,12 @@ behavioural models of the devices around it, and every slice it sends is compare
 model (``dv/model/``) and decoded by the separate C decoder (``dv/decoder/``). Expected values never
 come from the design.
 
+Where a unit reference and the C model both implement a rule of the Encoder algorithm, we hold
+them to each other without the RTL. ``make unit-decide_ref`` runs the Python reference of the
+decide unit test on twelve seeds and its two worst-case draws (104 CTUs, with and without
+dependent quantization) and checks the model's complexity, DC candidate costs and partition of
+every CTU against it.
+
 All checks are run by three make targets, which CI calls in this order:
 
 .. list-table::
