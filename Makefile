@@ -203,10 +203,20 @@ run-sta-%:
 	@$(CHECK) sta-$* 3600 --expect "worst slack max" env BLY_TOP=$* BLY_OUT=$(SYN_DIR) \
 	  sta -exit syn/sta.tcl
 
+# The whole design is far past the 40,000 cells that the flow routes on this machine, so make pnr lays
+# out the units of the top one after another from the same configuration and constraints.
+PNR_UNITS  ?= bly_reset_sync bly_frame_ctx bly_seq bly_rate_ctrl bly_slot_sched bly_reg_file \
+              bly_slice_buffer bly_line_store bly_ec_coder
+PNR_CHECKS := $(addprefix pnr-,$(PNR_UNITS))
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; false; }
-	@$(CHECK) pnr 36000 env TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
+	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .result,$(PNR_CHECKS)))
+	@$(foreach unit,$(PNR_UNITS),$(CHECK) pnr-$(unit) 36000 --expect "meets routing and timing" sh -c \
+	  'env TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) BLY_PNR_TOP=$(unit) \
+	  WORK_HOME=$(abspath $(BUILD)/pnr/$(unit)) NUM_CORES=$(JOBS) && $(PYTHON) dv/tools/bly_pnr_check.py \
+	  $(abspath $(BUILD)/pnr/$(unit))/logs/asap7/$(unit)/base';) true
+	@$(SUMMARY) $(PNR_CHECKS)
 
 images:
 	$(PYTHON) dv/tools/bly_gen_images.py --manifest dv/tests/cases/images.txt --out dv/tests/cases

@@ -1,6 +1,7 @@
 export PLATFORM         = asap7
-export DESIGN_NAME      = bly_venc_top
-export DESIGN_NICKNAME  = beauly_venc
+BLY_PNR_TOP ?= bly_venc_top
+export DESIGN_NAME      = $(BLY_PNR_TOP)
+export DESIGN_NICKNAME  = $(BLY_PNR_TOP)
 
 BLY_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BLY_ROOT    ?= $(abspath $(BLY_SYN_DIR)/..)
@@ -10,7 +11,9 @@ BLY_LIST    ?= $(BLY_ROOT)/rtl/bly_venc.f
 # The flow takes the shipped list without the macro simulation models and the bound checkers.
 export VERILOG_FILES     := $(addprefix $(BLY_ROOT)/,$(shell grep -E '^[^#+-].*\.sv$$' $(BLY_LIST) | \
                               grep -v -e '/model/' -e '_checker\.sv$$'))
-export VERILOG_TOP_PARAMS = MAX_WIDTH 1280
+# Only the units that hold line-sized storage take the width.
+BLY_WIDE_UNITS := bly_venc_top bly_input bly_line_store bly_reg_file
+export VERILOG_TOP_PARAMS = $(if $(filter $(BLY_PNR_TOP),$(BLY_WIDE_UNITS)),MAX_WIDTH 1280)
 export SDC_FILE           = $(BLY_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
