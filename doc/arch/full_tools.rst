@@ -234,9 +234,10 @@ Decide lanes
 """"""""""""
 
 Decide's work in the worst case is 168 beats of 16 samples (144 luma, 24 chroma), each
-transformed with five pairs in the luma case, then quantized, dequantized and inverse transformed
-once. We compared three datapaths on the measured cells of the 16-lane transforms
-(``make run-synth-bly_fwd_xform`` and ``make run-synth-bly_inv_xform``). A forward transform is
+transformed with five pairs in the luma case, then quantized and dequantized once. Decide prices
+a TU by its distortion in the transform domain (Encoder algorithm, section Candidate price), so it
+has no inverse transform. We compared the datapaths on the measured cells of the 16-lane forward
+transform (``make run-synth-bly_fwd_xform``). A forward transform is
 169,559 cells of row pass (16 adder trees of 3,522 and shared products) and 353,200 of column pass
 (16 lanes of 22,075). Forming five pairs needs three row outputs (DCT-II, DST-VII, DCT-VIII) and
 five column passes, which is about 2.05 million cells at 16 lanes if DCT-VIII shares the sine
@@ -248,29 +249,31 @@ about 0.23 million cells to each datapath below and does not change the choice.
    :header-rows: 1
 
    * - datapath
-     - forward and inverse, cells
+     - forward transforms, cells
      - 16x16 chain ends at
      - note
    * - one 16-lane lane for everything
-     - 2.59 million
-     - past 447
-     - the inverse transform needs 168 beats and the size changes in the last 220 counts
+     - 2.05 million
+     - not counted
+     - the 48 4x4 TUs queue behind the larger TUs and the ready rule of the forward transform
    * - a 16-lane large lane and a 4x4 lane (chosen)
-     - 2.59 million plus about 0.16 million (estimate)
-     - 400
+     - 2.05 million plus 0.18 million (``bly_mts_former4``)
+     - 357
      - the 4x4 lane runs its 48 TUs beside the large lane
    * - two 16-lane lanes
-     - 5.18 million
-     - about 400
+     - 4.10 million
+     - about 357
      - no gain on the chain, which is set by the trellis
    * - one 64-lane lane
-     - about 10.4 million
-     - about 330
+     - about 8.2 million
+     - not counted
      - four times the column passes and adder trees
 
 The 16x16 chain is set by the trellis (128 cycles of quads and 53 of traceback) and not by the
 width, so wider lanes buy little. The 4x4 lane needs no column accumulation, because a 16-lane beat
-holds a whole 4x4 TU, and both its passes are constant-multiplier networks.
+holds a whole 4x4 TU, and its passes are constant-multiplier networks. A 16-lane inverse
+transform, which decide no longer needs, is about 0.54 million cells, and leaving it out does not
+change the choice.
 
 MTS pairs
 '''''''''
@@ -328,8 +331,9 @@ outputs per row and its column pass five per column, all from constant multiplie
 register stages (input, row sums, first shift and clip, column sums, second shift and clip). It
 gives the group in scan order.
 
-``bly_inv_xform4`` takes one group in scan order with its chosen pair and gives the residual in
-raster order. It forms the column sums of all three kernels and keeps the vertical kernel of the
+``bly_inv_xform4`` is built for a 4x4 reconstruction with every pair, and decide does not use
+it. It takes one group in scan order with its chosen pair and gives the residual in raster
+order. It forms the column sums of all three kernels and keeps the vertical kernel of the
 pair, then the row sums of all three and keeps the horizontal kernel, because constant products
 are smaller than products with a selected kernel entry. It has six register stages (input, column
 sums, first shift and clip, row sums, second shift, residual clip). The second rounding offset is
@@ -405,7 +409,9 @@ Until its pair is chosen a TU exists in five versions, and only the chosen one r
 
 Every slot feeds its engine one quad per turn from its register. As the slot takes a group, a
 ``bly_quant`` on the same group writes the scalar levels and the 16 signs (256 bits) into the level
-RAM of the path, at the group's index in the CTU.
+RAM of the path, at the group's index in the CTU. The same word holds the chosen pair's 16
+coefficients of the group (256 bits more), which the distortion needs beside the dequantized
+levels.
 
 .. list-table::
    :header-rows: 1
@@ -468,10 +474,10 @@ of its own parity. Decide has three level paths, each taking at most one group p
 A path reads the level RAM at the group's count, applies the sign to every nonzero level, adds the
 group's rate terms to the TU's rate and dequantizes the group with ``bly_dequant``. With dependent
 quantization off the path takes the scalar levels of the level RAM at the same counts, with every
-state 0, and ignores the engine. The 16x16 and 8x8 paths write their groups into a coefficient
-queue (a ``bly_plane_ram`` of 16-bit words, one aligned 4x4 block per write) from which the inverse
-transform reads one row or one 8x8 beat per cycle. The 4x4 path passes its group straight to
-``bly_inv_xform4``, because the group is the whole TU.
+state 0, and ignores the engine. Each path then adds the group's ``(C - C')^2`` to the TU's
+``Dt``, with ``C`` from the same level RAM word, in the registers of the DC subset's distortion
+(Search and decide stages, section Distortion). Every path takes at most one group per cycle, so
+one distortion unit per path is enough.
 
 The feed and level path are built as follows:
 
@@ -492,8 +498,8 @@ Decide schedule
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
 forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
-from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 5 and
-``bly_inv_xform4`` 6. From its last quad an engine returns group 0 of a TU 23 cycles later and
+from choice to the first quad 3, level path and dequantizer 6, distortion 7, ``J`` 4 and
+``bly_mts_former4`` 5. From its last quad an engine returns group 0 of a TU 23 cycles later and
 one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
 4x4 TU in 23. The 47 cycles that ``make unit-trellis`` measures for a 4x4 TU include a wait behind
 the traceback of a 16x16 TU on the same slot, and no slot of this schedule holds both sizes. The
@@ -513,49 +519,49 @@ Large lane
      - beats into the forward transform
      - last group
      - first quad
-     - ready at the inverse transform
-     - beats into the inverse transform
+     - last group out of the engine
+     - ``J``
    * - chroma ``m`` (0 to 5)
      - ``34 + 4m`` to ``37 + 4m``
      - ``53 + 4m``
      - ``62 + 4m``, plus 1 for odd ``m``
-     - 128, 133, 136, 141, 144, 149
-     - from the ready count, back to back, 128 to 152
+     - 121, 126, 129, 134, 137, 142
+     - 138, 143, 146, 151, 154, 159
    * - 16x16 candidate 0
      - 58 to 73
      - 101
      - 110
-     - 296
-     - 296 to 311
+     - 289
+     - 306
    * - 16x16 candidate 1
      - 74 to 89
      - 117
      - 127
-     - 313
-     - 313 to 328
+     - 306
+     - 323
    * - 16x16 candidate 2
      - 93 to 108
      - 136
      - 146
-     - 332
-     - 332 to 347
+     - 325
+     - 342
    * - 8x8 ``j`` (0 to 7)
      - ``133 + 4j`` to ``136 + 4j``
      - ``152 + 4j``
      - ``161 + 4j``, plus 1 for even ``j``
-     - ``227 + 4j``, plus 1 for even ``j``
-     - 228 to 259
+     - ``220 + 4j``, plus 1 for even ``j``
+     - ``237 + 4j``, plus 1 for even ``j``
    * - 8x8 ``j`` (8 to 11)
      - 168, 175, 182, 189, four each
      - 187, 194, 201, 208
      - 196, 203, 210, 217
-     - 262, 269, 276, 283
-     - at the ready count, 262 to 286
+     - 255, 262, 269, 276
+     - 272, 279, 286, 293
 
 The 8x8 TUs start at 133 because the forward transform waits 24 cycles after a 16x16 TU. From
-``j = 8`` they wait for P0, which delivers an 8x8 MIP block every seven cycles. The inverse
-transform takes the 8x8 TUs before the 16x16 ones, so it only steps up in size after count 152
-and never waits on its ready rule.
+``j = 8`` they wait for P0, which delivers an 8x8 MIP block every seven cycles. ``J`` of a TU is
+17 counts after its last group leaves the engine: 6 for the level path and dequantizer, 7 for the
+distortion and 4 for the cost. No TU waits on another after the engines.
 
 The 16x16 chain
 '''''''''''''''
@@ -590,23 +596,20 @@ The 16x16 chain
    * - step latency, end state and traceback of 16 groups
      - 53
      - 325
-   * - level path, dequantizer, coefficient queue
+   * - level path and dequantizer, last group
+     - 6
+     - 331
+   * - coefficient error, square, group sum, ``Dt``
      - 7
-     - 332
-   * - 16 rows into the inverse transform
-     - 15
-     - 347
-   * - inverse transform, last residual row
-     - 13 + 15
-     - 375
-   * - reconstruction, squared error, beat sum, ``J``
-     - 10
-     - 385
+     - 338
+   * - shift of ``Dt``, ``lambda x Rt``, ``J``
+     - 4
+     - 342
    * - block cost, partition, chroma choice, decision record
      - 15
-     - 400
+     - 357
 
-The decision buffer loads at 447, which leaves 47 cycles.
+The decision buffer loads at 447, which leaves 90 cycles.
 
 4x4 lane
 ''''''''
@@ -628,12 +631,10 @@ The decision buffer loads at 447, which leaves 47 cycles.
      - ``72 + 3i`` or ``73 + 3i``
    * - last group out of the engine
      - ``101 + 3i`` or ``102 + 3i``
-   * - level path and dequantizer, group into ``bly_inv_xform4``
+   * - level path and dequantizer, dequantized group
      - ``107 + 3i`` or ``108 + 3i``
-   * - ``bly_inv_xform4``
-     - ``113 + 3i`` or ``114 + 3i``
-   * - reconstruction, squared error, ``J``
-     - ``123 + 3i`` or ``124 + 3i`` (265 for the last)
+   * - coefficient error, square, group sum, ``Dt`` and ``J``
+     - ``118 + 3i`` or ``119 + 3i`` (260 for the last)
 
 Modes other than the worst case
 '''''''''''''''''''''''''''''''
@@ -683,31 +684,16 @@ choice of the fewest register-file macros.
      - flops
      - one 4x4 block from the copy at counts 6 to 21
      - one block for the 4x4 lane
-   * - large lane park
-     - 120 x 384
-     - 6 macros of 128 x 64
-     - original and prediction of a beat at the forward input
-     - the same beat at the inverse output
-   * - 4x4 lane park
-     - 48 x 384
-     - 6 macros of 64 x 64
-     - as above, one TU
-     - as above
    * - 16x16 pair store
      - 48 x 1,280
      - 20 macros of 64 x 64
      - one group of five pairs
      - one group, the chosen pair's 256 bits used
    * - level RAMs, 16x16, 8x8 and 4x4 paths
-     - 48, 72 and 48 x 256
-     - 4 macros each
+     - 48, 72 and 48 x 512, levels, signs and the chosen coefficients
+     - 8 macros each
      - one group at the feed
      - one group at its traceback count
-   * - coefficient queues, 16x16 and 8x8
-     - plane maps of 48 and 16 rows, 16-bit words
-     - flops (768 and 256 bits a bank)
-     - one aligned 4x4 block
-     - one row or one 8x8 beat
    * - decide MIP table copies
      - 64 x 512 and 16 x 512
      - ``bly_sram_sp``, two macros of 64 x 256 each
@@ -715,9 +701,9 @@ choice of the fewest register-file macros.
      - one row per cycle by P0 or P1
 
 The delay lines (10 and 7 groups of 1,280 bits) and the slot registers (about 11 kbit) are flops
-that nothing indexes. The prediction store, beat park and coefficient queue of today's decide are
-replaced by the arrays above. Decide's new arrays hold 47 register-file macros and about 55 kbit of
-flops.
+that nothing indexes. The prediction store and coefficient park of today's decide are replaced by
+the arrays above. Without the parks and the coefficient queues, and with the coefficients in the
+level RAM words, decide's new arrays hold 47 register-file macros and about 39 kbit of flops.
 
 New units
 """""""""
@@ -740,8 +726,8 @@ Shared records go into a new package ``bly_tools_pkg``:
    * - ``bly_search_job_t``
      - level, block, mode code, tag of one Hadamard job
 
-``bly_decide_table_pkg`` holds the constant table of decide (request, feed, slot, traceback and
-inverse counts of every TU) and is generated with its generator, which checks the slot spacing, one
+``bly_decide_table_pkg`` holds the constant table of decide (request, feed, slot and traceback
+counts of every TU) and is generated with its generator, which checks the slot spacing, one
 read per cycle on the pair store and one group per cycle on each level path.
 
 .. list-table::
@@ -782,9 +768,10 @@ read per cycle on the pair store and one group per cycle on each level path.
      - former groups and choice in, the engine's pair inputs, ``stage_trellis_align`` and the
        level RAM write out, the TU schedule from ``bly_decide_table_pkg``
    * - ``bly_level_path``
-     - sign, rate, dequantization and coefficient queue write of one path
+     - sign, rate and dequantization of one path
      - engine groups and level RAM read in, ``bly_level_group_t`` to the rate unit, dequantized
-       group and TU rate out
+       group and TU rate out. As built it names its dequantized group a queue port, and its level
+       word does not yet carry the coefficients
    * - ``bly_search_lane``
      - four ``bly_pred``, gathers and the job issue
      - request per instance and references in, ``bly_search_job_t`` and 64 residual samples out
@@ -808,7 +795,8 @@ The stage checkers assert the counts of the tables above:
   reads it,
 - every pair choice, first quad and traceback group arrives at its count from
   ``bly_decide_table_pkg``, and ``trellis_stage_ready`` is high at every first quad,
-- each level path takes at most one group per cycle, and neither coefficient queue overflows,
+- each level path takes at most one group per cycle, and every coefficient error of its
+  distortion lies between ``-2^15`` and ``2^15``,
 - each search gather is taken before its instance writes it again, no list word in a bank is
   updated twice within three cycles, and the angle register of block 20 holds ``a1`` from 182
   and ``a2`` from 219,

@@ -202,7 +202,7 @@ A 16x16 candidate holds one engine slot for its whole forward pass, and its leve
 engine about 50 cycles after its last step. The chain of the third 16x16 candidate is therefore the
 critical path of the stage. The table counts it with the latencies stated in Predictor,
 transforms and quantizer, with the predictor at 64 samples per cycle and five forward transforms
-and one inverse transform at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request
+at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request
 waits its table rows, so the 16x16 requests are 12 cycles apart. The last two columns are the
 engine with the two-position step and with the four-position step.
 
@@ -244,26 +244,28 @@ engine with the two-position step and with the four-position step.
      - 397
      - 53
      - 271
-   * - dequantizer and inverse transform at 64 lanes
-     - 25
-     - 422
-     - 25
-     - 296
-   * - reconstruction, squared error tree, beat sum, ``D + lambda R``
-     - 10
-     - 432
-     - 10
-     - 306
+   * - dequantizer at 64 lanes
+     - 7
+     - 404
+     - 7
+     - 278
+   * - coefficient error, square, group sum, ``Dt`` and ``J``
+     - 11
+     - 415
+     - 11
+     - 289
    * - block cost, partition and chroma choice, decision record
      - 15
-     - 447
+     - 430
      - 15
-     - 321
+     - 304
 
-With the two-position step the chain ends at the last count of the slot with no margin. With the
-four-position step (``STEP_POSITIONS`` 4) it ends at 321, so we propose that step for decide. It
-halves the trellis work to 1,344 slot cycles, and the engines are about 19% occupied. A faster MIP
-issue in the predictor would move the whole chain earlier but is not needed.
+Decide prices every candidate by its distortion in the transform domain, so the chain has no
+inverse transform and no reconstruction. With the two-position step it ends at 430, 17 counts
+before the handoff. With the four-position step (``STEP_POSITIONS`` 4) it ends at 304, so we
+propose that step for decide. It halves the trellis work to 1,344 slot cycles, and the engines are
+about 19% occupied. A faster MIP issue in the predictor would move the whole chain earlier but is
+not needed.
 
 The worst-case schedule still rests on a 64-lane datapath that is not yet specified, so we take
 none of it into the RTL. It stays the target for the full tool set and is not claimed by the
@@ -272,8 +274,7 @@ current RTL. Dependent quantization at the DC subset has a schedule of its own, 
 What the worst case needs besides the engines
 '''''''''''''''''''''''''''''''''''''''''''''
 
-- A 64-lane forward and inverse transform with their ready rules across size changes, and a
-  64-lane dequantizer.
+- A 64-lane forward transform with its ready rule across size changes, and a 64-lane dequantizer.
 - A coefficient store per engine. The five pairs of a candidate stay in flops until ``M(p)`` is
   known, and the chosen pair is copied into a ``bly_sram_1r1w`` of 64-lane words in front of the
   engine that takes the TU. A 4x4 group never crosses a four-row beat, so one word gives both
@@ -344,16 +345,19 @@ at 16, which is enough for DC alone.
    * - 198 to 209
      - Hadamard reads, jobs of the three levels at 200 to 211
      -
-   * - 369
+   * - 324
      -
-     - every TU rated and measured (asserted at 370)
-   * - 371 to 395
+     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``), about 140 without
+   * - 340
+     -
+     - ``COST_COUNT``, every TU asserted done
+   * - 341 to 365
      -
      - block costs, one per cycle through a five-register pipeline
-   * - 397 to 404
+   * - 367 to 374
      -
      - partition choice, one addition per count
-   * - 405
+   * - 375
      -
      - decision record final
    * - 421 to 441
@@ -484,7 +488,8 @@ Levels to the dequantizer
 A level reader reads beat ``j`` of the work order from the level store and the sign store at count
 ``LEVEL_READ_COUNT + j`` (263 + ``j``) and presents it three counts later to the dequantizer, with
 its sign, its Q1 flags (state 2 or 3) and the state group of every lane. The dequantizer runs with
-``dq_en`` set, and the coefficient queue, inverse transform and distortion are unchanged. The rate
+``dq_en`` set, and the distortion takes the coefficients of each beat from the coefficient park as
+in the scalar path. The rate
 of the TU takes ``rho0`` of each lane's state group, and the zeros after the last position and the
 significance flag of the last position are priced in state 0, because the path stays in state 0
 until its first nonzero level.
@@ -519,23 +524,23 @@ until its first nonzero level.
      - three counts later
 
 The 16x16 TU sets ``LEVEL_READ_COUNT``. Every other TU is stored at least 17 counts before it
-is read. The last beat enters the dequantizer at 313. The reader gives the 48 beats back to back,
-while the inverse transform makes an 8x8 TU after a 16x16 TU wait 12 cycles and a 4x4 TU after an
-8x8 TU wait 3, so the last 4x4 beat enters the inverse transform 15 cycles after the dequantizer
-delivers it, and the coefficient queue (32 words) fills up to 16. In the scalar path the last TU
-is rated and measured 24 counts after its last level beat, so with dependent quantization it is
-measured at 313 + 15 + 24 = 352. ``make unit-decide`` reports 352 and a largest fill of 16 on
-every run with ``dq_en`` set, and 154 and 1 without it. The checker asserts every TU done at
+is read. The last beat enters the dequantizer at 313, and nothing after the dequantizer waits on a
+TU size, so the 48 beats stay back to back. The dequantizer takes 4 counts
+(``DEQUANT_LATENCY``) and the distortion 7 (``DISTORTION_LATENCY``), so the last TU is measured
+at 313 + 4 + 7 = 324, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
+after its last level beat, earlier than its distortion. The checker asserts every TU done at
 ``COST_COUNT``.
 
 Costs and the end of the slot
 '''''''''''''''''''''''''''''
 
-``COST_COUNT`` moves from 300 to 370 for every frame, with or without dependent quantization,
-so the block costs, the partition choice and the decision record keep one set of counts. That
-leaves 18 counts after the last TU is measured. The decision record is final at 405, and the
-handoff stays at count 447 with 42 counts of margin. With ``dq_en`` clear the scalar quantizer feeds the dequantizer as before, the stores are
-not written and the feeds and the reader stay idle.
+``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 16 (``COST_MARGIN``), 340 for every
+frame, with or without dependent quantization, so the block costs, the partition choice and the
+decision record keep one set of counts. The decision record is final at 375, and the handoff stays
+at count 447 with 72 counts of margin. A change of the forward transform's latency moves the
+trellis feeds and ``LEVEL_READ_COUNT``, and the cost counts follow it through these constants.
+With ``dq_en`` clear the scalar quantizer feeds the dequantizer, the stores are not written and
+the feeds and the reader stay idle.
 
 Rate tables
 '''''''''''
@@ -553,7 +558,7 @@ transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane
 needs up to eight engines. Here one candidate per block runs through the 16-lane datapath, and
 two engines are enough. The 16x16 chain has the same shape in both: its slot is held for 128
 cycles, and the TU leaves the engine about 53 cycles after its last quad. In the subset that chain
-ends at 262 and the decision at 405, while the worst case puts the decision at 321 with the
+ends at 262 and the decision at 375, while the worst case puts the decision at 304 with the
 four-position step. Adding MIP, MTS or more candidates requires the worst-case schedule, not an
 extension of this one.
 
@@ -574,8 +579,7 @@ Checks
 ``make unit-decide`` runs ``bly_decide_trellis`` alone against the C model's trellis through DPI
 (``bly_decide_trellis_tb``) before the stage test. The stage test then runs without and with
 ``dq_en`` against the Python reference, whose trellis is written from the Encoder algorithm, and
-reports the count at which the last TU is rated and measured and the largest fill of the
-coefficient queue.
+reports the count at which the last TU is rated and measured.
 
 Decide dataflow
 """""""""""""""
@@ -585,9 +589,9 @@ written by fetch and read one beat, row or column per cycle with a latency of tw
 the token's ``ctu_buf``. The work is split over four modules:
 
 - ``bly_decide_predict`` reads the references, issues the requests and stores the predictions,
-- ``bly_decide_residual`` forms the residual beats and runs the forward transform, quantizer,
-  dequantizer and inverse transform,
-- ``bly_decide_distortion`` measures the squared reconstruction error of every TU,
+- ``bly_decide_residual`` forms the residual beats and runs the forward transform, quantizer and
+  dequantizer,
+- ``bly_decide_distortion`` measures the distortion ``Dt`` of every TU in the transform domain,
 - ``bly_decide_cost`` holds the snapshot costs, the TU rates and distortions, the block costs,
   the partition choice and the decision record.
 
@@ -612,18 +616,14 @@ Decide stores its arrays in RAM wrappers:
      - 48 words of 192 bits, by beat number
      - by the predictor, one beat per cycle
      - once per beat by the residual reader
-   * - beat park
-     - 48 words of 384 bits, original and prediction of a beat
-     - by the residual reader as each beat lands
-     - once per beat as the inverse transform returns it
-   * - coefficient queue
-     - 32 words of 258 bits and a two-word head in flops
-     - by the dequantizer
-     - by the inverse transform
+   * - coefficient park
+     - 48 words of 256 bits, the forward coefficients of a beat
+     - by beat number, as each beat leaves the forward transform
+     - once per beat as the dequantizer returns it
    * - TU rates, TU distortions
-     - 21 words of 20 and of 34 bits, by work order
+     - 21 words of 20 and of 39 bits, by work order
      - as each TU is rated and measured
-     - once each from count 301
+     - once each from ``COST_COUNT`` + 1
    * - candidate buffer halves
      - 21 words of 120 bits each
      - by search
@@ -640,19 +640,52 @@ Decide stores its arrays in RAM wrappers:
 The residual reader issues beat ``j`` to the CTU copy and the prediction store in the same cycle,
 once beat ``j`` is stored and a three-entry residual queue has room for it two cycles later. The
 queue's head is fixed at entry 0, so the transform input is never selected by a pointer, and beats
-reach the forward transform at one per cycle. The distortion is taken in the sample domain, between
-the original and the clipped reconstruction. The park gives it the original and the prediction of
-each beat again, so the CTU copy and the prediction store are each read once per beat. The
-prediction store, the park and the queue are above 4,096 bits and become macros, and the other
-arrays are flop register files.
+reach the forward transform at one per cycle. The prediction store and the coefficient park are
+above 4,096 bits and become macros, and the other arrays are flop register files.
+
+Distortion
+''''''''''
+
+The distortion of a TU is ``Dt``, the sum of ``(C - C')^2`` over its positions, where ``C`` is the
+forward coefficient that the quantizer or the trellis took and ``C'`` the dequantizer's output with
+its clip. Both quantizers feed the same dequantizer, and the beats leave it in the work order, so
+one park serves both. Its read is issued by the dequantizer's output, which is held one count to
+meet the data. A beat of the dequantizer at count ``t`` goes through these registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - step
+     - width
+   * - ``t + 1``
+     - dequantized beat held, park word read
+     - 16 bits a lane
+   * - ``t + 2``
+     - error ``C - C'`` of every lane
+     - 17 bits
+   * - ``t + 3``
+     - square of every lane
+     - 31 bits
+   * - ``t + 4`` to ``t + 6``
+     - pair sums, 16 to 8, 4 and 2
+     - 32 to 34 bits
+   * - ``t + 7``
+     - beat sum, added to the TU sum, which is written on the last beat of the TU
+     - 35 and 39 bits
+
+A nonzero ``C'`` always has the sign of ``C``, so ``|C - C'|`` is at most ``2^15`` and its square
+fits 31 bits. The checker asserts the bound on every lane. ``Dt`` of a 16x16 TU is then below
+``2^39``. Every addition wider than 24 bits has a register of its own, the TU sum included.
+
+The cost shifts ``Dt`` left by ``12 + K``, with ``K = 2 (bd + n - 15)`` of the TU's size and the
+frame's bit depth. The shift is 2 to 14 and is taken in the first register of the cost pipeline,
+where the 4096 of the sample-domain cost used to be, so ``J`` stays below ``2^56``.
 
 Block costs are 64 bits wide. Every addition of two costs has a register of its own, and the
 product of lambda and the rate is split into two halves of the rate, so no multiplier is wider
 than 29 by 11 bits. The 21 block costs stay in flops because the partition choice reads them at
-constant positions. The inverse transform holds its input for a few cycles between TUs of
-different sizes, so the dequantized beats wait in the coefficient queue in front of it. A beat
-skips the queue's RAM when nothing older is in it, and the queue's fill is asserted empty by
-count 370.
+constant positions.
 
 Search storage
 """"""""""""""
@@ -732,6 +765,7 @@ The checkers are bound to the stages and assert:
 - candidate blocks are written in order, one per cycle, and never into the half that decide reads,
 - every first candidate that decide predicts is DC, the only luma mode the stage implements,
 - the reference reads and the beat reads never meet on the CTU copy's port,
-- every TU of decide is rated and measured and every beat has left the residual reader by count
-  370, and the coefficient queue neither overflows nor underflows and is empty then,
+- every TU of decide is rated and measured and every beat has left the residual reader by
+  ``COST_COUNT`` (340),
+- every lane's coefficient error ``C - C'`` lies between ``-2^15`` and ``2^15``,
 - the decision record holds no mode or MTS entry at a position that starts no CU.
