@@ -17,7 +17,6 @@ rtl/ctrl/bly_reset_sync.sv
 rtl/decide/bly_cand_buffer.sv
 rtl/decide/bly_decide_cost.sv
 rtl/decide/bly_decide_distortion.sv
-rtl/decide/bly_decide_fifo.sv
 rtl/decide/bly_decide_predict.sv
 rtl/decide/bly_decide_rate.sv
 rtl/decide/bly_decide_residual.sv

@@ -1,6 +1,7 @@
 // Assertions of the decide stage: work finished on schedule and a well-formed decision.
 module bly_decide_checker
   import bly_pkg::*;
+  import bly_xform_pkg::*;
   import bly_search_pkg::*;
   import bly_decide_pkg::*;
 (
@@ -19,14 +20,12 @@ module bly_decide_checker
     input logic             [BLOCK_ID_W-1:0]   cand_block,
     input logic                                cand_write_half,
     input logic                                cand_read_half,
-    input logic                                queue_push,
-    input logic                                queue_pop,
-    input logic             [             5:0] queue_fill,
+    input logic                                error_valid,
+    input logic             [ LANES-1:0][COEF_W:0] error_rows,
     input logic                                decision_valid,
     input bly_decision_t                       decision
 );
 
-  localparam int QUEUE_DEPTH = 32;
   localparam int HANDOFF_COUNT = SLOT_CYCLES - 1;
 
   // SCHEDULE
@@ -59,17 +58,21 @@ module bly_decide_checker
   a_request_dc :
   assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> request_mode == LUMA_DC);
 
-  // COEFFICIENT QUEUE
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push && !queue_pop |-> queue_fill < 6'(QUEUE_DEPTH));
+  // COEFFICIENT ERROR
+  // A nonzero dequantized coefficient has the sign of its forward coefficient, so every error
+  // lies within 2^15 and its square within the distortion's 31 bits.
+  function automatic logic errors_in_range(input logic [LANES-1:0][COEF_W:0] rows);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if ($signed(rows[lane]) > $signed((COEF_W + 1)'(1 << (COEF_W - 1))) ||
+          $signed(rows[lane]) < -$signed((COEF_W + 1)'(1 << (COEF_W - 1)))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
-  a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_fill != '0);
-
-  a_queue_empty_at_costs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      busy && count == SLOT_COUNT_W'(COST_COUNT) |-> queue_fill == '0);
+  a_error_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> errors_in_range(error_rows));
 
   a_decision_at_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,9 +125,8 @@ bind bly_decide_stage bly_decide_checker u_decide_checker (
     .cand_block(search_decide_cand_block),
     .cand_write_half(cand_write_half),
     .cand_read_half(cand_read_half),
-    .queue_push(u_residual.dequant_valid),
-    .queue_pop(u_residual.inverse_issue),
-    .queue_fill(u_residual.queue_fill),
+    .error_valid(u_distortion.d2_valid),
+    .error_rows(u_distortion.d2_error),
     .decision_valid (seq_decide_slot.busy && seq_decide_slot.count == SLOT_COUNT_W'(SLOT_CYCLES - 1)),
     .decision(decision)
 );

@@ -14,6 +14,7 @@ module bly_decide_cost
     input bly_slot_t       seq_decide_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input bly_ctx_states_t ec_decide_ctx_states,
+    input bly_depth_e      frame_depth,
 
     // rate tables of this CTU
     output logic [DQ_STATE_GROUPS-1:0][LUMA_CLASSES-1:0][LEVEL_CLASSES-1:0][RHO_W-1:0] cost_rate_rho0,
@@ -228,8 +229,8 @@ module bly_decide_cost
   );
 
   // BLOCK COSTS
-  // J = 4096 D + lambda x R, one addition or multiply per register. The product is split into
-  // two halves of the rate so that no multiplier is wider than lambda by 11 bits.
+  // J = (Dt << (12 + K)) + lambda x R, one addition or multiply per register. The product is split
+  // into two halves of the rate so that no multiplier is wider than lambda by 11 bits.
   localparam int HALF_BITS_W = TU_BITS_W / 2 + 1;
   localparam int COST_STAGES = 4;
 
@@ -267,7 +268,8 @@ module bly_decide_cost
     if (cost_valid[0]) begin
       cost_pipe_order[1] <= cost_pipe_order[0];
       c1_bits <= TU_BITS_W'(stored_rate) + TU_BITS_W'(16 * MODE_BITS_DC);
-      c1_distortion <= BLOCK_COST_W'(stored_distortion) << (LAMBDA_FRAC + 4);
+      c1_distortion <= BLOCK_COST_W'(stored_distortion) << distortion_shift(
+          frame_depth, block_geometry(order_block(cost_pipe_order[0])).log2_size_m2);
     end
     if (cost_valid[1]) begin
       cost_pipe_order[2] <= cost_pipe_order[1];

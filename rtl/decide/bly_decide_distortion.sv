@@ -1,4 +1,4 @@
-// Squared reconstruction error of every TU, from the parked original and predicted beats.
+// Transform-domain distortion of every TU, from the forward and the dequantized coefficients.
 module bly_decide_distortion
   import bly_pkg::*;
   import bly_xform_pkg::*;
@@ -9,41 +9,42 @@ module bly_decide_distortion
     input logic rst_n,
     input logic rst_warn,
 
-    input logic       slot_start,
-    input bly_depth_e frame_depth,
+    input logic slot_start,
 
-    input logic                                     residual_park_valid,
-    input logic           [BEAT_INDEX_W-1:0]        residual_park_beat,
-    input logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_original,
-    input logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_pred,
+    input logic                                residual_coef_valid,
+    input logic signed [LANES-1:0][COEF_W-1:0] residual_coef_rows,
 
-    input logic                                 residual_inverse_valid,
-    input logic                                 residual_inverse_last,
-    input logic signed [LANES-1:0][RESID_W-1:0] residual_inverse_rows,
+    input logic                                residual_dequant_valid,
+    input logic                                residual_dequant_last,
+    input logic signed [LANES-1:0][COEF_W-1:0] residual_dequant_rows,
 
     output logic              distortion_cost_valid,
     output logic [DIST_W-1:0] distortion_cost_value
 );
 
-  localparam int PARK_W = 2 * LANES * SAMPLE_W;
-  localparam int DIFF_W = SAMPLE_W + 1;
-  localparam int SQUARE_W = 2 * SAMPLE_W;
-  localparam int ROW_ERROR_W = SQUARE_W + 4;
+  localparam int PARK_W = LANES * COEF_W;
+  localparam int ERROR_W = COEF_W + 1;
+  localparam int SQUARE_W = 2 * COEF_W - 1;  // |C - C'| <= 2^15
+  localparam int TREE_LEVELS = $clog2(LANES);
+  localparam int BEAT_SUM_W = SQUARE_W + TREE_LEVELS;
 
-  // BEAT PARK
-  // Each beat's original and prediction wait here from the residual read until its inverse
-  // transform output, which is the only read of the word.
-  logic [BEAT_INDEX_W-1:0] recon_beat;
-  logic [LANES-1:0][SAMPLE_W-1:0] park_original;
-  logic [LANES-1:0][SAMPLE_W-1:0] park_pred;
+  // COEFFICIENT PARK
+  // Beats leave the forward transform and the dequantizer in the same work order, so one write
+  // and one read counter address the park for both quantizers.
+  logic [BEAT_INDEX_W-1:0] park_write_beat;
+  logic [BEAT_INDEX_W-1:0] park_read_beat;
+  logic signed [LANES-1:0][COEF_W-1:0] park_coef;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recon_beat <= '0;
+      park_write_beat <= '0;
+      park_read_beat  <= '0;
     end else if (slot_start) begin
-      recon_beat <= '0;
-    end else if (residual_inverse_valid) begin
-      recon_beat <= recon_beat + 1'b1;
+      park_write_beat <= '0;
+      park_read_beat  <= '0;
+    end else begin
+      if (residual_coef_valid) park_write_beat <= park_write_beat + 1'b1;
+      if (residual_dequant_valid) park_read_beat <= park_read_beat + 1'b1;
     end
   end
 
@@ -53,106 +54,100 @@ module bly_decide_distortion
   ) u_park (
       .clk          (clk),
       .rst_warn     (rst_warn),
-      .read_enable  (residual_inverse_valid),
-      .read_address (recon_beat),
-      .read_data    ({park_original, park_pred}),
-      .write_enable (residual_park_valid),
-      .write_address(residual_park_beat),
-      .write_data   ({residual_park_original, residual_park_pred})
+      .read_enable  (residual_dequant_valid),
+      .read_address (park_read_beat),
+      .read_data    (park_coef),
+      .write_enable (residual_coef_valid),
+      .write_address(park_write_beat),
+      .write_data   (residual_coef_rows)
   );
 
-  // RECONSTRUCTION ERROR
-  logic [SAMPLE_W-1:0] sample_max;
-
-  assign sample_max = SAMPLE_W'((1 << depth_bits(frame_depth)) - 1);
-
-  logic e0_valid;
-  logic e0_last;
-  logic signed [LANES-1:0][RESID_W-1:0] e0_residual;
-  logic e1_valid;
-  logic e1_last;
-  logic [LANES-1:0][SAMPLE_W-1:0] e1_recon;
-  logic [LANES-1:0][SAMPLE_W-1:0] e1_original;
-  logic e2_valid;
-  logic e2_last;
-  logic signed [LANES-1:0][DIFF_W-1:0] e2_diff;
-  logic e3_valid;
-  logic e3_last;
-  logic [LANES-1:0][SQUARE_W-1:0] e3_square;
-  logic e4_valid;
-  logic e4_last;
-  logic [1:0][ROW_ERROR_W-1:0] e4_half;
-  logic e5_valid;
-  logic e5_last;
-  logic [ROW_ERROR_W-1:0] e5_row;
+  // ERROR AND SQUARE
+  logic d1_valid;
+  logic d1_last;
+  logic signed [LANES-1:0][COEF_W-1:0] d1_dequant;
+  logic d2_valid;
+  logic d2_last;
+  logic signed [LANES-1:0][ERROR_W-1:0] d2_error;
+  logic d3_valid;
+  logic d3_last;
+  logic [LANES-1:0][SQUARE_W-1:0] d3_square;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e0_valid <= 1'b0;
-      e1_valid <= 1'b0;
-      e2_valid <= 1'b0;
-      e3_valid <= 1'b0;
-      e4_valid <= 1'b0;
-      e5_valid <= 1'b0;
+      d1_valid <= 1'b0;
+      d2_valid <= 1'b0;
+      d3_valid <= 1'b0;
     end else begin
-      e0_valid <= residual_inverse_valid;
-      e1_valid <= e0_valid;
-      e2_valid <= e1_valid;
-      e3_valid <= e2_valid;
-      e4_valid <= e3_valid;
-      e5_valid <= e4_valid;
+      d1_valid <= residual_dequant_valid;
+      d2_valid <= d1_valid;
+      d3_valid <= d2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (residual_inverse_valid) begin
-      e0_residual <= residual_inverse_rows;
-      e0_last     <= residual_inverse_last;
+    if (residual_dequant_valid) begin
+      d1_dequant <= residual_dequant_rows;
+      d1_last    <= residual_dequant_last;
     end
-    if (e0_valid) begin
+    if (d1_valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic signed [RESID_W+1:0] sum;
-        sum = $signed({3'b000, park_pred[lane]}) + (RESID_W + 2)'($signed(e0_residual[lane]));
-        if (sum < 0) begin
-          e1_recon[lane] <= '0;
-        end else if (sum > $signed({3'b000, sample_max})) begin
-          e1_recon[lane] <= sample_max;
-        end else begin
-          e1_recon[lane] <= SAMPLE_W'(sum);
+        d2_error[lane] <= ERROR_W'($signed(park_coef[lane])) - ERROR_W'($signed(d1_dequant[lane]));
+      end
+      d2_last <= d1_last;
+    end
+    // The top bits of each product are zero, because the checker bounds every error to 2^15.
+    /* verilator lint_off UNUSEDSIGNAL */
+    if (d2_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic signed [2*ERROR_W-1:0] product;
+        product = (2 * ERROR_W)'($signed(d2_error[lane])) * (2 * ERROR_W)'($signed(d2_error[lane]));
+        d3_square[lane] <= SQUARE_W'(product);
+      end
+      d3_last <= d2_last;
+    end
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // BEAT SUM
+  // One tree level per register, because the sums are wider than 24 bits.
+  for (genvar level = 0; level < TREE_LEVELS; level++) begin : g_tree
+    localparam int SUMS = LANES >> (level + 1);
+    localparam int SUM_W = SQUARE_W + level + 1;
+
+    logic valid;
+    logic last;
+    logic [SUMS-1:0][SUM_W-1:0] sum;
+
+    if (level == 0) begin : g_leaves
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) valid <= 1'b0;
+        else valid <= d3_valid;
+      end
+
+      always_ff @(posedge clk) begin
+        if (d3_valid) begin
+          for (int pair = 0; pair < SUMS; pair++) begin
+            sum[pair] <= SUM_W'(d3_square[2*pair]) + SUM_W'(d3_square[2*pair+1]);
+          end
+          last <= d3_last;
         end
       end
-      e1_original <= park_original;
-      e1_last     <= e0_last;
-    end
-    if (e1_valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        e2_diff[lane] <=
-            DIFF_W'($signed({1'b0, e1_original[lane]}) - $signed({1'b0, e1_recon[lane]}));
+    end else begin : g_node
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) valid <= 1'b0;
+        else valid <= g_tree[level-1].valid;
       end
-      e2_last <= e1_last;
-    end
-    if (e2_valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        logic signed [SQUARE_W:0] wide;
-        wide = (SQUARE_W + 1)'($signed(e2_diff[lane]));
-        e3_square[lane] <= SQUARE_W'(wide * wide);
-      end
-      e3_last <= e2_last;
-    end
-    if (e3_valid) begin
-      for (int half = 0; half < 2; half++) begin
-        logic [ROW_ERROR_W-1:0] total;
-        total = '0;
-        for (int lane = 0; lane < LANES / 2; lane++) begin
-          total = total + ROW_ERROR_W'(e3_square[LANES/2*half+lane]);
+
+      always_ff @(posedge clk) begin
+        if (g_tree[level-1].valid) begin
+          for (int pair = 0; pair < SUMS; pair++) begin
+            sum[pair] <= SUM_W'(g_tree[level-1].sum[2*pair]) +
+                SUM_W'(g_tree[level-1].sum[2*pair+1]);
+          end
+          last <= g_tree[level-1].last;
         end
-        e4_half[half] <= total;
       end
-      e4_last <= e3_last;
-    end
-    if (e4_valid) begin
-      e5_row  <= e4_half[0] + e4_half[1];
-      e5_last <= e4_last;
     end
   end
 
@@ -160,6 +155,13 @@ module bly_decide_distortion
   // Accumulation restarts after the last beat of every TU.
   logic accumulate_fresh;
   logic [DIST_W-1:0] tu_distortion;
+  logic beat_valid;
+  logic beat_last;
+  logic [BEAT_SUM_W-1:0] beat_sum;
+
+  assign beat_valid = g_tree[TREE_LEVELS-1].valid;
+  assign beat_last  = g_tree[TREE_LEVELS-1].last;
+  assign beat_sum   = g_tree[TREE_LEVELS-1].sum[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,13 +169,13 @@ module bly_decide_distortion
       tu_distortion    <= '0;
     end else if (slot_start) begin
       accumulate_fresh <= 1'b1;
-    end else if (e5_valid) begin
-      tu_distortion    <= (accumulate_fresh ? '0 : tu_distortion) + DIST_W'(e5_row);
-      accumulate_fresh <= e5_last;
+    end else if (beat_valid) begin
+      tu_distortion    <= distortion_cost_value;
+      accumulate_fresh <= beat_last;
     end
   end
 
-  assign distortion_cost_valid = e5_valid && e5_last;
-  assign distortion_cost_value = (accumulate_fresh ? '0 : tu_distortion) + DIST_W'(e5_row);
+  assign distortion_cost_valid = beat_valid && beat_last;
+  assign distortion_cost_value = (accumulate_fresh ? '0 : tu_distortion) + DIST_W'(beat_sum);
 
 endmodule

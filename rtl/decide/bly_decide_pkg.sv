@@ -9,7 +9,7 @@ package bly_decide_pkg;
   localparam int RATE_W = 20;  // sixteenths of a bit
   localparam int BIN_COST_W = 8;
   localparam int RHO_W = 10;
-  localparam int DIST_W = 34;
+  localparam int DIST_W = 39;  // Dt of a 16x16 TU
   localparam int LAMBDA_W = 29;
   localparam int LAMBDA_FRAC = 8;
   localparam int BLOCK_COST_W = 64;
@@ -117,9 +117,6 @@ package bly_decide_pkg;
   localparam int RUN_READ_COUNT = 0;
   localparam int CAND_READ_COUNT = NBR_READY_COUNT - 1;
   localparam int BEAT_READ_COUNT = 32;
-  localparam int COST_COUNT = 370;
-  localparam int PARTITION_COUNT = COST_COUNT + NUM_BLOCKS + 6;
-  localparam int DECISION_COUNT = PARTITION_COUNT + 8;
 
   // REFERENCE RUNS
   // Inside the CTU every reference run lies on row or column 3, 7 or 11, so run k covers
@@ -284,6 +281,29 @@ package bly_decide_pkg;
   };
 
   localparam int LEVEL_READ_COUNT = 263;  // beat j of the levels is read at this count + j
+  localparam int LEVEL_READ_LEAD = 3;  // level read to the dequantizer
+
+  // COST SCHEDULE
+  // The last level beat of the trellis path is the latest beat into the dequantizer in every
+  // mode, so the cost counts follow LEVEL_READ_COUNT.
+  localparam int DEQUANT_LATENCY = 4;
+  localparam int DISTORTION_LATENCY = 7;  // dequantized beat to the TU distortion
+  localparam int LAST_MEASURE_COUNT = LEVEL_READ_COUNT + CTU_BEATS - 1 + LEVEL_READ_LEAD +
+      DEQUANT_LATENCY + DISTORTION_LATENCY;
+  localparam int COST_MARGIN = 16;
+  localparam int COST_COUNT = LAST_MEASURE_COUNT + COST_MARGIN;
+  localparam int PARTITION_COUNT = COST_COUNT + NUM_BLOCKS + 6;
+  localparam int DECISION_COUNT = PARTITION_COUNT + 8;
+
+  // Left shift 12 + K of the transform-domain distortion, K = 2 (bd + n - 15). The 12 are the
+  // fraction of lambda and the sixteenths of the rate.
+  localparam int DIST_SHIFT_W = 4;
+
+  function automatic logic [DIST_SHIFT_W-1:0] distortion_shift(input bly_depth_e depth,
+                                                               input logic [1:0] log2_size_m2);
+    return DIST_SHIFT_W'(LAMBDA_FRAC + 4 +
+                         2 * (int'(depth_bits(depth)) + int'(log2_size_m2) + 2 - 15));
+  endfunction
 
   // LAMBDA
   // Lambda with 8 fractional bits by QP', as the Decoding process tabulates it.

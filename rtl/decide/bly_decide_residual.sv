@@ -1,4 +1,4 @@
-// Residual beats, forward transform, quantizers, dequantizer and inverse transform of the decide stage.
+// Residual beats, forward transform, quantizers and dequantizer of the decide stage.
 module bly_decide_residual
   import bly_pkg::*;
   import bly_xform_pkg::*;
@@ -7,7 +7,6 @@ module bly_decide_residual
 (
     input logic clk,
     input logic rst_n,
-    input logic rst_warn,
 
     // Only the count, the busy flag and the QP of the token are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,13 +26,7 @@ module bly_decide_residual
     output logic           [BEAT_INDEX_W-1:0]        residual_pred_beat,
     input  logic           [LANES-1:0][SAMPLE_W-1:0] pred_residual_samples,
 
-    // original and predicted samples of each beat for the distortion
-    output logic                                     residual_park_valid,
-    output logic           [BEAT_INDEX_W-1:0]        residual_park_beat,
-    output logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_original,
-    output logic           [LANES-1:0][SAMPLE_W-1:0] residual_park_pred,
-
-    // coefficient beats to the trellis
+    // coefficient beats to the trellis and the distortion
     output logic                                residual_coef_valid,
     output logic signed [LANES-1:0][COEF_W-1:0] residual_coef_rows,
 
@@ -54,10 +47,10 @@ module bly_decide_residual
     output logic signed [LANES-1:0][LEVEL_W-1:0] residual_level_rows,
     output logic        [LANES-1:0][      1:0]  residual_level_group,
 
-    // reconstructed residual of every TU in the work order
-    output logic                                 residual_inverse_valid,
-    output logic                                 residual_inverse_last,
-    output logic signed [LANES-1:0][RESID_W-1:0] residual_inverse_rows,
+    // dequantized coefficients of every TU in the work order
+    output logic                                residual_dequant_valid,
+    output logic                                residual_dequant_last,
+    output logic signed [LANES-1:0][COEF_W-1:0] residual_dequant_rows,
 
     output logic beats_pending
 );
@@ -120,7 +113,7 @@ module bly_decide_residual
     end
   end
 
-  // PARK AND RESIDUAL
+  // RESIDUAL
   logic signed [LANES-1:0][RESID_W-1:0] landed_residual;
 
   always_comb begin
@@ -129,11 +122,6 @@ module bly_decide_residual
           $signed({1'b0, landed_pred[lane]});
     end
   end
-
-  assign residual_park_valid    = issued[1];
-  assign residual_park_beat     = issued_beat[1];
-  assign residual_park_original = copy_residual_samples;
-  assign residual_park_pred     = landed_pred;
 
   // RESIDUAL QUEUE
   // The head stays at entry 0, so the transform input is never selected by a pointer.
@@ -258,10 +246,9 @@ module bly_decide_residual
 
   // DEQUANTIZER
   bly_quant_tu_t dequant_tu;
-  logic dequant_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic dequant_first;
-  logic dequant_last;
-  logic signed [LANES-1:0][COEF_W-1:0] dequant_rows;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     dequant_tu = '0;
@@ -282,87 +269,10 @@ module bly_decide_residual
       .stage_dequant_dq_en(frame_dq_en),
       .stage_dequant_q1   (frame_dq_en ? trellis_level_q1 : '0),
       .stage_dequant_level(residual_level_rows),
-      .dequant_stage_valid(dequant_valid),
+      .dequant_stage_valid(residual_dequant_valid),
       .dequant_stage_first(dequant_first),
-      .dequant_stage_last (dequant_last),
-      .dequant_stage_coef (dequant_rows)
-  );
-
-  // COEFFICIENT QUEUE
-  // The inverse transform holds its input between TUs of different sizes while the dequantizer
-  // cannot wait, so the coefficient beats queue here.
-  localparam int FIFO_DEPTH = 32;
-  localparam int BEAT_W = 2 + LANES * COEF_W;
-
-  logic queue_valid;
-  logic queue_first;
-  logic queue_last;
-  logic signed [LANES-1:0][COEF_W-1:0] queue_rows;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(FIFO_DEPTH):0] queue_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic inverse_ready;
-  logic inverse_issue;
-
-  bly_decide_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rst_warn        (rst_warn),
-      .stage_fifo_valid(dequant_valid),
-      .stage_fifo_data ({dequant_first, dequant_last, dequant_rows}),
-      .fifo_stage_valid(queue_valid),
-      .fifo_stage_data ({queue_first, queue_last, queue_rows}),
-      .stage_fifo_ready(inverse_ready),
-      .fifo_fill       (queue_fill)
-  );
-
-  assign inverse_issue = queue_valid && inverse_ready;
-
-  // INVERSE TRANSFORM
-  logic [WORK_ORDER_W-1:0] inverse_order;
-  bly_xform_tu_t inverse_tu;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inverse_order <= '0;
-    end else if (slot_start) begin
-      inverse_order <= '0;
-    end else if (inverse_issue && queue_last) begin
-      inverse_order <= inverse_order + 1'b1;
-    end
-  end
-
-  always_comb begin
-    inverse_tu = '0;
-    inverse_tu.log2_size_m2 = block_geometry(order_block(inverse_order)).log2_size_m2;
-    inverse_tu.hor = KERNEL_DCT2;
-    inverse_tu.ver = KERNEL_DCT2;
-    inverse_tu.depth = frame_depth;
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic residual_first;
-  bly_xform_tu_t residual_tu;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bly_inv_xform #(
-      .SAMPLES_PER_CYCLE(LANES)
-  ) u_inv_xform (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .stage_inv_valid   (inverse_issue),
-      .stage_inv_first   (queue_first),
-      .stage_inv_tu      (inverse_tu),
-      .stage_inv_coef    (queue_rows),
-      .inv_stage_ready   (inverse_ready),
-      .inv_stage_valid   (residual_inverse_valid),
-      .inv_stage_first   (residual_first),
-      .inv_stage_last    (residual_inverse_last),
-      .inv_stage_tu      (residual_tu),
-      .inv_stage_residual(residual_inverse_rows)
+      .dequant_stage_last (residual_dequant_last),
+      .dequant_stage_coef (residual_dequant_rows)
   );
 
 endmodule

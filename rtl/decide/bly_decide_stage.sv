@@ -143,10 +143,6 @@ module bly_decide_stage
   );
 
   // RESIDUAL AND TRANSFORMS
-  logic park_valid;
-  logic [BEAT_INDEX_W-1:0] park_beat;
-  logic [LANES-1:0][SAMPLE_W-1:0] park_original;
-  logic [LANES-1:0][SAMPLE_W-1:0] park_pred;
   logic level_valid;
   logic level_first;
   logic level_last;
@@ -162,15 +158,14 @@ module bly_decide_stage
   logic signed [LANES-1:0][LEVEL_W-1:0] trellis_rows;
   logic [LANES-1:0] trellis_q1;
   logic [LANES-1:0][1:0] trellis_group;
-  logic inverse_valid;
-  logic inverse_last;
-  logic signed [LANES-1:0][RESID_W-1:0] inverse_rows;
+  logic dequant_valid;
+  logic dequant_last;
+  logic signed [LANES-1:0][COEF_W-1:0] dequant_rows;
   logic beats_pending;
 
   bly_decide_residual u_residual (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .rst_warn              (rst_warn),
       .seq_decide_slot       (seq_decide_slot),
       .frame_depth           (frame_depth),
       .frame_dq_en           (frame_dq_en),
@@ -181,10 +176,6 @@ module bly_decide_stage
       .residual_pred_read    (residual_pred_read),
       .residual_pred_beat    (residual_pred_beat),
       .pred_residual_samples (pred_samples),
-      .residual_park_valid   (park_valid),
-      .residual_park_beat    (park_beat),
-      .residual_park_original(park_original),
-      .residual_park_pred    (park_pred),
       .residual_coef_valid   (coef_valid),
       .residual_coef_rows    (coef_rows),
       .trellis_level_valid   (trellis_valid),
@@ -200,9 +191,9 @@ module bly_decide_stage
       .residual_level_size   (level_size),
       .residual_level_rows   (level_rows),
       .residual_level_group  (level_group),
-      .residual_inverse_valid(inverse_valid),
-      .residual_inverse_last (inverse_last),
-      .residual_inverse_rows (inverse_rows),
+      .residual_dequant_valid(dequant_valid),
+      .residual_dequant_last (dequant_last),
+      .residual_dequant_rows (dequant_rows),
       .beats_pending         (beats_pending)
   );
 
@@ -252,14 +243,11 @@ module bly_decide_stage
       .rst_n                 (rst_n),
       .rst_warn              (rst_warn),
       .slot_start            (slot_start),
-      .frame_depth           (frame_depth),
-      .residual_park_valid   (park_valid),
-      .residual_park_beat    (park_beat),
-      .residual_park_original(park_original),
-      .residual_park_pred    (park_pred),
-      .residual_inverse_valid(inverse_valid),
-      .residual_inverse_last (inverse_last),
-      .residual_inverse_rows (inverse_rows),
+      .residual_coef_valid   (coef_valid),
+      .residual_coef_rows    (coef_rows),
+      .residual_dequant_valid(dequant_valid),
+      .residual_dequant_last (dequant_last),
+      .residual_dequant_rows (dequant_rows),
       .distortion_cost_valid (tu_distortion_valid),
       .distortion_cost_value (tu_distortion)
   );
@@ -302,6 +290,7 @@ module bly_decide_stage
       .rst_warn             (rst_warn),
       .seq_decide_slot      (seq_decide_slot),
       .ec_decide_ctx_states (ec_decide_ctx_states),
+      .frame_depth          (frame_depth),
       .cost_rate_rho0       (rho0),
       .cost_rate_sig0       (cost_sig0),
       .cost_rate_sig1       (cost_sig1),

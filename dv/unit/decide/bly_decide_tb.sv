@@ -227,17 +227,13 @@ module bly_decide_tb;
       15
   };
 
-  // The latest count at which a TU is rated or measured, and the coefficient queue's fill.
+  // The latest count at which a TU is rated or measured.
   int last_tu_count;
-  int queue_fill_max;
 
   always @(posedge clk) begin
     if (rst_n && decide_slot.busy && (u_decide.tu_rate_valid || u_decide.tu_distortion_valid) &&
         int'(decide_slot.count) > last_tu_count) begin
       last_tu_count = int'(decide_slot.count);
-    end
-    if (rst_n && int'(u_decide.u_residual.queue_fill) > queue_fill_max) begin
-      queue_fill_max = int'(u_decide.u_residual.queue_fill);
     end
   end
 
@@ -295,7 +291,6 @@ module bly_decide_tb;
     if (!$value$plusargs("gap=%d", gap_after)) gap_after = -1;
     errors = 0;
     last_tu_count = 0;
-    queue_fill_max = 0;
     rates_checked = 0;
     distortions_checked = 0;
     search_slot = '0;
@@ -337,8 +332,7 @@ module bly_decide_tb;
                rates_checked, distortions_checked, ctus * NUM_BLOCKS);
       errors++;
     end
-    $display("last TU rated or measured at count %0d, coefficient queue fill up to %0d",
-             last_tu_count, queue_fill_max);
+    $display("last TU rated or measured at count %0d", last_tu_count);
     if (errors == 0) $display("BLY_TB PASS %0d CTUs", ctus);
     else $display("BLY_TB FAIL %0d errors", errors);
     $finish;
