@@ -52,8 +52,10 @@ The transforms multiply only by kernel constants at the operands' own widths, wi
 even-odd form and one product set for DST-VII and DCT-VIII. Each of search, decide and reconstruct
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
 predictor (planar, 33 angles, MIP), the search MIP lane and the DST-VII and DCT-VIII kernels are
-built and unit-tested, but the stages do not use them yet. With dependent quantization on, decide
-takes its levels from two trellis engines and dequantizes them by quantizer state, and reconstruct
+built and unit-tested, but the stages do not use them yet. Decide prices every TU by the squared
+error of its dequantized coefficients and has no inverse transform. With dependent quantization
+on, decide takes its levels from two trellis engines and dequantizes them by quantizer state, and
+reconstruct
 has two trellises of its own, one inside the 20-cycle schedule of the 4x4 loop and one in the TU
 engine for 8x8, 16x16 and chroma TUs, on rate tables that it builds from decide's context
 snapshot. The C encoder model and the C decoder cover the whole format, every
