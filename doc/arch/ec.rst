@@ -72,12 +72,16 @@ table lookups per cycle) and the bin counts for the store are taken from the sam
 states of a unit's bins are looked up in one stage and their bounds summed in the next, so the
 bound sum is complete one cycle before the done flag that the commit reads with it.
 
-Three registers keep the binarizer's long decisions out of its step cycle, and none of them moves a
+Four registers keep the binarizer's long decisions out of its step cycle, and none of them moves a
 count:
 
+- the decision record and the frame's coding flags (chroma format, MIP, MTS and dependent
+  quantization) are copied at the slot start. The record is stable from count 0, and its first
+  reader is the split step at count 2. Only the slot start itself takes the chroma format from the
+  port.
 - the partition (CU starts, sizes and the mode each 4x4 block shows its neighbours) is decoded
-  from the decision record every cycle. The record is stable from count 0 and the first CU is
-  coded at count 3 at the earliest.
+  from that copy every cycle, so it holds from count 2. The first CU is coded at count 3 at the
+  earliest.
 - the reserve of the TUs after the current one is registered. A TU starts at least two cycles
   before its first group is prepared.
 - the group to prepare carries its own flags (last group of the TU, group 0) and the scan position

@@ -79,6 +79,32 @@ module bly_ec_binarizer
     end
   end
 
+  // DECISION RECORD AND CODING FLAGS
+  // The record and the frame's coding flags are stable from count 0, so they are registered at the
+  // slot start and every syntax step reads the copies. The first read is at count 2, and only the
+  // slot start itself takes the chroma format from the port.
+  bly_decision_t decision;
+  logic          chroma_420;
+  logic          mip_en;
+  logic          mts_en;
+  logic          dq_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision   <= '0;
+      chroma_420 <= 1'b0;
+      mip_en     <= 1'b0;
+      mts_en     <= 1'b0;
+      dq_en      <= 1'b0;
+    end else if (slot_start) begin
+      decision   <= decide_recon_decision;
+      chroma_420 <= frame_chroma_420;
+      mip_en     <= frame_mip_en;
+      mts_en     <= frame_mts_en;
+      dq_en      <= frame_dq_en;
+    end
+  end
+
   // REGISTERS
   state_e state;
   logic [3:0] cu_block;
@@ -121,8 +147,8 @@ module bly_ec_binarizer
       .slot_start               (slot_start),
       .token_qp                 (seq_recon_slot.token.qp),
       .token_first_col          (seq_recon_slot.token.first_col),
-      .frame_mip_en             (frame_mip_en),
-      .decide_recon_decision    (decide_recon_decision),
+      .frame_mip_en             (mip_en),
+      .decide_recon_decision    (decision),
       .commit_binarizer_valid   (commit_binarizer_valid),
       .commit_binarizer_fallback(commit_binarizer_fallback),
       .sequencer_cu_block       (cu_block),
@@ -223,8 +249,8 @@ module bly_ec_binarizer
       .tu_cbf                     (tu_cbf),
       .tu_last_x                  (tu_last_x),
       .tu_last_y                  (tu_last_y),
-      .tu_mts                     (decide_recon_decision.mts[tu_block]),
-      .frame_mts_en               (frame_mts_en),
+      .tu_mts                     (decision.mts[tu_block]),
+      .frame_mts_en               (mts_en),
       .sequencer_head_index       (5'(walk_index)),
       .head_sequencer_left        (head_sequencer_left),
       .head_sequencer_ctx_id      (head_sequencer_ctx_id),
@@ -250,7 +276,7 @@ module bly_ec_binarizer
 
   bly_ec_group_bins u_group_bins (
       .clk                        (clk),
-      .frame_dq_en                (frame_dq_en),
+      .frame_dq_en                (dq_en),
       .tu_comp                    (tu_comp),
       .tu_size                    (tu_size),
       .tu_group_x0                (tu_group_x0),
@@ -386,9 +412,9 @@ module bly_ec_binarizer
           ctx_emit          = 1'b1;
           ctx_emit_id       = {UNIT_CTX_BINS{CTX_ID_W'(CTX_SPLIT8)}};
           ctx_emit_id[0]    = CTX_ID_W'(CTX_SPLIT16);
-          ctx_emit_bin[0]   = decide_recon_decision.split16;
-          ctx_emit_bin[4:1] = decide_recon_decision.split8;
-          ctx_emit_count    = decide_recon_decision.split16 ? 4'd5 : 4'd1;
+          ctx_emit_bin[0]   = decision.split16;
+          ctx_emit_bin[4:1] = decision.split8;
+          ctx_emit_count    = decision.split16 ? 4'd5 : 4'd1;
           state_next        = ST_CU;
         end
       end
@@ -407,7 +433,7 @@ module bly_ec_binarizer
         if (output_sequencer_room) begin
           push_count   = 2'd1;
           push_code[0] = cu_sequencer_mode_code;
-          state_next   = cu_sequencer_last ? (frame_chroma_420 ? ST_CHROMA : ST_TU_WAIT) : ST_CU;
+          state_next   = cu_sequencer_last ? (chroma_420 ? ST_CHROMA : ST_TU_WAIT) : ST_CU;
         end
       end
 
@@ -416,15 +442,15 @@ module bly_ec_binarizer
           ctx_emit = 1'b1;
           ctx_emit_count = 4'd1;
           ctx_emit_id[0] = CTX_ID_W'(CTX_CHROMA_MODE);
-          ctx_emit_bin[0] = (decide_recon_decision.chroma_mode != CHROMA_DM);
-          state_next = (decide_recon_decision.chroma_mode != CHROMA_DM) ? ST_CHROMA_CODE : ST_TU_WAIT;
+          ctx_emit_bin[0] = (decision.chroma_mode != CHROMA_DM);
+          state_next = (decision.chroma_mode != CHROMA_DM) ? ST_CHROMA_CODE : ST_TU_WAIT;
         end
       end
 
       ST_CHROMA_CODE: begin
         if (output_sequencer_room) begin
           push_count   = 2'd1;
-          push_code[0] = fixed_code(16'(decide_recon_decision.chroma_mode[1:0]), 2);
+          push_code[0] = fixed_code(16'(decision.chroma_mode[1:0]), 2);
           state_next   = ST_TU_WAIT;
         end
       end
