@@ -241,13 +241,13 @@ Known limits
   model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
-- Before placement the front end misses 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
-  ``make run-sta-bly_ec_front``). The failing paths start at the decision record input
-  (``decide_recon_decision``), which the constraints give 30% of the period, and run through the
-  prediction syntax and the push codes into the bypass accumulator. The decision record is stable
-  from count 0, so registering the fields that the binarizer reads would take these paths off,
-  but that is not in the RTL. The paths from the slot input through the push gate, which missed by
-  119 ps, are gone since the window flag is registered.
+- Before placement the front end missed 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
+  ``make run-sta-bly_ec_front``, total negative slack 4.71 ns) on paths from the decision record
+  input (``decide_recon_decision``), which the constraints give 30% of the period, through the
+  prediction syntax and the push codes into the bypass accumulator. The binarizer now reads only
+  its copy of the record, so those paths end at the copy. The front end has not been timed since
+  that change, and the worst path between its own registers is not known, because the ten worst
+  paths of the earlier run all started at the record input.
 - The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
   done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
   up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.

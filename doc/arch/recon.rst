@@ -1359,10 +1359,14 @@ Planted on a copy, a chain select that breaks ties to the higher start state fai
 3,126 mismatched positions.
 
 The TU trellis has not been measured in synthesis. ``make run-synth-bly_recon_trellis_group`` was
-started on this version and was still in its technology mapping after 40 minutes on the shared
-machine, so neither its cell count nor its worst path is known. The group stage repeats the
-loop's cycles 6 to 9 with one more bit in the error multiply, so its branch stages carry the same
-timing risk as the loop's.
+started twice on the current RTL. The first run was still in its technology mapping after 40
+minutes. The second, with ``BLY_GENERIC_ABC=0``, was stopped after 23 minutes in the generic
+optimization at 3.9 GB, because free memory on the shared machine had fallen below 3 GB. Neither
+its cell count nor its worst path is known, and ``bly_recon_trellis_tu`` has not been run. The
+group stage repeats the loop's cycles 6 to 9 with one more bit in the error multiply, so its branch
+stages carry the same timing risk as the loop's. The values that every lane shares carry a large
+fan-out in the group: the scale fields of the TU and the rate table, which ``bly_recon_trellis_tu``
+selects from the set by the TU's table index in front of the rate terms of cycle 8.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,

@@ -99,7 +99,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
 | mutants killed | 30, at most two waived | 32 rows. In this version's run, 26 killed (M38 against `chroma_lead` included), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, and M14 survives with no proof | `make mutants` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end misses by 100 ps, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | see the table below. The transforms, the search stage and the input unit meet it. The decide stage missed by 38 ps before the plane RAM change named in the known issues, and has not been timed since. The entropy front end missed by 100 ps before the binarizer copied the decision record, and has not been timed since, and reconstruct by 95.5 ns in a run on an earlier RTL | `make synth` (per-unit runs) |
 | slot fill at 2 bits per pixel over the synthetic images, C model | at least 95%, no slice over budget | 65.1% mean over 57 slots with every tool and 68.8% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill` |
 | mean RD cost against the exhaustive search, C model, every tool | within 4% | 2.47% above, mean of 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 
@@ -125,7 +125,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_line_store | 19,091 | 8,411 | +1,142 ps |
 | bly_ec_ctx_store | 56,372 | 7,799 | +47 ps |
 | bly_ec_coder | 17,327 | 3,121 | +334 ps |
-| bly_ec_front | 142,767 | 16,424 | -100 ps |
+| bly_ec_front, before the decision record copy | 142,767 | 16,424 | -100 ps |
 | bly_ec_group_bins, with bly_ec_group_prep, on its own | 63,334 | 6,661 | -726 ps, port to port |
 | bly_ec_cu_syntax, on its own | 2,442 | 283 | -667 ps, port to port |
 | bly_ec_bin_output, on its own | 3,259 | 377 | +272 ps |
@@ -163,12 +163,14 @@ The entropy front end measured 122,982 cells, 14,422 square micrometres and -599
 scripts before its binarizer got the registers described in the Microarchitecture document and its
 grouper a stage for the bound lookup, and -119 ps after them, on paths from the slot input
 (`seq_recon_slot`, which the constraints give 30% of the period) through the push gate of the
-bypass accumulator. With the binarizer's window flag registered, the run on the current RTL
+bypass accumulator. With the binarizer's window flag registered, the run on the previous RTL
 (`make run-synth-bly_ec_front`, 54 minutes at 1.1 GB on a loaded machine, and
-`make run-sta-bly_ec_front`) gives the figures of the table. Its worst path now starts at the
+`make run-sta-bly_ec_front`) gives the figures of the table. Its worst path starts at the
 decision record input (`decide_recon_decision`, also given 30% of the period) and ends in the
 accumulator (`acc`) at -100 ps. The ten worst paths all start at that input, so the worst path
-between the front end's own registers was not listed by that run. The binarizer's modules on their own spend the 30% input and output
+between the front end's own registers was not listed by that run. The binarizer now copies the
+record at the slot start, and a run on this RTL with `BLY_GENERIC_ABC=0` had not finished its cell
+mapping after 55 minutes when this version was made. The binarizer's modules on their own spend the 30% input and output
 budgets on both ends of their combinational port-to-port paths, so their negative slack does not
 occur inside the front end.
 
@@ -241,10 +243,12 @@ failing CI while they are still counted as failed.
   again since, so its figure in the table is from before the change. The entropy front end missed
   by 119 ps on the paths from its slot input through the push gate of the bypass accumulator. The
   binarizer now gates the accumulator with a registered flag, and those paths are gone, but the
-  front end still misses by 100 ps (total negative slack 4.71 ns), now on paths from the decision
-  record input through the prediction syntax and the push codes into the accumulator. The record
-  is stable from count 0, so registering the fields that the binarizer reads would take them off.
-  That is not in the RTL. The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
+  front end still missed by 100 ps (total negative slack 4.71 ns), on paths from the decision
+  record input through the prediction syntax and the push codes into the accumulator. The
+  binarizer now copies the record and the frame's coding flags at the slot start and reads only the
+  copy, which takes those paths off. The front end has not been synthesized again since, so its
+  figure in the table is from before that change. The TU trellis of reconstruct has never been
+  synthesized to completion (see the Reconstruct stage chapter). The reconstruct figure (-95.5 ns) is from an earlier RTL and a mapping without
   buffering. Since then the level rows of reconstruct no longer index a beat by a product of two
   signals, and its luma lane registers the TU of each window a cycle ahead, so the decision record
   drives only those registers. Reconstruct has not been timed whole since, because its run needs
