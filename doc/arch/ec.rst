@@ -72,12 +72,16 @@ table lookups per cycle) and the bin counts for the store are taken from the sam
 states of a unit's bins are looked up in one stage and their bounds summed in the next, so the
 bound sum is complete one cycle before the done flag that the commit reads with it.
 
-Three registers keep the binarizer's long decisions out of its step cycle, and none of them moves a
+Four registers keep the binarizer's long decisions out of its step cycle, and none of them moves a
 count:
 
+- the decision record and the frame's coding flags (chroma format, MIP, MTS and dependent
+  quantization) are copied at the slot start. The record is stable from count 0, and its first
+  reader is the split step at count 2. Only the slot start itself takes the chroma format from the
+  port.
 - the partition (CU starts, sizes and the mode each 4x4 block shows its neighbours) is decoded
-  from the decision record every cycle. The record is stable from count 0 and the first CU is
-  coded at count 3 at the earliest.
+  from that copy every cycle, so it holds from count 2. The first CU is coded at count 3 at the
+  earliest.
 - the reserve of the TUs after the current one is registered. A TU starts at least two cycles
   before its first group is prepared.
 - the group to prepare carries its own flags (last group of the TU, group 0) and the scan position
@@ -237,13 +241,13 @@ Known limits
   model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
-- Before placement the front end misses 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
-  ``make run-sta-bly_ec_front``). The failing paths start at the decision record input
-  (``decide_recon_decision``), which the constraints give 30% of the period, and run through the
-  prediction syntax and the push codes into the bypass accumulator. The decision record is stable
-  from count 0, so registering the fields that the binarizer reads would take these paths off,
-  but that is not in the RTL. The paths from the slot input through the push gate, which missed by
-  119 ps, are gone since the window flag is registered.
+- Before placement the front end missed 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
+  ``make run-sta-bly_ec_front``, total negative slack 4.71 ns) on paths from the decision record
+  input (``decide_recon_decision``), which the constraints give 30% of the period, through the
+  prediction syntax and the push codes into the bypass accumulator. The binarizer now reads only
+  its copy of the record, so those paths end at the copy. The front end has not been timed since
+  that change, and the worst path between its own registers is not known, because the ten worst
+  paths of the earlier run all started at the record input.
 - The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
   done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
   up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.
