@@ -78,9 +78,7 @@ rtl/quant/bly_trellis_step.sv
 rtl/recon/bly_recon_chroma.sv
 rtl/recon/bly_recon_engine.sv
 rtl/recon/bly_recon_fallback.sv
-rtl/recon/bly_recon_fdct4.sv
 rtl/recon/bly_recon_frow4.sv
-rtl/recon/bly_recon_idct4.sv
 rtl/recon/bly_recon_level_rows.sv
 rtl/recon/bly_recon_loop4.sv
 rtl/recon/bly_recon_luma.sv

@@ -26,7 +26,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/quant/bly_trellis_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/xform/bly_tools_pkg.sv"
 // The engine takes only the size from the TU record that its step returns.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/quant/bly_trellis_engine.sv" -match "*step_tu*"
-
-// The line and run sizes of the 4x4 loop's prediction serve its new units, which the loop does not
-// instance yet.
-lint_off -rule UNUSEDPARAM -file "*rtl/recon/bly_recon_pkg.sv" -match "*LOOP4_*"

@@ -22,10 +22,14 @@ module bly_recon_checker
     input logic                              luma_check_rows_pending,
     input logic                              luma_check_stall,
     input logic                              luma_check_overflow,
+    input logic                              luma_check_loop_prepare,
+    input bly_luma_mode_t                    luma_check_prep_mode,
+    input logic                              luma_check_loop_table,
+    input logic                              luma_check_engine_table,
     input logic                              luma_check_loop_issue,
-    input logic                              luma_check_loop_done,
     input bly_luma_mode_t                    luma_check_loop_mode,
-    input bly_mts_t                          luma_check_loop_mts,
+    input logic                              luma_check_loop_level,
+    input logic                              luma_check_loop_done,
     input logic                              chroma_check_issue,
     input logic                              chroma_check_engine_busy,
     input logic                              chroma_check_trellis_busy,
@@ -87,7 +91,7 @@ module bly_recon_checker
 
   // Age of the block in the loop, 1 in the cycle after its issue.
   localparam int AGE_W = $clog2(BLOCK4_CYCLES);
-  localparam bly_luma_mode_t LOOP4_MODE = '{mip: 1'b0, transpose: 1'b0, index: MODE_DC};
+  localparam int LOOP4_BLOCKS = 16;
 
   logic [AGE_W-1:0] loop_age;
 
@@ -102,11 +106,45 @@ module bly_recon_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     luma_check_loop_done == (loop_age == AGE_W'(LOOP4_CYCLES - 1)));
 
-  // The loop predicts DC and transforms with DCT-II only, so any other mode or MTS pair on a 4x4
-  // CU would leave the reconstruction out of step with a decoder.
-  a_loop4_dc_dct2 :
+  a_loop4_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
-    luma_check_loop_issue |-> (luma_check_loop_mode == LOOP4_MODE) && (luma_check_loop_mts == '0));
+    luma_check_loop_level == (loop_age == AGE_W'(LOOP4_LEVEL_CYCLE)));
+
+  // Window counts of the loop: preparation at 21 + 20 b, issue at 24 + 20 b.
+  function automatic logic window_count(input logic [SLOT_COUNT_W-1:0] value, input int first);
+    logic found;
+    found = 1'b0;
+    for (int b = 0; b < LOOP4_BLOCKS; b++) begin
+      if (value == SLOT_COUNT_W'(first + b * BLOCK4_CYCLES)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  a_loop4_issue_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    luma_check_loop_issue |-> busy && window_count(count, LUMA_START_COUNT));
+
+  a_loop4_prepare_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    luma_check_loop_prepare |->
+        busy && window_count(count, LUMA_START_COUNT - LOOP4_PREP_CYCLES));
+
+  // Every block runs with the values prepared for its own mode.
+  a_loop4_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    luma_check_loop_issue |-> $past(luma_check_loop_prepare, LOOP4_PREP_CYCLES) &&
+        (luma_check_loop_mode == $past(luma_check_prep_mode, LOOP4_PREP_CYCLES)));
+
+  // MIP TABLE PORT
+  // The port returns one row for one request, so a second reader in the same cycle would take the
+  // other's weights.
+  a_loop4_table_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    luma_check_loop_table |-> luma_check_loop_prepare);
+
+  a_table_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(luma_check_loop_table && luma_check_engine_table));
 
   // RATE TABLES
   // The loop's first trellis reads its table in cycle 8 of block 0, after count 24.
@@ -188,10 +226,14 @@ bind bly_recon_stage bly_recon_checker u_recon_checker (
     .luma_check_rows_pending  (luma_check_rows_pending),
     .luma_check_stall         (luma_check_stall),
     .luma_check_overflow      (luma_check_overflow),
+    .luma_check_loop_prepare  (luma_check_loop_prepare),
+    .luma_check_prep_mode     (luma_check_prep_mode),
+    .luma_check_loop_table    (luma_check_loop_table),
+    .luma_check_engine_table  (luma_check_engine_table),
     .luma_check_loop_issue    (luma_check_loop_issue),
-    .luma_check_loop_done     (luma_check_loop_done),
     .luma_check_loop_mode     (luma_check_loop_mode),
-    .luma_check_loop_mts      (luma_check_loop_mts),
+    .luma_check_loop_level    (luma_check_loop_level),
+    .luma_check_loop_done     (luma_check_loop_done),
     .chroma_check_issue       (chroma_check_issue),
     .chroma_check_engine_busy (chroma_check_engine_busy),
     .chroma_check_trellis_busy(chroma_check_trellis_busy),

@@ -7,6 +7,11 @@ module bly_recon_loop4
 (
     input logic clk,
     input logic rst_n,
+    input logic luma_loop_following_valid,  // count 21 + 20 b
+    input bly_recon_tu_t luma_loop_following,
+    output logic loop_table_read,
+    output logic [MIP_ROW_ADDR_W-1:0] loop_table_row,
+    input logic [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] table_loop_weights,
     input logic luma_loop_issue,
     input bly_recon_tu_t luma_loop_tu,
     input bly_token_t luma_loop_token,
@@ -16,6 +21,7 @@ module bly_recon_loop4
     input bly_sample_t [LOOP4_REFS-1:0] luma_loop_above,  // from (x0, y0 - 1)
     input bly_sample_t [LOOP4_REFS-1:0] luma_loop_left,  // from (x0 - 1, y0)
     input bly_sample_t luma_loop_corner,
+    input logic [LOOP4_RUNS-1:0] luma_loop_runs,  // below-left first
     input beat_samples_t luma_loop_original,  // cycle 2
     output logic loop_luma_busy,
     output bly_recon_tu_t loop_luma_tu,
@@ -26,8 +32,6 @@ module bly_recon_loop4
     output logic loop_luma_done
 );
 
-  localparam int DC_SUM_W = SAMPLE_W + 4;
-  localparam int PRED_SUM_W = SAMPLE_W + 3;
   localparam int QUANT_SCALE_W = 15;
   localparam int QUANT_SHIFT_W = 5;
   localparam int QUANT_PRODUCT_W = 32;
@@ -46,6 +50,8 @@ module bly_recon_loop4
   // The loop closes before the next 4x4 window opens, so one block is in flight at a time and its
   // own values are held once, from issue to the write of its reconstruction.
   bly_recon_tu_t                       tu;
+  bly_kernel_e                         horizontal;
+  bly_kernel_e                         vertical;
   bly_depth_e                          depth;
   logic                                dependent;
   logic          [  QUANT_SCALE_W-1:0] quant_scale;
@@ -72,6 +78,8 @@ module bly_recon_loop4
       scale_shift = fwd_shift_first(luma_loop_depth, SIZE_4);  // bd + n - 9 at n = 2
       shift       = 6'd27 + 6'(qp_exponent) - 6'(depth_bits(luma_loop_depth));
       tu <= luma_loop_tu;
+      horizontal <= mts_hor(luma_loop_tu.mts);
+      vertical <= mts_ver(luma_loop_tu.mts);
       depth <= luma_loop_depth;
       quant_scale <= QUANT_SCALE[qp_mod6(luma_loop_token.qp)];
       quant_shift <= QUANT_SHIFT_W'(shift);
@@ -88,6 +96,7 @@ module bly_recon_loop4
   // VALID CHAIN
   logic valid_s1;
   logic valid_s2;
+  logic valid_s3;
   logic valid_s4;
   logic valid_s6;
   logic valid_s7;
@@ -106,6 +115,7 @@ module bly_recon_loop4
     if (!rst_n) begin
       valid_s1       <= 1'b0;
       valid_s2       <= 1'b0;
+      valid_s3       <= 1'b0;
       valid_s7       <= 1'b0;
       valid_s8       <= 1'b0;
       valid_s9       <= 1'b0;
@@ -119,6 +129,7 @@ module bly_recon_loop4
     end else begin
       valid_s1  <= luma_loop_issue;
       valid_s2  <= valid_s1;
+      valid_s3  <= valid_s2;
       valid_s7  <= valid_s6;
       valid_s8  <= valid_s7;
       valid_s9  <= valid_s8;
@@ -133,127 +144,57 @@ module bly_recon_loop4
     end
   end
 
-  // REFERENCE GATHER
-  // DC needs the near run of each side, and the first sample of each far run feeds substitution.
-  // The lane hands over the samples, and the loop decides their availability.
-  logic [1:0] gather_above_ok;  // near run, far run
-  logic [1:0] gather_left_ok;
-  logic       gather_corner_ok;
+  // MODE PREPARATION
+  // The record of the next 4x4 CU arrives three cycles before its issue, so the prepared values
+  // are flops when the predictor takes them and stay put until the next preparation.
+  logic            prepared_valid;
+  bly_loop4_prep_t prepared;
 
-  always_comb begin
-    logic [1:0] block_x;
-    logic [1:0] block_y;
-    logic [BLOCK4_INDEX_W-1:0] own;
-    block_x = luma_loop_tu.x0[3:2];
-    block_y = luma_loop_tu.y0[3:2];
-    own     = block4_z(block_x, block_y);
-
-    if (block_y == '0) begin
-      gather_above_ok[0] = luma_loop_token.above_available;
-      gather_above_ok[1] = luma_loop_token.above_available &&
-          ((block_x != 2'd3) || !luma_loop_token.last_col);
-    end else begin
-      gather_above_ok[0] = 1'b1;
-      gather_above_ok[1] = (block_x != 2'd3) && (block4_z(block_x + 2'd1, block_y - 2'd1) < own);
-    end
-
-    if (block_x == '0) begin
-      gather_left_ok[0] = luma_loop_token.left_available;
-      gather_left_ok[1] = luma_loop_token.left_available && (block_y != 2'd3);
-    end else begin
-      gather_left_ok[0] = 1'b1;
-      gather_left_ok[1] = (block_y != 2'd3) && (block4_z(block_x - 2'd1, block_y + 2'd1) < own);
-    end
-
-    if (block_x == '0 && block_y == '0) begin
-      gather_corner_ok = luma_loop_token.above_available && luma_loop_token.left_available;
-    end else if (block_x == '0) begin
-      gather_corner_ok = luma_loop_token.left_available;
-    end else if (block_y == '0) begin
-      gather_corner_ok = luma_loop_token.above_available;
-    end else begin
-      gather_corner_ok = 1'b1;
-    end
-  end
-
-  // SUBSTITUTION AND DC SUM
-  // Every unavailable run takes the last sample visited before it, from the bottom of the left
-  // column to the end of the row above, so a missing far-left run takes the first sample found.
-  bly_sample_t [BLOCK4_SIZE-1:0] substitute_above;
-  bly_sample_t [BLOCK4_SIZE-1:0] substitute_left;
-  logic        [   DC_SUM_W-1:0] dc_sum;
-
-  always_comb begin
-    bly_sample_t first;
-    bly_sample_t far_left;
-    bly_sample_t corner;
-    if (gather_left_ok[0]) first = luma_loop_left[BLOCK4_SIZE-1];
-    else if (gather_corner_ok) first = luma_loop_corner;
-    else if (gather_above_ok[0]) first = luma_loop_above[0];
-    else if (gather_above_ok[1]) first = luma_loop_above[BLOCK4_SIZE];
-    else first = bly_sample_t'(1) << (depth_bits(luma_loop_depth) - 4'd1);
-
-    far_left = gather_left_ok[1] ? luma_loop_left[BLOCK4_SIZE] : first;
-    for (int i = 0; i < BLOCK4_SIZE; i++) begin
-      substitute_left[i] = gather_left_ok[0] ? luma_loop_left[i] : far_left;
-    end
-    corner = gather_corner_ok ? luma_loop_corner : substitute_left[0];
-    for (int i = 0; i < BLOCK4_SIZE; i++) begin
-      substitute_above[i] = gather_above_ok[0] ? luma_loop_above[i] : corner;
-    end
-
-    dc_sum = DC_SUM_W'(BLOCK4_SIZE);
-    for (int i = 0; i < BLOCK4_SIZE; i++) begin
-      dc_sum = dc_sum + DC_SUM_W'(substitute_above[i]) + DC_SUM_W'(substitute_left[i]);
-    end
-  end
-
-  bly_sample_t [BLOCK4_SIZE-1:0] above_s1;
-  bly_sample_t [BLOCK4_SIZE-1:0] left_s1;
-  bly_sample_t                   dc_s1;
-
-  always_ff @(posedge clk) begin
-    if (luma_loop_issue) begin
-      above_s1 <= substitute_above;
-      left_s1  <= substitute_left;
-      dc_s1    <= bly_sample_t'(dc_sum >> 3);
-    end
-  end
+  bly_recon_prep4 u_prep (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_prep_valid   (luma_loop_following_valid),
+      .loop_prep_mode    (luma_loop_following.luma_mode),
+      .loop_prep_depth   (luma_loop_depth),
+      .prep_table_read   (loop_table_read),
+      .prep_table_row    (loop_table_row),
+      .table_prep_weights(table_loop_weights),
+      .prep_loop_valid   (prepared_valid),
+      .prep_loop_prepared(prepared)
+  );
 
   // PREDICTION
-  // Only DC is predicted in this release, so the luma mode in the TU record is not decoded yet.
-  // The prediction is parked in the loop until the residual returns. Its row butterflies are
-  // taken off those of the original in the first forward pass, which never forms the residual.
+  logic                             prediction_valid;
   bly_sample_t [BLOCK4_SAMPLES-1:0] prediction;
-  bly_sample_t [BLOCK4_SAMPLES-1:0] parked_s2;
-  logic [BLOCK4_SIZE-1:0][BLOCK4_SIZE-1:0][RESID_W:0] butterflies_s2;
 
-  always_comb begin
-    logic [PRED_SUM_W-1:0] dc_times3;
-    dc_times3 = PRED_SUM_W'(dc_s1) + (PRED_SUM_W'(dc_s1) << 1);
-    prediction = {BLOCK4_SAMPLES{dc_s1}};
-    prediction[0] = bly_sample_t'((PRED_SUM_W'(left_s1[0]) + (PRED_SUM_W'(dc_s1) << 1) +
-                                   PRED_SUM_W'(above_s1[0]) + PRED_SUM_W'(2)) >> 2);
-    for (int i = 1; i < BLOCK4_SIZE; i++) begin
-      prediction[i] = bly_sample_t'((PRED_SUM_W'(above_s1[i]) + dc_times3 + PRED_SUM_W'(2)) >> 2);
-      prediction[i*BLOCK4_SIZE] =
-          bly_sample_t'((PRED_SUM_W'(left_s1[i]) + dc_times3 + PRED_SUM_W'(2)) >> 2);
-    end
-  end
+  bly_recon_pred4 u_pred (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_pred_issue   (luma_loop_issue),
+      .loop_pred_depth   (luma_loop_depth),
+      .loop_pred_prepared(prepared),
+      .loop_pred_above   (luma_loop_above),
+      .loop_pred_left    (luma_loop_left),
+      .loop_pred_corner  (luma_loop_corner),
+      .loop_pred_runs    (luma_loop_runs),
+      .pred_loop_valid   (prediction_valid),
+      .pred_loop_samples (prediction)
+  );
+
+  // RESIDUAL
+  // The original block arrives from the copy in cycle 2 with the prediction, which is parked
+  // until the inverse transform returns.
+  bly_sample_t [BLOCK4_SAMPLES-1:0] parked_s3;
+  logic [BLOCK4_SIZE-1:0][BLOCK4_SIZE-1:0][RESID_W-1:0] residual_s3;
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      parked_s2 <= prediction;
+    if (valid_s2) begin
+      parked_s3 <= prediction;
       for (int y = 0; y < BLOCK4_SIZE; y++) begin
-        logic signed [RESID_W:0] p0, p1, p2, p3;
-        p0 = $signed({2'b0, prediction[y*BLOCK4_SIZE]});
-        p1 = $signed({2'b0, prediction[y*BLOCK4_SIZE+1]});
-        p2 = $signed({2'b0, prediction[y*BLOCK4_SIZE+2]});
-        p3 = $signed({2'b0, prediction[y*BLOCK4_SIZE+3]});
-        butterflies_s2[y][0] <= p0 + p3;
-        butterflies_s2[y][1] <= p1 + p2;
-        butterflies_s2[y][2] <= p0 - p3;
-        butterflies_s2[y][3] <= p1 - p2;
+        for (int x = 0; x < BLOCK4_SIZE; x++) begin
+          residual_s3[y][x] <= RESID_W'(luma_loop_original[y*BLOCK4_SIZE+x]) -
+              RESID_W'(prediction[y*BLOCK4_SIZE+x]);
+        end
       end
     end
   end
@@ -262,27 +203,16 @@ module bly_recon_loop4
   coef_block_t row_coef;
   coef_block_t column_input;
   coef_block_t column_coef;
-  logic [BLOCK4_SIZE-1:0][BLOCK4_SIZE-1:0][RESID_W-1:0] original_rows;
 
-  always_comb begin
-    for (int y = 0; y < BLOCK4_SIZE; y++) begin
-      for (int x = 0; x < BLOCK4_SIZE; x++) begin
-        original_rows[y][x] = RESID_W'(luma_loop_original[y*BLOCK4_SIZE+x]);
-      end
-    end
-  end
-
-  bly_recon_fdct4 #(
-      .IN_W(RESID_W)
-  ) u_fdct_rows (
+  bly_recon_frow4 u_forward_rows (
       .clk              (clk),
       .rst_n            (rst_n),
-      .loop_fdct_valid  (valid_s2),
-      .loop_fdct_shift  (fwd_shift_first(depth, SIZE_4)),
-      .loop_fdct_samples(original_rows),
-      .loop_fdct_less   (butterflies_s2),
-      .fdct_loop_valid  (valid_s4),
-      .fdct_loop_coef   (row_coef)
+      .loop_row_valid   (valid_s3),
+      .loop_row_kernel  (horizontal),
+      .loop_row_shift   (fwd_shift_first(depth, SIZE_4)),
+      .loop_row_residual(residual_s3),
+      .row_loop_valid   (valid_s4),
+      .row_loop_coef    (row_coef)
   );
 
   always_comb begin
@@ -291,17 +221,18 @@ module bly_recon_loop4
     end
   end
 
-  bly_recon_fdct4 #(
-      .IN_W(COEF_W)
-  ) u_fdct_columns (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .loop_fdct_valid  (valid_s4),
-      .loop_fdct_shift  (fwd_shift_second(SIZE_4)),
-      .loop_fdct_samples(column_input),
-      .loop_fdct_less   ('0),
-      .fdct_loop_valid  (valid_s6),
-      .fdct_loop_coef   (column_coef)
+  bly_recon_xform4 #(
+      .INVERSE(1'b0),
+      .CLIP   (1'b1)
+  ) u_forward_columns (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_xform_valid  (valid_s4),
+      .loop_xform_kernel (vertical),
+      .loop_xform_shift  (fwd_shift_second(SIZE_4)),
+      .loop_xform_vectors(column_input),
+      .xform_loop_valid  (valid_s6),
+      .xform_loop_vectors(column_coef)
   );
 
   // Lanes are in raster order of the coefficients, vertical frequency first.
@@ -440,16 +371,18 @@ module bly_recon_loop4
   coef_block_t row_input;
   coef_block_t residual_s19;
 
-  bly_recon_idct4 #(
-      .CLIP(1'b1)
-  ) u_idct_columns (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .loop_idct_valid  (valid_s15),
-      .loop_idct_shift  (INV_SHIFT_FIRST),
-      .loop_idct_coef   (dequant_columns),
-      .idct_loop_valid  (valid_s17),
-      .idct_loop_samples(column_samples)
+  bly_recon_xform4 #(
+      .INVERSE(1'b1),
+      .CLIP   (1'b1)
+  ) u_inverse_columns (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_xform_valid  (valid_s15),
+      .loop_xform_kernel (vertical),
+      .loop_xform_shift  (INV_SHIFT_FIRST),
+      .loop_xform_vectors(dequant_columns),
+      .xform_loop_valid  (valid_s17),
+      .xform_loop_vectors(column_samples)
   );
 
   always_comb begin
@@ -458,16 +391,18 @@ module bly_recon_loop4
     end
   end
 
-  bly_recon_idct4 #(
-      .CLIP(1'b0)
-  ) u_idct_rows (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .loop_idct_valid  (valid_s17),
-      .loop_idct_shift  (inv_shift_second(depth)),
-      .loop_idct_coef   (row_input),
-      .idct_loop_valid  (valid_s19),
-      .idct_loop_samples(residual_s19)
+  bly_recon_xform4 #(
+      .INVERSE(1'b1),
+      .CLIP   (1'b0)
+  ) u_inverse_rows (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_xform_valid  (valid_s17),
+      .loop_xform_kernel (horizontal),
+      .loop_xform_shift  (inv_shift_second(depth)),
+      .loop_xform_vectors(row_input),
+      .xform_loop_valid  (valid_s19),
+      .xform_loop_vectors(residual_s19)
   );
 
   // RECONSTRUCTION
@@ -477,7 +412,7 @@ module bly_recon_loop4
     for (int y = 0; y < BLOCK4_SIZE; y++) begin
       for (int x = 0; x < BLOCK4_SIZE; x++) begin
         logic signed [RECON_SUM_W-1:0] sum;
-        sum = $signed(RECON_SUM_W'(parked_s2[y*BLOCK4_SIZE+x])) +
+        sum = $signed(RECON_SUM_W'(parked_s3[y*BLOCK4_SIZE+x])) +
             RECON_SUM_W'($signed(residual_s19[y][x]));
         if (sum < 0) rebuilt[y*BLOCK4_SIZE+x] = '0;
         else if (sum > $signed(RECON_SUM_W'(depth_max(depth))))
@@ -491,8 +426,9 @@ module bly_recon_loop4
   assign loop_luma_write_samples = rebuilt;
   assign loop_luma_done          = valid_s19;
 
-  // Only some fields of the token are read here.
+  // Only some fields of the token and the following record are read here.
   logic unused;
-  assign unused = ^{luma_loop_token, trellis_valid};
+  assign unused = ^{luma_loop_token, luma_loop_following, trellis_valid, prepared_valid,
+                    prediction_valid};
 
 endmodule

@@ -37,10 +37,14 @@ module bly_recon_luma
     output logic luma_check_rows_pending,
     output logic luma_check_stall,
     output logic luma_check_overflow,
+    output logic luma_check_loop_prepare,
+    output bly_luma_mode_t luma_check_prep_mode,
+    output logic luma_check_loop_table,
+    output logic luma_check_engine_table,
     output logic luma_check_loop_issue,
-    output logic luma_check_loop_done,
     output bly_luma_mode_t luma_check_loop_mode,
-    output bly_mts_t luma_check_loop_mts
+    output logic luma_check_loop_level,
+    output logic luma_check_loop_done
 );
 
   // BLOCK TIMER
@@ -129,6 +133,36 @@ module bly_recon_luma
 
   always_ff @(posedge clk) begin
     if (top_luma_busy) next_tu <= upcoming_tu;
+  end
+
+  // FOLLOWING 4X4 CU
+  // The loop prepares the mode of each 4x4 CU in the last three cycles of the window before its
+  // own, and the first block of the CTU while the timer has not started yet.
+  localparam int PREP_TICK = BLOCK4_CYCLES - LOOP4_PREP_CYCLES;
+
+  logic                               following_first;
+  logic                               following_valid;
+  logic          [BLOCK4_INDEX_W-1:0] following_block;
+  bly_recon_tu_t                      following_tu;
+
+  assign following_first = top_luma_busy &&
+      (top_luma_count == SLOT_COUNT_W'(LUMA_START_COUNT - LOOP4_PREP_CYCLES));
+
+  always_comb begin
+    logic next_in_slot;
+    next_in_slot = running && (tick == TICK_W'(PREP_TICK)) && (block != '1);
+    following_block = following_first ? '0 : block + 1'b1;
+    following_valid = (following_first || next_in_slot) && decide_recon_decision.split16 &&
+        decide_recon_decision.split8[following_block[3:2]];
+
+    following_tu = '0;
+    following_tu.comp = COMP_Y;
+    following_tu.chroma_mode = CHROMA_DC;
+    following_tu.log2_size_m2 = SIZE_4;
+    following_tu.x0 = {following_block[2], following_block[0], 2'd0};
+    following_tu.y0 = {following_block[3], following_block[1], 2'd0};
+    following_tu.luma_mode = decide_recon_decision.luma_mode[following_block];
+    following_tu.mts = top_luma_mts_en ? decide_recon_decision.mts[following_block] : '0;
   end
 
   // 4x4 CUs go to the dedicated loop, larger TUs to the TU engine. The engine starts
@@ -237,17 +271,19 @@ module bly_recon_luma
   end
 
   // TU ENGINE
-  bly_recon_tu_t                                 current_tu;
-  logic                                          recon_valid;
-  beat_index_t                                   recon_beat;
-  beat_samples_t                                 recon_samples;
-  logic                                          level_valid;
-  logic                                          level_last;
-  beat_index_t                                   level_beat;
-  bly_recon_tu_t                                 level_tu;
-  logic signed   [BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
-  logic                                          engine_busy;
-  logic                                          trellis_busy;
+  logic                                            engine_table_read;
+  logic          [MIP_ROW_ADDR_W-1:0]              engine_table_row;
+  bly_recon_tu_t                                   current_tu;
+  logic                                            recon_valid;
+  beat_index_t                                     recon_beat;
+  beat_samples_t                                   recon_samples;
+  logic                                            level_valid;
+  logic                                            level_last;
+  beat_index_t                                     level_beat;
+  bly_recon_tu_t                                   level_tu;
+  logic signed   [  BEAT_SAMPLES-1:0][LEVEL_W-1:0] level;
+  logic                                            engine_busy;
+  logic                                            trellis_busy;
 
   bly_recon_engine #(
       .PARK_BEATS   (LUMA_PARK_BEATS),
@@ -269,8 +305,8 @@ module bly_recon_luma
       .engine_lane_read        (luma_top_engine_read),
       .engine_lane_addr        (luma_top_engine_addr),
       .lane_engine_original    (top_luma_original),
-      .engine_lane_table_read   (luma_top_table_read),
-      .engine_lane_table_row    (luma_top_table_row),
+      .engine_lane_table_read   (engine_table_read),
+      .engine_lane_table_row    (engine_table_row),
       .lane_engine_table_weights(top_luma_table_weights),
       .engine_lane_recon_valid (recon_valid),
       .engine_lane_recon_tu    (current_tu),
@@ -285,43 +321,71 @@ module bly_recon_luma
   );
 
   // 4X4 LOOP
+  // Each block takes both runs of eight on each side, and the availability of every run of four.
   logic                                            loop_busy;
   bly_recon_tu_t                                   loop_tu;
   logic                                            loop_write_valid;
   bly_sample_t   [BLOCK4_SAMPLES-1:0]              loop_write_samples;
   logic                                            loop_level_valid;
   logic          [BLOCK4_SAMPLES-1:0][LEVEL_W-1:0] loop_level;
+  logic          [    LOOP4_RUNS-1:0]              loop_runs;
+  logic                                            loop_table_read;
+  logic          [MIP_ROW_ADDR_W-1:0]              loop_table_row;
+
+  assign loop_runs = {
+    next_avail.above[1],
+    next_avail.above[0],
+    next_avail.corner,
+    next_avail.left[0],
+    next_avail.left[1]
+  };
 
   bly_recon_loop4 u_loop4 (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .luma_loop_issue        (loop_issue),
-      .luma_loop_tu           (next_tu),
-      .luma_loop_token        (top_luma_token),
-      .luma_loop_depth        (top_luma_depth),
-      .luma_loop_dq_en        (top_luma_dq_en),
-      .luma_loop_rates        (top_luma_rates[bly_trellis_pkg::TABLE_LUMA4]),
-      .luma_loop_above        (next_ref.above[LOOP4_REFS-1:0]),
-      .luma_loop_left         (next_ref.left[LOOP4_REFS-1:0]),
-      .luma_loop_corner       (next_ref.corner),
-      .luma_loop_original     (top_luma_original),
-      .loop_luma_busy         (loop_busy),
-      .loop_luma_tu           (loop_tu),
-      .loop_luma_write_valid  (loop_write_valid),
-      .loop_luma_write_samples(loop_write_samples),
-      .loop_luma_level_valid  (loop_level_valid),
-      .loop_luma_level        (loop_level),
-      .loop_luma_done         (luma_check_loop_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .luma_loop_following_valid(following_valid),
+      .luma_loop_following      (following_tu),
+      .loop_table_read          (loop_table_read),
+      .loop_table_row           (loop_table_row),
+      .table_loop_weights       (top_luma_table_weights),
+      .luma_loop_issue          (loop_issue),
+      .luma_loop_tu             (next_tu),
+      .luma_loop_token          (top_luma_token),
+      .luma_loop_depth          (top_luma_depth),
+      .luma_loop_dq_en          (top_luma_dq_en),
+      .luma_loop_rates          (top_luma_rates[bly_trellis_pkg::TABLE_LUMA4]),
+      .luma_loop_above          (next_ref.above[LOOP4_REFS-1:0]),
+      .luma_loop_left           (next_ref.left[LOOP4_REFS-1:0]),
+      .luma_loop_corner         (next_ref.corner),
+      .luma_loop_runs           (loop_runs),
+      .luma_loop_original       (top_luma_original),
+      .loop_luma_busy           (loop_busy),
+      .loop_luma_tu             (loop_tu),
+      .loop_luma_write_valid    (loop_write_valid),
+      .loop_luma_write_samples  (loop_write_samples),
+      .loop_luma_level_valid    (loop_level_valid),
+      .loop_luma_level          (loop_level),
+      .loop_luma_done           (luma_check_loop_done)
   );
 
   // The block is read from the copy at its issue and arrives in cycle 2, where the residual forms.
   assign luma_top_loop_read = loop_issue;
   assign luma_top_loop_addr = '{shape: PLANE_BLOCK4, y: PLANE_ROW_W'(next_tu.y0), x: next_tu.x0};
 
+  // MIP TABLE PORT
+  // The loop reads only in the first cycle of a preparation, when the engine's reads of its
+  // window are over, and the checker fails a run in which both ask at once.
+  assign luma_top_table_read = loop_table_read || engine_table_read;
+  assign luma_top_table_row = loop_table_read ? loop_table_row : engine_table_row;
+
   assign luma_check_engine_busy = engine_busy || loop_busy;
+  assign luma_check_loop_prepare = following_valid;
+  assign luma_check_prep_mode = following_tu.luma_mode;
+  assign luma_check_loop_table = loop_table_read;
+  assign luma_check_engine_table = engine_table_read;
   assign luma_check_loop_issue = loop_issue;
   assign luma_check_loop_mode = next_tu.luma_mode;
-  assign luma_check_loop_mts = next_tu.mts;
+  assign luma_check_loop_level = loop_level_valid;
 
   // REBUILT BEATS
   // The loop and the TU engine never rebuild in the same cycle, because their windows do not

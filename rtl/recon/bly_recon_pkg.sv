@@ -7,6 +7,8 @@ package bly_recon_pkg;
   localparam int LUMA_START_COUNT = NBR_READY_COUNT;
   localparam int BLOCK4_CYCLES = 20;
   localparam int LOOP4_CYCLES = 20;  // 4x4 loop issue to rebuilt block, both cycles counted
+  localparam int LOOP4_PREP_CYCLES = 3;  // preparation ahead of the issue
+  localparam int LOOP4_LEVEL_CYCLE = 15;  // levels of the block, counted from its issue
   localparam int ENGINE_ISSUE_DELAY = 4;  // luma TU engine issue after its window opens
   localparam int CB_ISSUE_COUNT = NBR_READY_COUNT;
   localparam int CHROMA_TU_CYCLES = 60;
@@ -35,7 +37,7 @@ package bly_recon_pkg;
   localparam int BLOCK4_INDEX_W = 4;
   localparam int BLOCK4_SIZE = 4;
   localparam int BLOCK4_SAMPLES = BLOCK4_SIZE * BLOCK4_SIZE;
-  localparam int LOOP4_REFS = BLOCK4_SIZE + 1;  // near run and the first sample of the far run
+  localparam int LOOP4_REFS = 2 * BLOCK4_SIZE;  // near and far run of one side
 
   // BOUNDARY CORNERS
   // Bottom-right samples of the 4x4 units that a later block can take as its above-left corner.

@@ -110,8 +110,7 @@ module bly_recon_stage
   );
 
   // MIP TABLE COPY
-  // Only the luma TU engine reads it so far. The 4x4 loop will share the port, because its windows
-  // never meet the engine's reads.
+  // The luma lane's 4x4 loop and TU engine share the port at counts that never meet.
   logic                                                                     luma_top_table_read;
   logic [                       bly_xform_pkg::MIP_ROW_ADDR_W-1:0]          luma_top_table_row;
   logic [bly_xform_pkg::MIP_ROW_BYTES-1:0][bly_xform_pkg::MIP_WEIGHT_W-1:0] mip_weights;
@@ -150,10 +149,14 @@ module bly_recon_stage
   logic                                  luma_check_rows_pending;
   logic                                  luma_check_stall;
   logic                                  luma_check_overflow;
+  logic                                  luma_check_loop_prepare;
+  bly_luma_mode_t                        luma_check_prep_mode;
+  logic                                  luma_check_loop_table;
+  logic                                  luma_check_engine_table;
   logic                                  luma_check_loop_issue;
-  logic                                  luma_check_loop_done;
   bly_luma_mode_t                        luma_check_loop_mode;
-  bly_mts_t                              luma_check_loop_mts;
+  logic                                  luma_check_loop_level;
+  logic                                  luma_check_loop_done;
   logic                                  chroma_check_issue;
   logic                                  chroma_check_engine_busy;
   logic                                  chroma_check_trellis_busy;
@@ -195,10 +198,14 @@ module bly_recon_stage
       .luma_check_rows_pending(luma_check_rows_pending),
       .luma_check_stall       (luma_check_stall),
       .luma_check_overflow    (luma_check_overflow),
+      .luma_check_loop_prepare(luma_check_loop_prepare),
+      .luma_check_prep_mode   (luma_check_prep_mode),
+      .luma_check_loop_table  (luma_check_loop_table),
+      .luma_check_engine_table(luma_check_engine_table),
       .luma_check_loop_issue  (luma_check_loop_issue),
-      .luma_check_loop_done   (luma_check_loop_done),
       .luma_check_loop_mode   (luma_check_loop_mode),
-      .luma_check_loop_mts    (luma_check_loop_mts)
+      .luma_check_loop_level  (luma_check_loop_level),
+      .luma_check_loop_done   (luma_check_loop_done)
   );
 
   bly_recon_chroma u_chroma (
@@ -357,8 +364,10 @@ module bly_recon_stage
   logic unused;
   assign unused = ^{ec_recon_commit, frame_ctx, copy_left, luma_check_issue, luma_check_engine_busy,
                     luma_check_rows_pending, luma_check_stall, luma_check_overflow,
-                    luma_check_loop_issue, luma_check_loop_done, luma_check_loop_mode,
-                    luma_check_loop_mts,
+                    luma_check_loop_prepare, luma_check_prep_mode,
+                    luma_check_loop_table, luma_check_engine_table,
+                    luma_check_loop_issue, luma_check_loop_mode, luma_check_loop_level,
+                    luma_check_loop_done,
                     chroma_check_issue, chroma_check_engine_busy, chroma_check_trellis_busy,
                     chroma_check_rows_pending,
                     chroma_check_stall, chroma_check_overflow, notice_overflow,
