@@ -711,8 +711,8 @@ yet.
      - high
      - Both operand indices of a sample go through the projection on their own, and the text says
        so. The RTL prepares them that way.
-     - unit-loop4_pred, every angle at every 4x4 position against the C model. Not yet: the whole
-       loop, in the 4x4 draws of unit-recon_modes
+     - unit-loop4_pred, every angle at every 4x4 position against the C model, and the whole loop
+       in the 4x4 draws of unit-recon_modes
    * - K1-2
      - At ``A = 32`` the second index of the last sample fell past the 17 entries of the line.
      - low
@@ -741,7 +741,8 @@ yet.
      - medium
      - The checker rule stays until the loop builds the modes, the copy is described as loaded
        but not read, and the Unit test section states what runs now and what is to run.
-     - unit-loop4_pred. Not yet: the loop with every mode and pair, in unit-recon_modes
+     - unit-loop4_pred, and the loop with every mode and pair in unit-recon_modes, with the checker
+       asserting the loop's counts in place of the rule
    * - K1-6
      - The text said no add in the loop is wider than 25 bits, while the trellis adds 38-bit
        path costs.
@@ -755,8 +756,8 @@ yet.
      - low
      - The overlap and the loop's counts are stated, the engine's counts stay in its own section,
        and an invalid following record reads nothing.
-     - Not yet: the checker's one-requester rule in unit-recon with a MIP 8x8 quadrant next to
-       MIP 4x4 CUs
+     - the checker's one-requester rule (``a_table_read_alone``) in the ``all`` draws of
+       unit-recon_modes. No draw is known to place a MIP 8x8 quadrant next to MIP 4x4 CUs
    * - E1-1
      - The verification plan gave no result for ``unit-mts_former`` and ``unit-inv_xform4``, and the
        11-stage sideband delay of the five-pair transform was not tied to the 13 cycles from the

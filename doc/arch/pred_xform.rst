@@ -169,8 +169,8 @@ may differ between them.
      - the 4x4 loop and the luma TU engine
      - at most 16
 
-Reconstruct has two readers on one port. The 4x4 loop and the luma TU engine never work in the same
-quadrant window, so their reads never meet. A quadrant takes one row per 4x4 CU or two for an 8x8
+Reconstruct has two readers on one port. The 4x4 loop reads only at counts ``21 + 20 b``, when
+the luma TU engine has finished the reads of its window, so their reads never meet. A quadrant takes one row per 4x4 CU or two for an 8x8
 CU, and a 16x16 CU takes eight, so a CTU reads at most 16 rows. Chroma never reads the table,
 because the Bitstream specification resolves DM of a MIP CU to planar.
 
@@ -406,12 +406,6 @@ multipliers.
    * - ``bly_inv_xform``
      - 439 (327 sine, 112 DCT-II), 16 bits wide
      - 256
-   * - ``bly_recon_fdct4``, each of 2
-     - 16 (83 and 36 on four odd pairs), 14 and 17 bits wide
-     - none
-   * - ``bly_recon_idct4``, each of 2
-     - 16 (83 and 36 on four odd pairs), 16 bits wide
-     - none
 
 Synthesis
 '''''''''
@@ -464,9 +458,8 @@ path is the input TU to the ready output, and the worst register path runs from 
 sideband through the accumulator adders with 560 ps to spare. The inverse run took twice as long
 as the forward one while other builds shared the machine.
 
-The recon kernels were last synthesized before the flow buffered and sized its nets. Their figures
-are 8,370 cells and -1.11 ns for ``bly_recon_fdct4`` and 9,233 cells and -0.78 ns for
-``bly_recon_idct4``.
+The 4x4 loop of reconstruct has passes of its own for every kernel (``bly_recon_frow4`` and
+``bly_recon_xform4``), which the Reconstruct stage chapter describes in its 4x4 loop section.
 
 Quantizer and dequantizer
 """""""""""""""""""""""""

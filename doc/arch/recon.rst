@@ -324,6 +324,41 @@ With dependent quantization enabled the levels come from a trellis of the loop's
 (``bly_recon_trellis4``), described below. With it disabled the scalar quantizer and dequantizer
 finish by cycle 11 and their result waits until cycle 15.
 
+The loop instances these units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instance
+     - cycles
+   * - ``bly_recon_prep4``
+     - ``u_prep``
+     - ``-3`` to ``-1``, the last three of the window before
+   * - ``bly_recon_pred4``
+     - ``u_pred``
+     - 0 to 2
+   * - ``bly_recon_frow4``
+     - ``u_forward_rows``
+     - 3
+   * - ``bly_recon_xform4``, forward
+     - ``u_forward_columns``
+     - 4 and 5
+   * - ``bly_recon_trellis4``
+     - ``u_trellis``
+     - 6 to 14, with ``dq_en`` set
+   * - ``bly_recon_xform4``, inverse
+     - ``u_inverse_columns``
+     - 15 and 16
+   * - ``bly_recon_xform4``, inverse
+     - ``u_inverse_rows``
+     - 17 and 18
+
+The scalar quantizer, the scalar dequantizer, the residual of cycle 2 and the reconstruction of
+cycle 19 are written in the loop itself. The predictor takes the prepared values straight from the
+output flops of ``bly_recon_prep4``, which hold them from the issue until the next preparation
+writes them at the end of cycle 19, and the residual takes the predictor's cycle 2 output.
+
 Preparation
 '''''''''''
 
@@ -520,10 +555,10 @@ clock-to-output and setup as 0.12 ns.
 The constant products are therefore not finished in the first cycle of a pass. The first cycle
 forms the butterflies or pre-adds only, and the second takes the shifted copies of them that make
 up each product straight into its carry-save tree. This moves the carry add of every product out of
-the pass, which the earlier DCT-II passes did not do. Their synthesis in Prediction and transform
-units gave ``bly_recon_fdct4`` -1.11 ns and ``bly_recon_idct4`` -0.78 ns of slack in the older,
-unbuffered flow, so the estimates above do not hold until the loop is synthesized in the current
-flow. The measured figures of the new modules stand in the Unit test section.
+the pass, which the earlier DCT-II passes of the loop did not do. Those passes measured -1.11 ns
+and -0.78 ns of slack in an older, unbuffered flow and are no longer in the design. The estimates
+above hold only once the loop is synthesized whole, and the measured figures of its modules stand
+in the Unit test section.
 
 Cycles 6 to 14 are those of the trellis section. Cycles 0 and 1 carry the least margin, and the
 loop has no spare cycle, so a failing path must be cut inside its cycle, for example by registering
@@ -564,6 +599,9 @@ Lane signals
    * - ``luma_loop_corner``
      - in
      - the above-left sample, in cycle 0
+   * - ``luma_loop_runs``
+     - in
+     - availability of the below-left, left, corner, above and above-right runs, in cycle 0
    * - ``luma_loop_following_valid``, ``luma_loop_following``
      - in
      - TU record of the 4x4 CU of the next window, at count ``21 + 20 b``
@@ -577,6 +615,14 @@ Lane signals
 DC and planar never read the above-left corner. It enters the substitution, the angular modes with
 ``A <= 0`` and the edge filters of modes 10 and 26, so the corner registers now feed prediction
 directly.
+
+The lane derives the run flags from the availability it computes for the TU engine, one flag per
+run of four (``next_avail``). Above the CTU they follow ``above_available`` of the token, so a
+slice that may not predict from the row above substitutes every above run, and in the last CTU
+column the above-right run past the CTU is unavailable. At ``x0 = 0`` the left runs follow ``left_available``, and
+below the CTU no run is available. The following record is formed in the lane from the decision
+record, at count 21 for block 0 and at tick 17 of block ``b - 1`` for block ``b``. It is valid only
+when the quadrant of that block is split into 4x4 CUs.
 
 Trellis of the 4x4 loop
 """""""""""""""""""""""
@@ -797,7 +843,7 @@ The times are those that ``make unit-recon`` and ``make unit-recon_dq`` measure 
 the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same runs
 put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. A MIP TU
 adds its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure. The MIP column is
-derived from the DC measurement and has not been run:
+the longest time that ``make unit-recon_modes`` measures with every mode:
 
 .. list-table::
    :header-rows: 1
@@ -1070,16 +1116,20 @@ Checker
 - no transform unit stalls and no queue overflows,
 - the 4x4 loop writes each block exactly ``LOOP4_CYCLES`` (20) cycles after its issue, counting
   both, and this fits the 20-cycle window (checked at elaboration),
+- the loop's level rows leave exactly in cycle 15 of a block,
+- a 4x4 block is issued only at count ``24 + 20 b`` and prepared only at ``21 + 20 b``, and every
+  issued block was prepared three cycles before with its own luma mode,
+- the loop's MIP table request comes only with a preparation and never in the cycle of a request
+  of the TU engine,
 - the whole steps of every 4x4 coefficient stay below the cap of the Encoder algorithm,
-- every 4x4 CU has DC and MTS pair 0, the only mode and pair that the loop of this release builds.
-  The rule goes when the loop builds the others, and two rules come with them: the forward row pass
-  of the loop never leaves 16 bits, which is why it has no clip, and the loop's MIP table request
-  comes only at count ``21 + 20 b`` and never meets a request of the TU engine.
 - every original read of the luma TU engine comes at issue + 8 + ``b`` for beat ``b``, whatever
   the mode.
 
 ``bly_recon_tu_checker`` is bound to the TU engine and asserts that every read of the original
 park finds its beat written for the same TU, and that no beat is written twice in a TU.
+
+``bly_recon_frow4_checker`` is bound to the loop's forward row pass and asserts that no row output
+leaves 16 bits, which is why the pass has no clip.
 
 ``bly_recon_trellis_tu_checker`` is bound to the TU trellis and asserts that a TU starts only when
 the trellis is empty, that no group matrix arrives in the cycle of a chain select (it would have no
@@ -1097,9 +1147,7 @@ the angular modes and the five MTS pairs therefore take no lane logic of their o
 the MIP table section. The first release decides DC and DCT-II only, so
 the other modes reach the stage in its unit tests only.
 
-The 4x4 loop of this release predicts DC and transforms with DCT-II only, and a 4x4 CU with
-another mode or MTS pair stops the run in the checker. The schedule of the 4x4 loop section covers
-every mode and pair, and the checker rule goes when the loop builds them. The TU engine serves the larger TUs and takes the following cycles from
+The 4x4 loop builds every luma mode and MTS pair on the schedule of its own section. The TU engine serves the larger TUs and takes the following cycles from
 its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them for DC.
 The MIP figures add ``d`` and are derived, because no unit test draws MIP TUs yet. The
 latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
@@ -1285,42 +1333,54 @@ fallbacks, whose offsets must also equal the model's.
 and DC or DM chroma, DCT-II and both quantizers, and three seeds with ``--sizes large --mip off``,
 which draw every other luma and chroma mode and every MTS pair on 8x8 and 16x16 CUs. They hold the
 vector format and the C reference to the stage on what it builds, and keep the TU engine's modes
-from regressing. ``make unit-recon_modes`` runs three seeds of each of
-``split4``, ``large`` and ``all`` with every mode. It fails until reconstruct builds the other modes
-and is listed in the known issues.
-
-Runs outside the make targets narrow the failures down. Six draws with 8x8 and 16x16 CUs and MIP
-disabled (seeds 1 to 6, 144 CTUs) pass, as do three draws of ``--modes dc`` with ``mip_en`` and
-``mts_en`` set in the frame context. With an all-zero MIP table the ``large`` draws of seeds 1 and 3 pass as well, so their MIP mismatches come
-from the table copy, which the stage does not read yet. Seed 2 stops on the same assertion with
-either table.
+from regressing. ``make unit-recon_modes`` runs three seeds of each of ``split4``, ``large`` and
+``all`` with every mode, so every 4x4 CU goes through the loop with its own mode and pair. The
+``split4`` and ``all`` draws start with a fully split CTU at the left picture edge with no
+neighbours.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - CTUs
+     - 4x4 blocks
+     - longest 4x4 loop
      - result
    * - decoder check of the entry, 8 pictures
      - 160
+     -
+     -
      - pass
    * - ``unit-recon``, seeds 1 to 3, ``--modes dc``, every partition
      - 72
+     -
+     -
      - pass
    * - ``unit-recon``, seeds 1 to 3, ``--sizes large --mip off``
      - 72
+     - 0
+     -
      - pass
    * - ``unit-recon_modes``, seeds 1 to 3, ``split4``
      - 72
-     - fail, the recon checker stops every run at the first 4x4 CU with a mode other than DC
+     - 1,152
+     - 20 cycles
+     - pass
    * - ``unit-recon_modes``, seeds 1 to 3, ``large``
      - 72
-     - fail, level and reference mismatches from the first MIP CU with a nonuniform boundary.
-       Seed 2 stops on ``a_copy_read_alone`` at about count 37 of its ninth CTU, a 12-bit CTU
-       with dependent quantization whose first CU is an 8x8 MIP CU
+     - 0
+     -
+     - pass
    * - ``unit-recon_modes``, seeds 1 to 3, ``all``
      - 72
-     - fail, as ``split4``
+     - 728
+     - 20 cycles
+     - pass
+
+The same ``large`` and ``all`` draws measure the TU engine with every mode at 33 cycles from the
+issue to the last coefficient beat of an 8x8 TU and 79 to its last rebuilt beat, and at 63 and
+157 for a 16x16 TU, which are the MIP figures of the trellis section. No fault was planted in the
+loop to show that the draws detect it.
 
 ``make unit-trellis_tu`` runs ``bly_recon_trellis_tu`` with its checker bound against
 ``bly_model_trellis`` through DPI (``dv/unit/trellis_tu``). The stage's rate builder makes the
@@ -1418,11 +1478,11 @@ port that the flow delays by 625 ps (30% of the period), and ends at a MIP sum o
 takes 1,638 ps. In the loop the weights come from the flops of ``bly_recon_prep4`` instead. Timed
 again with the input delay cut to 50 ps in a copy of the constraints, the netlist has no negative
 slack, and its worst path runs from a MIP boundary average of cycle 0 to a MIP sum of cycle 1 with
-294 ps to spare. The loop as a whole has not been synthesized, so the lane gather of cycle 0 and
-the passes of cycles 3 to 5 and 15 to 19 have no measured figure.
+294 ps to spare. In the loop the predictor takes every prepared value from the output flops of
+``bly_recon_prep4``, with no logic between them.
 
-The loop itself still builds DC and DCT-II only, so no test yet runs the other modes or the
-DST-VII and DCT-VIII kernels through the whole loop. The loop is to be tested with the 4x4 draws of
-``make unit-recon_modes``, which reconstructs every mode and pair from a decision record with the C
-model, including a fully 4x4-split CTU at the left picture edge with no neighbours, every MIP matrix
-transposed and not at every bit depth, and full-scale residuals through DST-VII and DCT-VIII.
+The loop as a whole has not been synthesized. ``make run-synth-bly_recon_loop4`` with
+``BLY_GENERIC_ABC=0`` was started on this version and killed by the kernel for lack of memory after
+32 minutes, at 4.6 GB and still in the technology mapping, while the shared machine had no memory
+left. So the lane gather of cycle 0, the residual of cycle 2 behind the MIP clip and the passes of
+cycles 3 to 5 and 15 to 19 still have no measured figure.

@@ -94,7 +94,7 @@ in the stages. `build/synth/summary.txt` lists cells, area, peak memory and wors
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every test | `make test` (every top-level test) |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
 | TU trellis of reconstruct | chosen path equal to the model's Viterbi optimum | equal on 3,194 TUs (luma 8x8 and 16x16, chroma 8x8) over every QP of every bit depth; 8x8 TUs rebuilt in 76 of 80 cycles, 16x16 in 148 of 312 | `make unit-trellis_tu`, `make unit-recon_dq` |
-| 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 1,873 blocks over both quantizers; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-trellis4` |
+| 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles with the trellis in the schedule, 1,873 blocks over both quantizers, and 1,880 blocks with every luma mode and MTS pair; the trellis alone equals the model on 20,000 TUs | `make unit-recon`, `make unit-recon_modes`, `make unit-trellis4` |
 | whole-design elaboration with no black box | no latch, loop, undriven or multiply driven net | passes in 308 s on 8 shared cores, peak memory not measured | `make elab` (`elab-top`) |
 | formal proofs | all proved | 7 proofs pass, 6 unbounded and 1 bounded at depth 19, and 2 simulation runs of the same properties | `make formal` |
 | line and branch coverage of `rtl/` | 90% | not run since the storage change. Before it: lines 90.7%, branches 88.2%. Cover points: 21 of 22 in the logs of the other passing tests, the last in `row_start` | `make coverage` |
@@ -199,9 +199,8 @@ failing CI while they are still counted as failed.
   match the model. The tests `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`,
   `corners_tools`, `mip_corner`, `mip_sizes`, `angular_edges` and `mts_pairs_12` fail for that
   reason. `make unit-recon_modes` holds reconstruct to the C model on given decision records with
-  every mode, pair and quantizer. Its draws with 8x8 and 16x16 CUs pass, so the TU engine rebuilds
-  planar, every angle, MIP, all five MTS pairs and every chroma mode, but its draws with 4x4 CUs
-  fail, because the 4x4 loop still builds DC and DCT-II only.
+  every mode, pair and quantizer. All its draws pass, so the TU engine and the 4x4 loop rebuild
+  planar, every angle, MIP, all five MTS pairs and every chroma mode as the model does.
 - With dependent quantization on, decide takes the levels of its luma TUs from two trellis
   engines with the four-position step on the stages' DC subset, and matches its reference
   (`make unit-decide`). Reconstruct runs the trellis in its 4x4 loop (`make unit-trellis4`) and in
@@ -213,14 +212,12 @@ failing CI while they are still counted as failed.
   C model's trellis (`make unit-trellis_feed`), and the search predictor lane and its lists match
   the C model's candidate lists with MIP off (`make unit-search_lane`), neither instanced yet. The
   search MIP cost unit is not built.
-- The 20-cycle schedule of the 4x4 loop for every luma mode and MTS pair is written and was
-  reviewed (cases K1-1 to K1-7), and its prediction and transform units are built and match the C
-  model (`make unit-loop4_pred`, `make unit-loop4_xform`), but the loop does not use them yet. It
-  still builds DC and DCT-II only, so a 4x4 CU with another mode or pair stops a run in the
-  reconstruct checker, and `make unit-recon_modes` fails on its draws with 4x4 CUs.
-- `bly_recon_pred4` misses 480 MHz by 239 ps with the flow's input delay on its prepared inputs
-  (84,434 cells, worst path from the MIP boundary average to the MIP sum), and meets it with 294 ps
-  to spare when those inputs come straight from flops.
+- The 4x4 loop runs every luma mode and MTS pair on its 20-cycle schedule (cases K1-1 to K1-7),
+  but it has not been synthesized as a whole: its run with `make run-synth-bly_recon_loop4` was
+  killed for lack of memory on the shared machine after 32 minutes of mapping. `bly_recon_pred4`
+  alone misses 480 MHz by 239 ps with the flow's input delay on its prepared inputs (84,434 cells),
+  and meets it with 294 ps to spare when those inputs come straight from flops, as they now do
+  from `bly_recon_prep4` inside the loop.
 - The TU trellis of reconstruct has not been synthesized (mapping of its group stage was stopped
   after 45 minutes), and by reasoning two of its pipeline stages may not fit 2.083 ns.
 - Decide with its trellis engines has not been synthesized, so the area of the two engines and
