@@ -217,9 +217,11 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
    * - ``dq_depths``
      - dependent quantization with the stages' DC and DCT-II at 8, 10 and 12 bits in 4:2:0 and
        4:0:0, at widths of 72, 88 and 104, each frame either at base QP' 0 with 48 sixteenths per
-       pixel or at the highest QP' of its depth with 16
-     - from the model's decisions, that every low frame reaches QP' 0 and every high frame the
-       highest QP' of its depth, and that no frame falls back whole
+       pixel or at the highest QP' of its depth with 16. The high frames use a generated pattern
+       whose first CTU of each row is noise and whose later CTUs, all but the flat third, carry a
+       two-level 4x4 tile of the largest complexity
+     - from the model's decisions, that every low frame reaches QP' 0, that every high frame
+       codes a CTU normally at the highest QP' of its depth, and that no frame falls back whole
    * - ``dq_corners``
      - dependent quantization on 104 x 32 12-bit white noise at 48 sixteenths and QP' 65, then
        text at QP' 36 with no row above

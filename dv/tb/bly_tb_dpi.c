@@ -212,7 +212,10 @@ void bly_tb_image_cut_chroma_line(int id, int y, int length) {
 
 /* Full-scale 12-bit content for the transform corners. Kind 0 is a sawtooth rising from the
    top-left of every CTU, kind 1 a two-level pattern that follows the sign of the second DST-VII
-   basis in both directions, and kind 2 fine two-level detail at 4x4 scale. */
+   basis in both directions, and kind 2 fine two-level detail at 4x4 scale. Kind 3 drives rate control to its highest QP' at 16 sixteenths. A noise CTU in column 0 puts
+   the slice ahead of its plan, and columns 1 and 3 on carry the two-level tile x0 y0 ^ x1 y1, whose
+   15 Hadamard AC terms have equal magnitude, the largest complexity a 4x4 block can reach. Column
+   2 is flat so that column 3 still fits the budget. */
 int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
   int id = image_new(width, height, depth);
   if (id < 0) return -1;
@@ -232,9 +235,13 @@ int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
           int row = (x & 15) < 11;
           int column = (y & 15) < 11;
           value = row == column ? top : 0;
-        } else {
+        } else if (kind == 2) {
           int cell = ((x >> 2) + (y >> 2) * 7 + (int)(state & 3)) & 3;
           value = cell == 0 ? top : cell == 1 ? 0 : ((x ^ y) & 1) ? top : 0;
+        } else {
+          int column = x / (component ? 8 : 16);
+          int tile = ((x & y & 1) ^ ((x >> 1) & (y >> 1) & 1)) ? top : 0;
+          value = column == 0 ? (int)(state & (uint32_t)top) : column == 2 ? 1 << (depth - 1) : tile;
         }
         images[id].plane[component][(size_t)y * plane_w + x] = (uint16_t)value;
       }

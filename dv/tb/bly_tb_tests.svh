@@ -1010,6 +1010,18 @@ function automatic void model_qp_range(bly_tb_frame frame, output int lowest, ou
   end
 endfunction
 
+// highest QP' of a normally coded CTU in the model, -1 if there is none
+function automatic int model_coded_qp_high(bly_tb_frame frame);
+  int highest = -1;
+  if (frame.encoding < 0) return -1;
+  for (int row = 0; row < frame.rows_expected; row++)
+  for (int col = 0; col < frame.ctu_columns(); col++)
+    if (bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_FALLBACK) == 0 &&
+        bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_QP) > highest)
+      highest = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_QP);
+  return highest;
+endfunction
+
 function automatic void dq_frame(bly_tb_frame frame, int bpp16, int base_qp);
   frame.dq_en   = 1;
   frame.tools   = MODEL_TOOL_DQ;
@@ -1024,16 +1036,18 @@ task automatic expect_coded(bly_tb_frame frame);
 endtask
 
 // Every depth and format, at the lowest QP' with 48 sixteenths and at the highest with 16, on
-// widths that are not multiples of 16. The sources are picked so that the model codes CTUs
-// normally at QP' 0, which textured content would spend in fallback.
+// widths that are not multiples of 16. The sources at the lowest QP' are picked so that the model
+// codes CTUs normally at QP' 0, which textured content would spend in fallback. At the highest
+// the complexity estimate alone stays 3 below QP_MAX, so the rate-control pattern runs the slice
+// ahead of its plan first and then codes a CTU normally at QP_MAX.
 task automatic test_dq_depths();
   string sources[] = '{
       "gradient_256x64_10",
-      "texture_256x64_10",
-      "texture_256x64_10",
+      "",
+      "",
       "gradient_256x64_10",
       "flat_64x32_8",
-      "edges_192x64_12"
+      ""
   };
   int widths[] = '{88, 72, 104, 88, 72, 104};
   int x0[] = '{0, 16, 32, 48, 0, 0};
@@ -1042,30 +1056,32 @@ task automatic test_dq_depths();
     int depth = 8 + 2 * (i / 2);
     int qp_max = QP_MAX_8BIT + 6 * (depth - 8);
     bit lowest = i == 0 || i == 3 || i == 4;
+    string name = $sformatf("dq-%0d-%s-%s", depth, i % 2 ? "400" : "420", lowest ? "low" : "top");
     int qp_low;
     int qp_high;
-    bly_tb_frame frame = make_frame(
-        $sformatf(
-            "dq-%0d-%s-%s", depth, i % 2 ? "400" : "420", lowest ? "low" : "top"
-        ),
-        sources[i],
-        widths[i],
-        32,
-        depth,
-        x0[i],
-        y0[i]
-    );
+    int coded_high;
+    bly_tb_frame frame;
+    if (lowest) begin
+      frame = make_frame(name, sources[i], widths[i], 32, depth, x0[i], y0[i]);
+    end else begin
+      frame = new(name, bly_tb_image_pattern(widths[i], 32, depth, 3, seed), widths[i], 32);
+      frame.depth = depth;
+    end
     frame.chroma_420 = i % 2 == 0;
     dq_frame(frame, lowest ? BPP16_MAX : BPP16_MIN, lowest ? 0 : qp_max);
     configure(frame);
     run_and_drain(frame);
     expect_coded(frame);
     model_qp_range(frame, qp_low, qp_high);
-    $display("BLY_TB frame %s: QP' %0d to %0d in the model", frame.name, qp_low, qp_high);
+    coded_high = model_coded_qp_high(frame);
+    $display("BLY_TB frame %s: QP' %0d to %0d in the model, %0d on a normal CTU", frame.name,
+             qp_low, qp_high, coded_high);
     if (lowest && qp_low != 0)
       report_error($sformatf("stimulus: %s never reaches QP' 0", frame.name));
     if (!lowest && qp_high != qp_max)
       report_error($sformatf("stimulus: %s never reaches QP' %0d", frame.name, qp_max));
+    if (!lowest && coded_high != qp_max)
+      report_error($sformatf("stimulus: %s codes no CTU normally at QP' %0d", frame.name, qp_max));
   end
 endtask
 
