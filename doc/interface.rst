@@ -10,7 +10,9 @@ This document is the reference for everything seen at the ports and registers. T
 in the Bitstream specification, and the QP of every CTU in Rate control.
 
 We count time in rising edges of ``clk``. A transfer happens at the edge where its valid and ready
-are both sampled high, and "cycle ``t``" means the edge ``t``.
+are both sampled high, and "cycle ``t``" means the edge ``t``. A register or output that changes at
+edge ``e`` holds its new value from just after ``e``, so a port samples it at edge ``e + 1`` at the
+earliest.
 
 Ports
 -----
@@ -386,8 +388,16 @@ high and change nothing: an address that is not in the map, an address with bits
 write to a read-only register, a read of the MIP table window and a refused MIP table write. A read
 with ``pslverr`` returns zero.
 
-A read returns the register as it stood in the cycle before the access phase completes, which is
-the setup phase when there is no wait state.
+A read that completes at edge ``c`` returns the register as it stood after edge ``c - 2``, which is
+its value in the setup phase, because the read data is registered at the edge that ends the setup
+phase. A change at edge ``c - 1`` or ``c`` is therefore seen only by a later read. The rule also
+holds for a read that ``pready`` holds during a register reset. ``STATUS.CORE_RESET`` is the one
+exception (see Register timing).
+
+A write that completes at edge ``w`` takes effect at edge ``w``. The written value is returned by a
+read that completes at ``w + 2`` or later, which is the next read when the two are back to back.
+A write to ``CTRL`` with ``pstrb[0]`` set writes ``ENABLE`` from bit 0 in every case, so a commit
+that must leave the encoder enabled writes 0x3.
 
 .. list-table::
    :header-rows: 1
@@ -411,14 +421,15 @@ the setup phase when there is no wait state.
      - ``STATUS``
      - RO
      - 0
-     - see below. The reset values form a legal configuration, so ``SHADOW_VALID`` rises after
-       ``preset_n``, and a read that completes at the tenth edge after ``preset_n`` rises or later
-       returns it set
+     - status of the core and the banks, see below. ``BUSY``, ``CTX0_USED``, ``CTX1_USED`` and
+       ``CORE_RESET`` follow the core and are not reset by ``preset_n``, so the reset value holds
+       only after both resets and until ``SHADOW_VALID`` rises
    * - 0x00C
      - ``FRAME_NUMBER``
      - RO
      - 0
-     - number that the next start of frame receives
+     - number that the next start of frame receives, counting up by one and wrapping from
+       0xFFFF_FFFF to 0
    * - 0x010
      - ``CFG_SIZE``
      - RW
@@ -502,7 +513,60 @@ for both builds.
      - the video core is in reset or in its reset warning cycle
    * - 5
      - ``SHADOW_VALID``
-     - the shadow registers form a legal configuration, four cycles after the last shadow write
+     - the shadow registers form a legal configuration, see Register timing
+
+Register timing
+~~~~~~~~~~~~~~~
+
+The table gives the edge at which each register that hardware changes takes its new value. Here
+``w`` is the edge at which the write completes, ``t`` the edge at which the start-of-frame beat is
+transferred, and ``slot_start`` and ``slot_end`` are those of the Timing section. A read sees the
+change if it completes at the edge given plus 2 or later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register or bit
+     - changes at edge
+     - notes
+   * - ``CTRL.ENABLE``, ``CFG_*``, ``IRQ_ENABLE``
+     - ``w``
+     - the written bytes only
+   * - ``STATUS.SHADOW_VALID``
+     - ``w + 4``
+     - after edge ``e + 4`` it describes the shadow registers as they stood after edge ``e``. After
+       ``preset_n`` it rises at the seventh edge after ``preset_n`` rises, so a read that completes
+       at the ninth edge or later returns it set
+   * - ``STATUS.COMMIT_PENDING`` (``CTRL.COMMIT``)
+     - set at ``w`` of the commit, cleared at ``t`` of the start of frame that takes the bank
+     - a commit at the same edge as that start of frame leaves it set
+   * - ``STATUS.BUSY``, ``CTX0_USED``, ``CTX1_USED``
+     - set at ``t`` of the start of frame that opens the entry, cleared when the entry is released
+     - release is at the later of ``slot_end`` of the last row of the frame that became ready and
+       edge ``x + 3``, where ``x`` is the edge of the beat that closes the frame (the ``tlast`` of its
+       last line, the next start-of-frame beat, or the beat that overruns). Two frames closed at one
+       edge are released one edge apart
+   * - ``STATUS.CORE_RESET``
+     - not a register
+     - a read that completes at edge ``c`` returns 1 when the core is in reset or in its warning
+       cycle between edges ``c - 1`` and ``c``. With ``rst_n`` falling before edge 1, reads that
+       complete at edge 3 or later return 1. With ``rst_n`` rising before edge 1, reads that complete
+       at edge 4 or later return 0
+   * - ``FRAME_NUMBER``
+     - ``t`` of every numbered start of frame
+     - refused frames are numbered too, see Frame contexts and configuration
+   * - ``IRQ_STATUS`` bit and its counter
+     - ``K`` of the event
+     - see Events, counters and interrupt
+   * - ``LAST_SLICE``
+     - ``slot_start`` of a slot that is not dropped
+     -
+   * - ``CNT_PAYLOAD_BYTES``, ``CNT_BUDGET_BYTES``
+     - ``slot_start + 1`` of a slot that is not dropped
+     -
+   * - ``irq``
+     - one edge after the ``IRQ_STATUS`` or ``IRQ_ENABLE`` change
+     -
 
 Events, counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,14 +626,83 @@ Every event has a bit in ``IRQ_STATUS`` and ``IRQ_ENABLE`` and a counter at ``0x
      - a frame context entry was released
 
 The line events (bits 0, 1, 2 and 4) are counted once per line and stream, at the accepted beat
-with ``tlast``. ``NO_SOF_LINE`` is not counted while ``CTRL.ENABLE`` is clear. When both streams
-raise the same event in one cycle, both are counted, the second in a later cycle. Up to three
-events of one kind can wait. Only lines of one or two beats on both streams can exceed that, and
-the events beyond it are lost.
+with ``tlast``. ``NO_SOF_LINE`` is not counted while ``CTRL.ENABLE`` is clear. A line counts as
+``NO_SOF_LINE`` whenever no frame is open on its stream when its ``tlast`` is taken. This includes
+the line in which an overrun closes a frame and every later line of that frame, and the lines after
+a start of frame that opened no frame (``CONFIG_ERROR`` or ``FRAME_DROP``). Lines past the height of
+a frame that was closed by its last row count as ``EXTRA_LINE`` instead.
 
-Counters are 32 bits and stop at 0xFFFF_FFFF. A write with any ``pstrb`` bit set clears a counter,
-whatever the data. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and follows a change of either with
-one cycle of delay. Writing 1 to a status bit clears it.
+An event sets its ``IRQ_STATUS`` bit and adds to its counter at one edge, ``K``, counted as in the
+table from the port event that causes it. The edges are fixed by the pipeline and do not depend on
+the configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - ``K``
+     - counted from
+   * - ``LINE_SHORT``, ``LINE_LONG``
+     - ``x + 4``
+     - ``x``, the edge at which the ``tlast`` beat of the line is transferred. For a chroma line
+       held in the lead window (see Start of frame and pairing), ``x`` is the edge of the luma
+       start-of-frame beat that pairs it
+   * - ``NO_SOF_LINE``, ``EXTRA_LINE``
+     - ``x + 3``
+     - ``x``, the edge of the ``tlast`` beat. A chroma line held in the lead window that pairs with
+       no luma frame counts at ``m + CHROMA_LEAD + 4``, ``m`` being the edge of its chroma marker
+   * - ``FRAME_SHORT``
+     - ``x + 3``
+     - ``x``, the edge of the start-of-frame beat or of the beat that overruns
+   * - ``OVERRUN``
+     - ``x + 3``
+     - ``x``, the edge of the first beat that finds its row buffer half holding another row
+   * - ``CONFIG_ERROR``, ``FRAME_DROP``
+     - ``t + 1``
+     - ``t``, the edge of the start-of-frame beat
+   * - ``ROW_LATE``
+     - ``row_start + 2``
+     - ``row_start`` of the late row, which is ``slot_start - OFFSET``
+   * - ``FALLBACK``
+     - in the reconstruct slot of the CTU
+     - no port event. It is counted before ``slot_start`` of the CTU's row
+   * - ``SLICE_SENT``, ``SLICE_DROP``
+     - ``slot_start + 1``
+     - ``slot_start``, the edge at which beat 0 of the slot is due
+   * - ``SLICE_CUT``, ``LAST_BEAT_STALL``
+     - ``x + 2``
+     - ``x``, the first edge at which a beat of the slot is offered with ``m_slice_tready`` low
+   * - ``FRAME_DONE``
+     - one edge after the release
+     - release as for ``STATUS.BUSY`` in Register timing
+
+When both streams raise the same event at one edge, the second is counted at ``K + 1``. Up to three
+events of one kind can wait. Only lines of one or two beats on both streams can exceed that, and the
+events beyond it are lost. Events of the core are not counted from the warning cycle of ``rst_n``
+until the core leaves reset.
+
+Counters are 32 bits and saturate at 0xFFFF_FFFF, so they never wrap. The fill counters saturate in
+the same way. A write with any ``pstrb`` bit set clears a counter, whatever the data. Writing 1 to
+a status bit clears it. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered, so it follows a
+change of either one edge later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter clear or W1C completes at
+     - counter afterwards
+     - ``IRQ_STATUS`` bit afterwards
+   * - ``K - 1`` or earlier
+     - 1
+     - set
+   * - ``K``
+     - 1
+     - set
+   * - ``K + 1`` or later
+     - 0
+     - clear
+
+For the fill counters the counter holds the byte amount of the slot instead of 1.
 
 MIP table window
 ~~~~~~~~~~~~~~~~
@@ -595,6 +728,16 @@ warning starts, in which no RAM is enabled and no state passes between the two r
 Release reaches the logic at the third edge after the input rises. A start of frame in the warning
 cycle of either reset is refused and not numbered.
 
+Every stream port is held quiet from the warning cycle of ``rst_n``. With ``rst_n`` falling before
+edge 1, ``s_luma_tready``, ``s_chroma_tready`` and ``m_slice_tvalid`` are low between edges 2 and 3
+and stay low until after release, so the last transfer on any stream is at edge 2. A slice beat
+that is not transferred by edge 2 is withdrawn without a closing beat.
+
+A start-of-frame beat transferred at edge 1 or 2 after ``rst_n`` falls is taken, numbered (or
+refused with its event counted) and then lost with the reset, so no slice of that frame is sent. A
+start of frame that the ISP holds at the port through the reset is transferred at the fifth edge
+after ``rst_n`` rises, when ``tready`` is first high, and is handled as any other.
+
 .. list-table::
    :header-rows: 1
 
@@ -604,7 +747,7 @@ cycle of either reset is refused and not numbered.
    * - registers, pending and active banks
      - kept
      - reset values, ``ENABLE`` cleared
-   * - counters, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``FRAME_NUMBER``
+   * - counters, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``FRAME_NUMBER``, ``LAST_SLICE``
      - kept, events of the core are not counted while it is in reset
      - cleared
    * - ``irq``
@@ -617,10 +760,10 @@ cycle of either reset is refused and not numbered.
      - cleared, every frame in flight is abandoned
      - kept, the frame in progress finishes with its latched configuration
    * - ``s_luma_tready``, ``s_chroma_tready``
-     - low
+     - low from the warning cycle
      - unchanged
    * - ``m_slice_tvalid``
-     - low, a slice in transmission is abandoned without a closing beat
+     - low from the warning cycle, a slice in transmission is abandoned without a closing beat
      - unchanged
    * - ``pready``
      - unchanged
@@ -655,7 +798,8 @@ Errors
      - dropped, ``NO_SOF_LINE`` once per line
    * - input faster than the encoder
      - rows start late (``ROW_LATE``), and a write into a row buffer half not yet fetched closes the
-       frame as short (``OVERRUN`` and ``FRAME_SHORT``)
+       frame as short (``OVERRUN`` and ``FRAME_SHORT``). The rest of its lines are dropped as
+       ``NO_SOF_LINE``
    * - configuration out of range at start of frame
      - frame not encoded, input dropped until the next start of frame, ``CONFIG_ERROR``
    * - no free frame context at start of frame
@@ -677,19 +821,24 @@ Requests that meet
 
    * - requests in the same cycle
      - outcome
-   * - event and W1C clear of its ``IRQ_STATUS`` bit
-     - the bit stays set
-   * - event and a write that clears its counter
-     - the counter reads 1 afterwards (or the byte amount for the fill counters)
+   * - event counted at ``K`` and W1C clear of its ``IRQ_STATUS`` bit completing at ``K``
+     - the bit stays set. See Events, counters and interrupt for adjacent edges
+   * - event counted at ``K`` and a write that clears its counter completing at ``K``
+     - the counter reads 1 afterwards (or the byte amount for the fill counters). See Events,
+       counters and interrupt for adjacent edges
    * - two events of one kind from the two input streams
      - both counted, see Events, counters and interrupt
-   * - commit and start of frame
+   * - commit completing at ``t - 5`` or earlier and a start of frame at ``t``
+     - the start of frame takes the committed bank
+   * - commit completing at ``t - 4`` to ``t - 1`` and a start of frame at ``t``
+     - the start of frame takes the active configuration, the new bank stays pending for the next
+       start of frame
+   * - commit completing at the edge ``t`` of a start of frame
      - the start of frame takes the bank it would have taken without the commit, and the new bank
        stays pending
-   * - commit or shadow write in the last cycle of a frame
-     - no effect on that frame, the bank is taken by a later start of frame
-   * - commit within ``COMMIT_SETTLE`` cycles before a start of frame
-     - the start of frame takes the active configuration, the new bank stays pending
+   * - commit or shadow write completing at the edge of the ``tlast`` beat of a frame's last line
+     - no effect on that frame, whose configuration was latched at its start of frame. The bank is
+       taken by a start of frame at least 5 edges after the commit
    * - shadow write while a commit is pending
      - the pending bank is unchanged
    * - start of frame and release of a frame context entry
