@@ -330,21 +330,33 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        reserved bits, read-only, unmapped and misaligned addresses, ``pprot``, the MIP window rules,
        the range rules through ``SHADOW_VALID``, masked and enabled events, a shadow write in the
        last input cycle of a frame, commits in the last input cycle and on the last slice beat of a
-       frame, and accesses on exact edges around both resets
-     - read data and ``pslverr``, ``irq`` one cycle after an enable or clear, an access held by the
+       frame, accesses on exact edges around both resets, every register read and written back on
+       an exact edge, and writes without strobes to read-only and unmapped addresses
+     - read data and ``pslverr``, no wait state outside the MIP window, ``STATUS`` whole with
+       ``SHADOW_VALID`` and its reserved bits, ``irq`` through each enable bit alone and one cycle
+       after an enable or clear, a W1C of one bit leaving the others, an access held by the
        register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
        cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
        frame coded with the bank the commit rules give it
    * - ``registers_edges``
-     - shadow writes read back four cycles later, lines without a frame whose event meets a W1C or
-       a counter clear on its edge, ``ENABLE`` cleared and set on a start-of-frame edge, a commit
-       pending through ``rst_n`` with a start of frame waiting at the port, a start of frame on
-       each of the first four edges after ``preset_n`` falls, a frame on the reset bank after
-       ``preset_n``, 12-bit noise at 1 bpp, and a cut slice whose stall drops the frame's last slot
-     - ``SHADOW_VALID``, the status bit kept and the counter at 1 when they meet the event, the
-       frame number in the cycle after a start of frame, the start of frame accepted at the fifth
-       edge after release with the pending bank, short lines at the reset width, the fallback
-       counter equal to the model, ``LAST_SLICE`` and the fill counters without the dropped slot
+     - shadow writes with reads five, six and seven edges later, ``preset_n`` with an illegal bank
+       and a read at the eighth or ninth edge after release, lines without a frame with a read, a
+       W1C or a counter clear placed around the edge ``K`` of their event, reads one and three edges
+       after a start of frame, ``ENABLE`` cleared and set on a start-of-frame edge, a start of frame
+       on the first and on the second edge after ``rst_n`` falls, a commit pending through ``rst_n``
+       with a start of frame offered from the third edge, a start of frame on each of the first four
+       edges after ``preset_n`` falls, a frame on the reset bank after ``preset_n``, 12-bit noise at
+       1 bpp, and a cut slice whose stall drops the frame's last slot
+     - every value on the edge of the Register timing rules of the Interface specification:
+       ``SHADOW_VALID``, ``NO_SOF_LINE`` status and counter from ``K + 2``, ``irq`` sampled high at
+       ``K + 2``, the status bit kept and the counter at 1 for a W1C or clear at ``K - 1`` and
+       ``K`` and removed at ``K + 1``, ``COMMIT_PENDING``, ``BUSY``, ``CTX0_USED`` and
+       ``FRAME_NUMBER`` unchanged at ``t + 1`` and changed at ``t + 3``, ``CORE_RESET`` at the second
+       and fourth edges after ``rst_n`` falls and the third and fifth after it rises, a start of
+       frame on the first two edges numbered with no slice sent, the waiting start of frame accepted
+       at the fifth edge after release with the pending bank, short lines at the reset width, the
+       fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
+       dropped slot
    * - ``overrun``
      - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
        row in 4:0:0, each followed by a frame at the normal pace
@@ -420,22 +432,26 @@ host. The table lists what each one is checked for and by which test.
        frame
      - ``shadow_commit``, ``registers_full``
    * - ``STATUS.BUSY``, ``CTX0_USED``, ``CTX1_USED``
-     - with one and two frames in flight, two cycles after a start of frame
+     - with one and two frames in flight, unchanged at ``t + 1`` and set at ``t + 3`` of a start
+       of frame, clear after a start of frame lost in a core reset
      - ``registers_full``, ``registers_edges``, ``mip_refused``
    * - ``STATUS.COMMIT_PENDING``
-     - set by a commit, cleared by the start of frame that takes the bank, kept by ``rst_n``
-       alone, cleared by ``preset_n`` alone
+     - set by a commit, cleared by the start of frame that takes the bank (still set at ``t``
+       and ``t + 1``, clear at ``t + 3``), kept by ``rst_n`` alone, cleared by ``preset_n`` alone
      - ``registers_full``, ``registers_edges``
    * - ``STATUS.CORE_RESET``
-     - from the warning cycle of ``rst_n`` to its release
-     - ``registers_full``
+     - clear at the second edge after ``rst_n`` falls and set from the third, set at the third edge
+       after ``rst_n`` rises and clear from the fourth
+     - ``registers_full``, ``registers_edges``
    * - ``STATUS.SHADOW_VALID``
-     - each range rule on both sides of its bound, the new value four cycles after a shadow write
+     - each range rule on both sides of its bound, a read at ``w + 6`` returns the new value and
+       one at ``w + 5`` the old, after ``preset_n`` set from the ninth edge after release
      - ``registers_full``, ``registers_edges``
    * - ``FRAME_NUMBER``
      - counts starts of frame taken or refused for their configuration, not those refused while
-       disabled, the next number in the cycle after a start of frame, kept by ``rst_n``, cleared
-       by ``preset_n``
+       disabled, numbered on the first two edges of a core reset, the old number at ``t + 1`` and
+       the next at ``t + 3``, kept by ``rst_n``, cleared by ``preset_n``. The wrap from
+       0xFFFF_FFFF is not reached
      - ``registers_full``, ``core_reset``, ``apb_reset``, ``registers_edges``
    * - ``CFG_SIZE``, ``CFG_FORMAT``, ``CFG_RATE``, ``CFG_OFFSET``
      - reset values, each byte strobe, reserved bits, ``pprot`` ignored, a frame gets one whole
@@ -443,18 +459,21 @@ host. The table lists what each one is checked for and by which test.
        ``preset_n``
      - ``registers_full``, ``shadow_commit``, ``registers_edges``
    * - ``IRQ_STATUS``
-     - set by events, W1C by byte strobe, kept when a W1C meets its event
+     - set by events at ``K`` (read at ``K + 1`` and ``K + 2``), W1C by byte strobe and of one
+       bit alone, kept by a W1C at ``K - 1`` and ``K``, cleared by one at ``K + 1``
      - ``registers_full``, ``registers_edges``
    * - ``IRQ_ENABLE`` and ``irq``
-     - strobes, reserved bits, ``irq`` one cycle after an enable, a mask or a clear, kept by
-       ``rst_n``, cleared by ``preset_n`` with ``irq`` low
-     - ``registers``, ``registers_full``
+     - strobes, reserved bits, ``irq`` one cycle after an enable, a mask or a clear, through each
+       enable bit alone, first sampled high at ``K + 2`` of an event, kept by ``rst_n``, cleared by
+       ``preset_n`` with ``irq`` low
+     - ``registers``, ``registers_full``, ``registers_edges``
    * - ``LAST_SLICE``
      - length and row of the model's last slice, a cut slice counted, a dropped slot not
      - ``registers_full``, ``registers_edges``
    * - ``CNT_*``
      - every counter against the expected events (below), cleared by a write with any strobe and
-       kept without one, 1 after a clear on the edge of its event
+       kept without one, counted at ``K`` (read at ``K + 1`` and ``K + 2``), 1 after a clear at
+       ``K - 1`` or ``K`` and 0 after one at ``K + 1``. Saturation is not reached
      - ``registers_full``, ``registers_edges``
    * - ``CNT_PAYLOAD_BYTES``, ``CNT_BUDGET_BYTES``
      - sums of the model's slices, a dropped slot left out
@@ -464,7 +483,8 @@ host. The table lists what each one is checked for and by which test.
        through both resets
      - ``registers_full``, ``mip_refused``, ``mip_sof``, ``mip_preset``, ``reset_mip_table``
    * - ``pslverr``
-     - unmapped and misaligned addresses, read-only registers, MIP window rules, read data zero
+     - unmapped and misaligned addresses, read-only registers, also without strobes, MIP window
+       rules, read data zero, no wait state on an error
      - ``registers_full``
 
 The counters are compared with the events each test causes: ``LINE_SHORT`` in ``input_errors``
@@ -479,7 +499,8 @@ The port timing of both resets is checked by a monitor in every test, edge by ed
 change of the reset input, once the first reset has been released. With ``rst_n`` low,
 ``s_luma_tready`` and ``s_chroma_tready`` must be high at the first two edges, low from the third
 edge to the fourth edge after release and high from the fifth, and ``m_slice_tvalid`` must be low
-from the fourth edge to the fourth edge after release. With ``preset_n`` low, ``pready`` must be
+from the third edge to the fourth edge after release, so the last transfer on any stream is at the
+second edge. With ``preset_n`` low, ``pready`` must be
 low from the third edge to the fourth edge after release, and ``irq`` low from the fourth.
 
 Cases from the design review
@@ -593,20 +614,17 @@ Known limits
 - The skew overrun is tested only with luma behind chroma. The ISP model keeps a fixed delay
   between the streams, so chroma can fall behind only from its marker on, and a chroma marker that
   late no longer pairs with its frame.
-- The Interface specification does not give the cycle in which an event reaches ``IRQ_STATUS`` or
-  its counter. ``registers_edges`` takes the event edge from ``irq`` and assumes that the counter
-  counts on the same edge.
+- Of the event edges ``K`` of the Interface specification, only that of ``NO_SOF_LINE`` is
+  checked on its exact edge. The other events, ``LAST_SLICE`` and the fill counters are checked
+  for their values after the event, not for the edge at which they change.
 - A start of frame on the second or third edge after ``preset_n`` falls may be taken or refused,
   because the specification does not say at which edge the warning cycle refuses it.
-- ``registers_edges`` is in the known issues. Its ``SHADOW_VALID`` check fails, its W1C cases pass,
-  and it stops at its first counter clear because of a testbench fault, so its later cases (enable
-  on a start-of-frame edge, pending bank through ``rst_n``, start of frame on the edges of
-  ``preset_n``, reset bank, fallback counter, ``LAST_SLICE`` behind a dropped slot) have not run.
-- The register table gives 0 as the reset value of ``STATUS``, while ``SHADOW_VALID`` describes the
-  reset values of the shadow registers, which are legal. The design reads 0x20 after reset, and
-  the tests leave ``SHADOW_VALID`` out of the reset value checks.
-- Counter saturation at 0xFFFF_FFFF is not tested, because no port can preset a counter and that
-  many events do not fit in a simulation.
+- ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
+  ``SHADOW_VALID`` rises and every check reads it later.
+- Counter saturation at 0xFFFF_FFFF, the same saturation of the fill counters and the wrap of
+  ``FRAME_NUMBER`` from 0xFFFF_FFFF to 0 are not tested. No port can preset a counter or the frame
+  number, and that many events or frames do not fit in a simulation. ``CNT_BUDGET_BYTES`` comes
+  closest, at up to 23,040 bytes a slice, which still needs about 186,000 slices of 3840 pixels.
 - Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
   dependent quantizer use every tool and fail until the stages run them. The ``dq_*`` tests use
   the stages' DC and DCT-II with the dependent quantizer (tool set 8), which is what decide and

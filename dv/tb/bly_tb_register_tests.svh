@@ -4,8 +4,8 @@ localparam logic [31:0] CFG_FORMAT_FIELDS = 32'h0000_0F13;
 localparam logic [31:0] CFG_RATE_FIELDS = 32'h0000_7F3F;
 localparam logic [31:0] CFG_OFFSET_FIELDS = 32'h000F_FFFF;
 localparam logic [31:0] EVENT_FIELDS = 32'h0000_7FFF;
-localparam logic [31:0] STATUS_DEFINED = 32'h0000_001F;  // every bit but SHADOW_VALID
 localparam int STATUS_SHADOW_VALID = 5;
+localparam logic [31:0] STATUS_LEGAL = 32'(1) << STATUS_SHADOW_VALID;  // legal shadow bank
 
 logic [31:0] snapshot[int];
 
@@ -96,7 +96,7 @@ task automatic check_reset_values(string when);
   $display("BLY_TB checking reset values after %s", when);
   apb.check(REG_ID, ID_VALUE);
   apb.check(REG_CTRL, 0);
-  apb.check(REG_STATUS, 0, STATUS_DEFINED);
+  apb.check(REG_STATUS, STATUS_LEGAL);
   apb.check(REG_FRAME_NUMBER, 0);
   apb.check(REG_CFG_SIZE, CFG_SIZE_RESET);
   apb.check(REG_CFG_FORMAT, CFG_FORMAT_RESET);
@@ -218,6 +218,8 @@ task automatic test_registers_full();
       16'h1001,
       16'h1002
   };
+  logic [15:0] addresses[$];
+  logic [31:0] status_bits;
   bly_tb_frame stray;
   bly_tb_frame refused;
   bly_tb_frame frame_a;
@@ -243,6 +245,21 @@ task automatic test_registers_full();
   strobe_walk(REG_IRQ_ENABLE, EVENT_FIELDS, 0);
   if (irq !== 1'b0) report_error("irq high with IRQ_STATUS clear");
 
+  // NO WAIT STATE OUTSIDE THE MIP WINDOW
+  // Every register is read and written back, and an error response is not delayed either.
+  readable_registers(addresses);
+  foreach (addresses[i]) begin
+    logic [31:0] current;
+    apb_at(cycle + 2, 0, addresses[i], 0, current, slave_error);
+    if (slave_error) report_error($sformatf("read of 0x%04h gave pslverr", addresses[i]));
+    apb_at(cycle + 2, 1, addresses[i], current, value, slave_error);
+    if (slave_error != (addresses[i] inside {REG_ID, REG_STATUS, REG_FRAME_NUMBER, REG_LAST_SLICE}))
+      report_error($sformatf("write of 0x%04h gave pslverr %0b", addresses[i], slave_error));
+  end
+  apb_at(cycle + 2, 0, unmapped[0], 0, value, slave_error);
+  apb_at(cycle + 2, 1, misaligned[0], '1, value, slave_error);
+  check_reset_values("writing every register back");
+
   // CTRL
   apb.write(REG_CTRL, 32'hFFFF_FFFC);
   apb.check(REG_CTRL, 0);
@@ -267,6 +284,10 @@ task automatic test_registers_full();
   apb.write(REG_STATUS, '1, 1);
   apb.write(REG_FRAME_NUMBER, '1, 1);
   apb.write(REG_LAST_SLICE, '1, 1);
+  apb.write(REG_ID, '1, 1, 4'b0000);
+  apb.write(REG_STATUS, '1, 1, 4'b0100);
+  apb.write(unmapped[0], '1, 1, 4'b0000);
+  apb.write(misaligned[0], '1, 1, 4'b0000);
   foreach (unmapped[i]) begin
     expect_error_read(unmapped[i]);
     apb.write(unmapped[i], '1, 1);
@@ -280,7 +301,7 @@ task automatic test_registers_full();
   expect_error_read(REG_MIP_TABLE + 16'(4 * (MIP_TABLE_WORDS_TB - 1)));
   apb.check(REG_ID, ID_VALUE);
   apb.check(REG_CTRL, CTRL_COMMIT);
-  apb.check(REG_STATUS, 32'h2, STATUS_DEFINED);
+  apb.check(REG_STATUS, STATUS_LEGAL | 32'h2);
   apb.check(REG_FRAME_NUMBER, 0);
   apb.check(REG_CFG_SIZE, CFG_SIZE_RESET);
   apb.check(REG_CFG_FORMAT, CFG_FORMAT_RESET);
@@ -438,7 +459,7 @@ task automatic test_registers_full();
     launch(frame_a);
     begin
       at_cycle(frame_a.sof_at + 5 * frame_a.line_period);
-      apb.check(REG_STATUS, 32'h5, STATUS_DEFINED);
+      apb.check(REG_STATUS, STATUS_LEGAL | 32'h5);
       apb.write(REG_CTRL, 0);
       enabled = 0;
       apb.write(REG_MIP_TABLE + 16'h8, '0, 1);
@@ -465,7 +486,7 @@ task automatic test_registers_full();
     launch(frame_reuse);
     begin
       at_cycle(frame_reuse.sof_at + 20);
-      apb.check(REG_STATUS, 32'hD, STATUS_DEFINED);
+      apb.check(REG_STATUS, STATUS_LEGAL | 32'hD);
       write_at(last, REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, 0, "commit in the last cycle");
     end
   join
@@ -527,6 +548,21 @@ task automatic test_registers_full();
   apb.check(REG_FRAME_NUMBER, 5);
   apb.check(REG_IRQ_STATUS, 32'h4484, EVENT_FIELDS & ~32'h0220);
   print_counters("after four frames");
+
+  // irq follows each status bit through its own enable bit alone
+  apb.read(REG_IRQ_STATUS, status_bits);
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++) begin
+    apb.write(REG_IRQ_ENABLE, 32'(1) << i);
+    @(negedge clk);
+    if (irq !== status_bits[i])
+      report_error($sformatf("irq %b with IRQ_STATUS 0x%08h and only enable bit %0d", irq,
+                             status_bits, i));
+  end
+  apb.write(REG_IRQ_ENABLE, EVENT_FIELDS & ~status_bits);
+  @(negedge clk);
+  if (irq !== 1'b0) report_error("irq high with every set status bit masked");
+  apb.write(REG_IRQ_ENABLE, 0);
+  apb.check(REG_IRQ_STATUS, status_bits);
 
   // CORE RESET ALONE
   // The encoder is enabled and irq is high. CORE_RESET reads 1 from the warning cycle, which
@@ -609,8 +645,11 @@ task automatic test_registers_full();
   apb.check(REG_CNT_PAYLOAD_BYTES, 0);
   apb.check(REG_CNT_BUDGET_BYTES, 0);
   apb.read(REG_IRQ_STATUS, value);
-  if ((value & 32'h4400) != 32'h4400)
-    report_error($sformatf("IRQ_STATUS 0x%08h lacks the slice and frame bits", value));
+  if ((value & 32'h4484) != 32'h4484)
+    report_error($sformatf("IRQ_STATUS 0x%08h lacks the slice, frame and error bits", value));
+  apb.write(REG_IRQ_STATUS, 1 << EVENT_CONFIG_ERROR);
+  value &= ~(32'(1) << EVENT_CONFIG_ERROR);
+  apb.check(REG_IRQ_STATUS, value);
   apb.write(REG_IRQ_STATUS, '1, 0, 4'b0001);
   apb.check(REG_IRQ_STATUS, value & 32'hFF00);
   apb.write(REG_IRQ_STATUS, '1, 0, 4'b0010);
@@ -810,7 +849,7 @@ always @(posedge clk) begin
                    rst_n ? core_since_rise : core_since_fall,
                    rst_n ? "rose" : "fell"
                    ));
-    if ((core_since_fall >= 4 || (core_since_rise >= 1 && core_since_rise <= 4)) &&
+    if ((core_since_fall >= 3 || (core_since_rise >= 1 && core_since_rise <= 4)) &&
         m_slice_tvalid !== 1'b0)
       report_error($sformatf(
                    "m_slice_tvalid high at edge %0d after rst_n %s",
@@ -877,7 +916,7 @@ task automatic test_registers_edges();
   longint unsigned written;
   longint unsigned seen;
   longint unsigned fall;
-  longint event_delay;
+  longint unsigned event_edge;
   int number;
   int no_frame_lines;
   int fallbacks_expected;
@@ -885,52 +924,96 @@ task automatic test_registers_edges();
   bly_tb_frame frame;
 
   // SHADOW_VALID SETTLING
-  apb.read(REG_STATUS, value);
-  $display("BLY_TB SHADOW_VALID after both resets reads %0b", value[STATUS_SHADOW_VALID]);
+  // SHADOW_VALID changes four edges after a shadow write, and a read returns the value it had
+  // after the edge two before the read completes.
+  apb.check(REG_STATUS, STATUS_LEGAL);
   write_at(cycle + 2, REG_CFG_RATE, {CFG_RATE_RESET[31:6], 6'd49}, 0, "out-of-range BPP16");
   written = apb.completed_at;
-  read_at(written + 5, REG_STATUS, 0, 1 << STATUS_SHADOW_VALID,
-          "four cycles after an out-of-range shadow write");
+  read_at(written + 5, REG_STATUS, STATUS_LEGAL, '1, "five edges after an out-of-range shadow write");
+  read_at(written + 7, REG_STATUS, 0, '1, "seven edges after an out-of-range shadow write");
   write_at(cycle + 2, REG_CFG_RATE, CFG_RATE_RESET, 0, "legal BPP16");
   written = apb.completed_at;
-  read_at(written + 5, REG_STATUS, 1 << STATUS_SHADOW_VALID, 1 << STATUS_SHADOW_VALID,
-          "four cycles after a legal shadow write");
+  read_at(written + 6, REG_STATUS, STATUS_LEGAL, '1, "six edges after a legal shadow write");
+  write_at(cycle + 2, REG_CFG_SIZE, {CFG_SIZE_RESET[31:12], 12'd65}, 0, "odd WIDTH");
+  written = apb.completed_at;
+  read_at(written + 6, REG_STATUS, 0, '1, "six edges after an odd WIDTH");
+  write_at(cycle + 2, REG_CFG_SIZE, CFG_SIZE_RESET, 0, "legal WIDTH");
+  written = apb.completed_at;
+  read_at(written + 5, REG_STATUS, 0, '1, "five edges after a legal WIDTH");
+  read_at(written + 7, REG_STATUS, STATUS_LEGAL, '1, "seven edges after a legal WIDTH");
+
+  // After preset_n SHADOW_VALID rises at the seventh edge from the release, so with an illegal
+  // bank before the reset a read completing at the eighth edge still returns it clear.
+  for (int edge_index = 8; edge_index <= 9; edge_index++) begin
+    apb.write(REG_CFG_RATE, {CFG_RATE_RESET[31:6], 6'd49});
+    repeat (8) @(negedge clk);
+    apb.check(REG_STATUS, 0);
+    fall = cycle;
+    preset_n = 0;
+    at_cycle(fall + 6);
+    preset_n = 1;
+    read_at(fall + 5 + edge_index, REG_STATUS, edge_index >= 9 ? STATUS_LEGAL : 0, '1,
+            $sformatf("edge %0d after preset_n rose", edge_index));
+    apb.check(REG_CFG_RATE, CFG_RATE_RESET);
+  end
+  enabled = 0;
+  next_frame_number = 0;
 
   // EVENT AGAINST W1C AND COUNTER CLEAR
-  // irq follows IRQ_STATUS by one cycle, which gives the edge at which a line with no frame sets
-  // NO_SOF_LINE. Later lines sent the same way meet a W1C or a counter clear on that edge.
+  // A line with no frame sets NO_SOF_LINE and counts it at K, three edges after its tlast. A
+  // read sees both from K + 2, and irq is sampled high from K + 2 too.
   apb.write(REG_CTRL, CTRL_ENABLE);
   enabled = 1;
   apb.write(REG_IRQ_STATUS, '1);
+  apb.write(counter_address(EVENT_NO_SOF_LINE), 0);
   apb.write(REG_IRQ_ENABLE, 1 << EVENT_NO_SOF_LINE);
-  line = stray_line("calibration", cycle + 20);
-  fork
-    run(line);
-    wait_irq(seen);
-  join
-  check_line_timing(line);
-  event_delay = longint'(seen) - 2 - longint'(line.sof_at);
-  $display("BLY_TB NO_SOF_LINE is set %0d edges after the first beat of its line", event_delay);
-
-  for (int offset = 0; offset <= 1; offset++) begin
-    apb.write(REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE);
-    line = stray_line($sformatf("w1c-%0d", offset), cycle + 20);
+  for (int index = 0; index < 4; index++) begin
+    int offset = 1 + index % 2;
+    bit counter = index >= 2;
+    line = stray_line($sformatf("event-edge-%0d", index), cycle + 20);
+    event_edge = line.sof_at + 31 + 3;
     fork
       run(line);
-      write_at(line.sof_at + event_delay + offset, REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE, 0,
+      if (counter)
+        read_at(event_edge + offset, counter_address(EVENT_NO_SOF_LINE), offset == 2 ? 1 : 0, '1,
+                "NO_SOF_LINE counter near its event");
+      else
+        read_at(event_edge + offset, REG_IRQ_STATUS, offset == 2 ? 1 << EVENT_NO_SOF_LINE : 0, '1,
+                "NO_SOF_LINE status near its event");
+      if (index == 0) begin
+        wait_irq(seen);
+        if (seen != event_edge + 2)
+          report_error($sformatf("irq first sampled high at edge %0d, expected %0d", seen,
+                                 event_edge + 2));
+      end
+    join
+    check_line_timing(line);
+    apb.write(REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE);
+    apb.write(counter_address(EVENT_NO_SOF_LINE), 0);
+  end
+  apb.write(counter_address(EVENT_NO_SOF_LINE), 0);
+  expect_counter(EVENT_NO_SOF_LINE, 0);
+
+  // A W1C or a clear completing at K - 1 or K leaves the event, and at K + 1 removes it.
+  for (int offset = -1; offset <= 1; offset++) begin
+    apb.write(REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE);
+    line = stray_line($sformatf("w1c-%0d", offset + 1), cycle + 20);
+    event_edge = line.sof_at + 31 + 3;
+    fork
+      run(line);
+      write_at(event_edge + offset, REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE, 0,
                "W1C near the event");
     join
     check_line_timing(line);
-    apb.check(REG_IRQ_STATUS, offset == 0 ? 1 << EVENT_NO_SOF_LINE : 0, 1 << EVENT_NO_SOF_LINE);
+    apb.check(REG_IRQ_STATUS, offset <= 0 ? 1 << EVENT_NO_SOF_LINE : 0, 1 << EVENT_NO_SOF_LINE);
   end
 
-  // The counter is taken to count on the edge that sets the status bit.
   for (int offset = -1; offset <= 1; offset++) begin
     line = stray_line($sformatf("clear-%0d", offset + 1), cycle + 20);
+    event_edge = line.sof_at + 31 + 3;
     fork
       run(line);
-      write_at(longint'(line.sof_at) + event_delay + longint'(offset),
-               counter_address(EVENT_NO_SOF_LINE), 0, 0,
+      write_at(event_edge + offset, counter_address(EVENT_NO_SOF_LINE), 0, 0,
                "counter clear near the event");
     join
     check_line_timing(line);
@@ -938,6 +1021,34 @@ task automatic test_registers_edges();
   end
   apb.write(REG_IRQ_ENABLE, 0);
   apb.write(REG_IRQ_STATUS, '1);
+
+  // STATUS AND FRAME_NUMBER AROUND A START OF FRAME
+  // The start of frame at t clears COMMIT_PENDING, sets BUSY and CTX0_USED and counts
+  // FRAME_NUMBER at t, so a read completing at t + 1 still returns the values before it.
+  frame = make_frame("status-at-sof", "gradient_256x64_10", 64, 32);
+  configure(frame);
+  number = next_frame_number;
+  frame.sof_at = cycle + 40;
+  fork
+    launch(frame);
+    begin
+      read_at(frame.sof_at + 1, REG_STATUS, STATUS_LEGAL | 32'h2, '1, "STATUS at t + 1");
+      read_at(frame.sof_at + 3, REG_STATUS, STATUS_LEGAL | 32'h5, '1, "STATUS at t + 3");
+    end
+  join
+  wait_sent(frame);
+  drain(4 * offset_min(64) + 4 * row_period(64));
+  frame = make_frame("number-at-sof", "gradient_256x64_10", 64, 32, 8, 8, 0);
+  frame.sof_at = cycle + 40;
+  fork
+    launch(frame);
+    begin
+      read_at(frame.sof_at + 1, REG_FRAME_NUMBER, number + 1, '1, "FRAME_NUMBER at t + 1");
+      read_at(frame.sof_at + 3, REG_FRAME_NUMBER, number + 2, '1, "FRAME_NUMBER at t + 3");
+    end
+  join
+  wait_sent(frame);
+  drain(4 * offset_min(64) + 4 * row_period(64));
 
   // ENABLE WRITTEN ON A START-OF-FRAME EDGE
   // The start of frame sees ENABLE as it was before the write: taken when the write clears it,
@@ -973,9 +1084,46 @@ task automatic test_registers_edges();
   apb.check(REG_FRAME_NUMBER, number + 1);
   expect_counter(EVENT_NO_SOF_LINE, no_frame_lines + 1);
 
+  // START OF FRAME ON THE FIRST EDGES OF A CORE RESET
+  // tready is still high at the first two edges after rst_n falls. A start of frame taken there is
+  // numbered and then lost with the reset, so no slice of it may appear. The rest of its line is
+  // withdrawn at the third edge, where tready is low.
+  for (int edge_index = 1; edge_index <= 2; edge_index++) begin
+    frame = make_frame($sformatf("lost-in-core-reset-%0d", edge_index), "gradient_256x64_10", 64,
+                       16, 8, 16 * edge_index, 0);
+    frame.chroma_420 = 0;
+    frame.luma_lines = 1;
+    configure(frame);
+    number = next_frame_number;
+    frame.sof_at = cycle + 40;
+    frame.grant_expected = 1;
+    fall = frame.sof_at - edge_index + 1;
+    fork
+      launch(frame);
+      begin
+        at_cycle(fall);
+        rst_n = 0;
+        at_cycle(fall + 2);
+        isp.abort = 1;
+        at_cycle(fall + 6);
+        rst_n = 1;
+      end
+    join
+    if (frame.sof_cycle != frame.sof_at)
+      report_error($sformatf("start of frame on edge %0d after rst_n fell accepted at edge %0d, planned %0d",
+                             edge_index, frame.sof_cycle, frame.sof_at));
+    core_restart(fall + RESET_EDGES);
+    open_frame = null;
+    wait_sent(frame);
+    repeat (64) @(negedge clk);
+    apb.check(REG_FRAME_NUMBER, number + 1);
+    apb.check(REG_STATUS, STATUS_LEGAL);
+  end
+
   // PENDING BANK ACROSS A CORE RESET
-  // A bank committed before rst_n stays pending and is taken by a start of frame that waits at the
-  // port through the reset and is accepted at the fifth edge after rst_n rises.
+  // A bank committed before rst_n stays pending and is taken by a start of frame that is offered
+  // from the third edge after rst_n falls, waits at the port through the reset and is accepted at
+  // the fifth edge after rst_n rises.
   frame = make_frame("pending-across-core-reset", "texture_256x64_10", 64, 32, 10);
   frame.chroma_420 = 0;
   frame.bpp16 = 40;
@@ -984,20 +1132,25 @@ task automatic test_registers_edges();
   write_config(frame);
   commit();
   repeat (COMMIT_SETTLE + 2) @(negedge clk);
-  apb.check(REG_STATUS, 32'h2, 32'h3);
+  apb.check(REG_STATUS, STATUS_LEGAL | 32'h2);
   number = next_frame_number;
-  fall = cycle;
-  rst_n = 0;
-  core_restart(fall + RESET_EDGES);
-  open_frame = null;
+  fall = cycle + 2;
+  frame.sof_at = fall + 2;
   fork
     launch(frame);
     begin
+      at_cycle(fall);
+      rst_n = 0;
+      read_at(fall + 1, REG_STATUS, STATUS_LEGAL | 32'h2, '1, "second edge after rst_n fell");
+      read_at(fall + 3, REG_STATUS, STATUS_LEGAL | 32'h12, '1, "fourth edge after rst_n fell");
+      core_restart(fall + RESET_EDGES);
+      open_frame = null;
       at_cycle(fall + 6);
       rst_n = 1;
-      read_at(fall + 9, REG_STATUS, 32'h2, 32'h3, "pending bank at the core release");
-      read_at(fall + 11, REG_FRAME_NUMBER, number + 1, '1, "after the first start of frame");
-      read_at(fall + 13, REG_STATUS, 32'h5, 32'hF, "after the first start of frame");
+      read_at(fall + 8, REG_STATUS, STATUS_LEGAL | 32'h12, '1, "third edge after rst_n rose");
+      read_at(fall + 10, REG_STATUS, STATUS_LEGAL | 32'h2, '1, "start of frame edge t");
+      read_at(fall + 12, REG_FRAME_NUMBER, number + 1, '1, "after the first start of frame");
+      read_at(fall + 14, REG_STATUS, STATUS_LEGAL | 32'h5, '1, "after the first start of frame");
     end
   join
   if (frame.sof_cycle != fall + 10)
