@@ -22,7 +22,8 @@ was read the same way before the loop's RTL changed, and gave cases K1-1 to K1-7
 cases E1-1 to E1-3. The counts of the 4x4 lane after the trellis, with the drain of a 4x4 TU in
 decide's own schedule, were read the same way and gave cases N1-1 and N1-2. The placement of the
 search lane's requests, gathers and best angles was read the same way before the lane was instanced,
-and gave cases H1-1 to H1-5. Each finding below was fixed in the plan or the specification, or is
+and gave cases H1-1 to H1-5. Decide's price in the transform domain, without its inverse
+transform, was read the same way before its RTL was written and gave cases D2-1 to D2-5. Each finding below was fixed in the plan or the specification, or is
 marked open. The last column names the test or run that covers it, or says that it does not exist
 yet.
 
@@ -842,3 +843,43 @@ yet.
      - The angle is loaded from the first angle of every written regular word and block 20 list.
      - ``unit-search_lane`` from random initial state, with flat blocks, a reset in mid-slot
        followed by compared CTUs, and a failure unless ``a1`` and ``a2`` each fall on 2 and 34
+   * - D2-1
+     - Decide no longer reconstructs, but the Chroma choice of the Encoder algorithm still priced
+       chroma by the reconstruction error. An 8-bit Cb block of 255 predicted at 250 whose
+       reconstruction clips back to 255 has D = 0 and a nonzero ``Dt``, so a model written from that
+       text and the hardware could choose different chroma modes.
+     - high
+     - The Chroma choice prices each component by ``Dt`` at ``n = 3`` with the shift of the
+       Candidate price.
+     - not yet at the top: decide prices chroma only once search offers more than one chroma mode.
+       ``make unit-model`` prices chroma by the new rule
+   * - D2-2
+     - In the every-tool plan each level path keeps one TU sum, but on the 16x16 path the groups of
+       candidates 0 and 1 alternate every cycle from count 276 to 289, and on the 8x8 path TUs 0 and
+       1 from 218 to 221, so one accumulator mixes two TUs.
+     - high
+     - open, for the every-tool decide: two TU sums per path, chosen by the parity of the group's
+       exit count, with the TU number carried along
+     - not yet: the every-tool decide is not built
+   * - D2-3
+     - In the every-tool plan the coefficients ``C`` are read from the level RAM one cycle before a
+       group leaves the engine and ``C'`` arrives six cycles after it, and the plan counts neither the
+       flops that carry ``C`` nor a second read, which would meet the level reads at 275 to 288.
+     - medium
+     - open, for the every-tool decide. The decide of the DC subset parks the coefficients of every
+       beat (48 x 256 bits) as they leave the forward transform
+     - not yet: the every-tool decide is not built
+   * - D2-4
+     - The plan put the beat sum and the TU sum, 35 and 39 bits wide, in one count, against the rule
+       that every add wider than 24 bits has its own register.
+     - medium
+     - The distortion sums the 16 lanes one tree level per register and accumulates the TU in a
+       stage of its own, in 7 cycles, and ``COST_COUNT`` follows from that latency.
+     - ``make unit-decide``, which measures the last TU at count 324 with dependent quantization and
+       141 without
+   * - D2-5
+     - ``bly_inv_xform4`` is named in the every-tool plan, its unit test and the file lists, but
+       decide no longer inverse-transforms and reconstruct uses its own 4x4 passes.
+     - low
+     - open: the module is taken out of decide's plan and stays unused until it is removed
+     - elaboration of the top, which does not instance it
