@@ -621,11 +621,10 @@ Known limits
   because the specification does not say at which edge the warning cycle refuses it.
 - ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
   ``SHADOW_VALID`` rises and every check reads it later.
-- The present versions of ``registers``, ``registers_full``, ``registers_edges`` and ``dq_depths``
-  pass slang and Verilator's elaboration, but their C++ build was killed out of memory on the
-  shared machine, so they have not been simulated. The stimulus of ``dq_depths`` was chosen with
-  the C model run alone, which codes a CTU of every row of each high frame normally at the highest
-  QP' of its depth.
+- The present ``registers``, ``registers_full`` and ``dq_depths`` pass. They were run from a
+  testbench build whose larger C++ group was compiled at ``-O0``, because two builds at the
+  Makefile's ``-Os`` were killed out of memory on the shared machine. The present
+  ``registers_edges`` has not yet been run to its end.
 - Counter saturation at 0xFFFF_FFFF, the same saturation of the fill counters and the wrap of
   ``FRAME_NUMBER`` from 0xFFFF_FFFF to 0 are not tested. No port can preset a counter or the frame
   number, and that many events or frames do not fit in a simulation. ``CNT_BUDGET_BYTES`` comes
