@@ -167,12 +167,12 @@ summary:
 # Neither runs in CI. make synth takes the full width, make pnr the 1280-pixel build of the flow.
 # Every unit instanced in the top is synthesized and timed on its own. A module that repeats inside
 # a unit is synthesized once, before the modules that hold it, and is read as a black box there:
-# the lane trees and lane columns of the transforms first, then the transforms, then the units.
+# the lane trees and transpose stores of the transforms first, then the transforms, then the units.
 # The glue of the top comes last, with every unit as a black box, and its report links all
 # netlists into one hierarchy.
 SYN_DIR     := $(abspath $(BUILD)/synth)
 SYN_JOBS    ?= 2
-SYN_LEAVES  := bly_xform_tree bly_xform_column
+SYN_LEAVES  := bly_xform_tree bly_xform_transpose
 SYN_PARTS   := bly_fwd_xform bly_inv_xform
 SYN_UNITS   := $(TOP_UNITS)
 SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_UNITS)

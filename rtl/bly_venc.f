@@ -110,8 +110,7 @@ rtl/xform/bly_inv_xform4.sv
 rtl/xform/bly_mts_former.sv
 rtl/xform/bly_mts_former4.sv
 rtl/xform/bly_mts_select.sv
-rtl/xform/bly_xform_cols.sv
-rtl/xform/bly_xform_column.sv
+rtl/xform/bly_xform_transpose.sv
 rtl/xform/bly_xform_delay.sv
 rtl/xform/bly_xform_rows.sv
 rtl/xform/bly_xform_sums.sv

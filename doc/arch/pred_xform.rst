@@ -252,34 +252,58 @@ prepare or a write and that every write follows a prepare of the same word.
 Transforms
 """"""""""
 
-Both transforms are built from a row pass, ``bly_xform_rows``, which transforms along the lanes of
-each beat, and a column pass, ``bly_xform_cols``, which transforms across the beats of a TU. The
-forward transform runs rows then columns, the inverse columns then rows, so both take and deliver TU
-rows in the order the coefficient buffer stores them. Every product is an 8-bit kernel entry times a
-sample, a coefficient or a butterfly sum at its natural width, and no general multiplier is wider
-than 16 x 8 bits.
+Each transform is a pass along the lanes of every beat, a transpose store, a second pass of the
+same kind and a second transpose store. Both passes are ``bly_xform_rows``, a network of constant
+products: every product is an 8-bit kernel entry times a sample, a coefficient or a butterfly sum
+at its natural width, and no product of two signals is formed anywhere in a transform. The forward
+transform runs the horizontal kernel first and the inverse the vertical kernel, and both take and
+deliver TU rows in the order the coefficient buffer stores them.
 
-Row pass
-''''''''
+.. list-table::
+   :header-rows: 1
 
-The row pass takes one beat per cycle, which is one 16-point row, two 8-point rows or four 4-point
-rows, in eight stages.
+   * - transform
+     - order of the units
+     - stages of the passes
+   * - ``bly_fwd_xform``
+     - row pass, ``u_turn_rows``, column pass, ``u_turn_cols``, output register
+     - 5 and 5
+   * - ``bly_inv_xform``
+     - ``u_turn_in``, column pass, ``u_turn_cols``, row pass
+     - 4 and 4
 
-- Stage 1 is the input register. The forward pass also forms the first butterfly level for all
-  three sizes and mirrors the lanes of each row for DCT-VIII.
-- In stage 2 the forward pass forms the second and third butterfly levels of the even halves. Both
-  directions route every butterfly output or coefficient to the product unit of its frequency class.
+A column pass is the same network as a row pass. It sees the TU transposed, so lane ``l`` of its
+beat ``j`` holds row ``l mod N`` of column ``j x (16 / N) + l / N``, and it transforms each column
+along the lanes with the vertical kernel.
+
+Lane pass
+'''''''''
+
+A pass takes one beat per cycle, which is one 16-point row, two 8-point rows or four 4-point rows.
+The forward pass has five stages:
+
+- Stage 1 forms the first butterfly level for all three sizes and mirrors the lanes of each row for
+  DCT-VIII.
+- Stage 2 forms the second and third butterfly levels of the even halves and routes every
+  butterfly output to the product unit of its frequency class.
 - Stage 3 holds the constant products and the choice of 16 terms for every output lane by kernel
   and size.
-- Stages 4 to 7 are a four-level adder tree, one level per stage.
-- Stage 8 shifts and clips, and reverses the lanes of the inverse DCT-VIII.
+- Stage 4 is the sum of the 16 terms and the correction of each lane.
+- Stage 5 shifts and clips, and reverses the lanes of the inverse DCT-VIII.
 
-The adder tree of each output lane, with its shift and clip, is one ``bly_xform_tree``. The module
-has no parameters and works at the widths of the inverse pass (23-bit terms, 27-bit sums, clip to
-16 bits), so both directions instance the same netlist 16 times. The forward sums never pass 24
-bits, so the wider adders give the same results. The inverse output is clipped a second time to the
-residual range, which equals one clip to that range. The forward DCT-VIII inversion of the odd
-lanes is an input of the tree.
+The inverse pass has no butterflies in front of its products, so it routes its input to the
+product units in its first stage and has four stages.
+
+The sum, shift and clip of each output lane is one ``bly_xform_tree``. It reduces the 17 operands
+with six levels of carry-save adders to two vectors and adds them with one carry-propagate adder,
+all in one stage, and shifts and clips in the cycle after. The module has no parameters and works
+at the widest widths of any pass (26-bit terms, 28-bit sums, clip to 16 bits), so every pass
+instances the same netlist 16 times. The widest terms are the forward column pass's, whose 16-bit
+input grows to 19 bits in three butterfly levels. A sum of 16 products of a 16-bit input and a
+kernel entry is below 2^25.5, so 28 bits hold every sum with the rounding, and the carry-save
+vectors may wrap at that width without changing the result. The inverse output is clipped a second
+time to the residual range, which equals one clip to that range. The forward DCT-VIII inversion of
+the odd lanes is an input of the tree.
 
 DCT-II runs in even-odd (partial butterfly) form. Its products fall into four classes, and the units
 of the smaller classes are shared between sizes:
@@ -313,15 +337,16 @@ of the smaller classes are shared between sizes:
      - level 3, level 2, level 1
      - 16 bits
 
-The widths are those of a 13-bit residual. Each butterfly level adds one bit, so a 16-point row
-multiplies 14-, 15- and 16-bit sums. The inverse pass multiplies the 16-bit coefficients of each
+The widths are those of a 13-bit residual in the row pass. Each butterfly level adds one bit, so a
+16-point row multiplies 14-, 15- and 16-bit sums, and the forward column pass multiplies 17- to
+19-bit sums of its 16-bit input. The inverse pass multiplies the 16-bit coefficients of each
 class directly, and the output butterflies become signed terms of the adder tree.
 
 DST-VII multiplies every input lane by each magnitude that its column of the 4-, 8- and 16-point
 kernels holds. A product that two sizes need (17 and 85 at 8 and 16 points, 55 at 4 and 16) is
 built once, which leaves 327 constant multipliers per pass. DCT-VIII uses the same multipliers,
 because on the integer tables of the Decoding process entry ``(k, n)`` of DCT-VIII equals
-``(-1)^k`` times entry ``(k, N - 1 - n)`` of DST-VII at all three sizes. The row pass checks this
+``(-1)^k`` times entry ``(k, N - 1 - n)`` of DST-VII at all three sizes. The pass checks this
 identity at elaboration. It is applied differently in the two directions:
 
 - Forward, DCT-VIII is DST-VII of the mirrored row with the odd outputs negated.
@@ -329,44 +354,88 @@ identity at elaboration. It is applied differently in the two directions:
   is mirrored.
 
 A negative kernel entry enters the tree as the inverted product. The count of inverted terms of a
-lane is a constant of kernel and size, and it is added with the rounding offset at the first tree
-level, which gives the exact sum. An odd forward DCT-VIII output adds ``-(rounding + 1)`` instead and
+lane is a constant of kernel and size, and it enters the tree with the rounding offset as the
+seventeenth operand, which gives the exact sum. An odd forward DCT-VIII output adds ``-(rounding + 1)`` instead and
 is inverted after the tree, which yields the rounding offset minus the sum without another adder.
 The same signs carry the alternating input signs of the inverse DCT-VIII.
 
-Column pass
-'''''''''''
+Transpose stores
+''''''''''''''''
 
-For every beat, 256 multipliers each take a 16-bit coefficient and an 8-bit kernel entry that kernel,
-size, beat and position select. Multiplier ``(s, l)`` serves output row ``s`` of column ``l`` at
-16 points. At 8 points multipliers ``s`` and ``s + 4`` (``s < 4``) weight the two rows of the beat
-for output row ``2s + l / 8``, and at 4 points multipliers 0, 4, 8 and 12 weight the four rows for
-output row ``l / 4``. The pass has five stages: operands and entries, products, the sums of the rows
-of one beat, accumulation and, after the TU, shift and clip.
+A transpose store (``bly_xform_transpose``) holds two TUs of 16-bit values in 16 banks of one
+``bly_sram_1r1w`` each, 32 words deep and read directly, so that one TU is written while the
+previous one drains. A TU takes the half that the previous TU did not use. Every row beat and every
+transposed beat of a TU touches each bank exactly once:
 
-The accumulator holds the TU in output beat order and starts from the rounding offset. On the last
-beat it is copied to the hold registers, which shift one beat per cycle into the shift and clip
-stage while the next TU accumulates. Neither array is read by index, so both stay in flops.
+.. list-table::
+   :header-rows: 1
 
-The products, row group sums, accumulator, hold registers and output clip of one lane are one
-``bly_xform_column``, instanced 16 times in each direction. Its products, group sums and
-accumulator are ``bly_xform_sums``, which the five-pair transform of decide instances too. It has
-no parameters, because both
-directions take and give 16-bit coefficients. The operand and kernel entry registers and the
-readout count stay in ``bly_xform_cols``, which chooses them by lane.
+   * - size
+     - bank of element (row ``r``, column ``c``)
+     - word in the half
+   * - 16x16
+     - ``(r + c) mod 16``
+     - ``r``
+   * - 8x8
+     - ``8 (r mod 2) + (r + c) mod 8``
+     - ``r / 2``
+   * - 4x4
+     - not stored
+     -
 
-Both passes carry their valid bit and the sideband of each beat (first, last, TU, shift and, in the
-row pass, kernel) through one ``bly_xform_delay``. A sideband stage loads only behind a valid beat,
-and only the valid bits are reset.
+A TU drains from the cycle in which its last beat is written, one transposed beat per cycle. That
+beat is not in the banks yet, so the lanes that hold its elements are taken from the store's input
+in that cycle. A 4x4 TU is one beat and leaves the store entirely through this bypass, in the
+cycle it arrives. The transposed beat goes straight into the next pass, whose first stage takes the
+bank select, the lane order and the bypass in front of its own logic.
 
-The hold registers are the only hazard. A TU may start once the readout of the previous TU ends no
-later than the cycle the new TU's last beat reaches the accumulator. ``inv_stage_ready`` applies
-this rule for the size offered on the input, so same-size TUs run back to back and a 4x4 after a
-16x16 waits 15 cycles. ``fwd_stage_ready`` applies it at twice the distance, so a 4x4 after a
-16x16 waits 30 cycles. In exchange, the coefficient rows of the forward transform always meet the
-inverse transform's rule, and a chain of forward transform, quantizer, dequantizer and inverse
-transform with fixed latencies between them never has to look at ``inv_stage_ready``. A TU's beats
-may have gaps but must not interleave with another TU.
+Latency and ready
+'''''''''''''''''
+
+A pass can start a TU only once the whole TU is in the store in front of it, so a transpose costs
+the beats of the TU and nothing more. ``bly_xform_pkg`` gives the latency from the last input beat
+of a TU to its first output beat as ``fwd_xform_latency`` and ``inv_xform_latency``, and the unit
+test holds every TU to them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - beats ``B``
+     - forward, ``10 + B``
+     - inverse, ``7 + B``
+     - forward straight into inverse, last input to first output
+   * - 4x4
+     - 1
+     - 11
+     - 8
+     - 19
+   * - 8x8
+     - 4
+     - 14
+     - 11
+     - 28
+   * - 16x16
+     - 16
+     - 26
+     - 23
+     - 64
+
+The column pass of a forward 4x4 TU delivers 10 cycles after its last residual beat,
+so the output register adds the 11th. The inverse takes its transposed beats in the cycle of the
+last coefficient beat, and its row pass delivers 4 cycles after the last transposed beat of the
+second store.
+
+Each store drains one TU at a time. The next TU's last beat may therefore reach a store only after
+the previous TU has drained, which at the second store is ``2 B - B'`` cycles after the previous
+TU's last input beat, ``B`` and ``B'`` being the beats of the two TUs. The inverse transform's
+``inv_stage_ready`` applies this rule for the size offered on the input, so TUs of one size run
+back to back and a 4x4 TU after a 16x16 TU waits 30 cycles. ``fwd_stage_ready`` applies the rule
+with ``4 B - 3 B'``, so that the coefficient rows of the forward transform always meet the inverse
+transform's rule, whose latency grows by two cycles per beat of the TU. A chain of forward
+transform, quantizer, dequantizer and inverse transform with fixed latencies between them therefore
+never has to look at ``inv_stage_ready``. A 4x4 TU after a 16x16 TU waits 60 cycles at the forward
+input and an 8x8 TU 48. A TU's beats may have gaps but must not interleave with another TU.
 
 .. list-table::
    :header-rows: 1
@@ -387,30 +456,43 @@ may have gaps but must not interleave with another TU.
 The inverse output is saturated to ``-4096 .. 4095``. Reconstruction clips ``pred + r`` to the
 sample range afterwards, so the narrowing never changes a reconstructed sample.
 
+Both passes carry their valid bit and the sideband of each beat (first, last, TU, shift and
+kernel) through one ``bly_xform_delay``. A sideband stage loads only behind a valid beat, and only
+the valid bits are reset. The checker of each store asserts the framing of its input and that no TU
+completes while the previous one still drains.
+
 Multipliers
 '''''''''''
 
-Constant multipliers are shift-add networks that synthesis builds from a fixed operand. The column
-pass multipliers take their kernel entry from a small table, so they are general 16 x 8 bit
-multipliers.
+Constant multipliers are shift-add networks that synthesis builds from a fixed operand. No
+transform has a general multiplier. Each pass of the two large transforms has 439 constant
+multipliers (327 sine, 112 DCT-II) and 16 lane trees of 15 carry-save adders and one
+carry-propagate adder, and a forward pass adds 68 butterfly adders. The transpose bits are the
+flops of the two stores, 2 x 2 x 256 words of 16 bits.
 
 .. list-table::
    :header-rows: 1
 
    * - instance
      - constant multipliers
-     - 16 x 8 bit multipliers
-   * - ``bly_fwd_xform``
-     - 439 (327 sine, 112 DCT-II), 13 to 16 bits wide
-     - 256
-   * - ``bly_inv_xform``
-     - 439 (327 sine, 112 DCT-II), 16 bits wide
-     - 256
+     - adders
+     - transpose bits
+   * - ``bly_fwd_xform`` in decide (``bly_decide_residual``) and in both lanes of reconstruct
+       (``bly_recon_tu``)
+     - 878, 13 to 16 bits wide in the row pass and 16 to 19 bits in the column pass
+     - 136 butterfly, 480 carry-save, 32 carry-propagate
+     - 16,384
+   * - ``bly_inv_xform`` in decide and in both lanes of reconstruct
+     - 878, 16 bits wide
+     - 480 carry-save, 32 carry-propagate
+     - 16,384
    * - ``bly_recon_fdct4``, each of 2
      - 16 (83 and 36 on four odd pairs), 14 and 17 bits wide
+     - as before
      - none
    * - ``bly_recon_idct4``, each of 2
      - 16 (83 and 36 on four odd pairs), 16 bits wide
+     - as before
      - none
 
 Synthesis

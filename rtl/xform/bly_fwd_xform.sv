@@ -45,28 +45,28 @@ module bly_fwd_xform
     end
   end
 
-  // A TU may start once the readout of the previous one ends no later than its own last beat
-  // reaches the accumulator, because both share the hold array. The counter runs at twice that
-  // distance so that the coefficient stream also meets the same rule of bly_inv_xform when it is
-  // passed on through fixed-latency stages. That costs cycles only where a TU follows a larger one.
-  logic [5:0] spacing;
+  // A TU may start once both transpose stores have drained the previous TU by the time its own
+  // last beat reaches them. The rule is applied at twice that distance again, so that the
+  // coefficient rows also meet the same rule of bly_inv_xform when they are passed on through
+  // fixed-latency stages. That costs cycles only where a TU follows a larger one.
+  logic [6:0] spacing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spacing <= '0;
     end else if (stage_fwd_valid && in_beat.last) begin
-      spacing <= {xform_beats(stage_fwd_tu.log2_size_m2), 1'b0};
-    end else if (spacing != 6'd0) begin
-      spacing <= spacing - 6'd1;
+      spacing <= {xform_beats(stage_fwd_tu.log2_size_m2), 2'b00};
+    end else if (spacing != 7'd0) begin
+      spacing <= spacing - 7'd1;
     end
   end
 
-  assign fwd_stage_ready = (spacing <= {xform_beats(stage_fwd_tu.log2_size_m2), 1'b0});
+  assign fwd_stage_ready = (spacing <= {xform_beats(stage_fwd_tu.log2_size_m2), 2'b00});
 
   // HORIZONTAL PASS
-  logic                                    rows_cols_valid;
-  bly_xform_beat_t                         rows_cols_beat;
-  logic signed     [LANES-1:0][COEF_W-1:0] rows_cols_data;
+  logic                                    rows_turn_valid;
+  bly_xform_beat_t                         rows_turn_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] rows_turn_data;
 
   bly_xform_rows #(
       .INVERSE(1'b0),
@@ -80,31 +80,78 @@ module bly_fwd_xform
       .pass_rows_kernel(stage_fwd_tu.hor),
       .pass_rows_shift (fwd_shift_first(stage_fwd_tu.depth, stage_fwd_tu.log2_size_m2)),
       .pass_rows_data  (stage_fwd_residual),
-      .rows_pass_valid (rows_cols_valid),
-      .rows_pass_beat  (rows_cols_beat),
-      .rows_pass_data  (rows_cols_data)
+      .rows_pass_valid (rows_turn_valid),
+      .rows_pass_beat  (rows_turn_beat),
+      .rows_pass_data  (rows_turn_data)
+  );
+
+  // TRANSPOSE TO COLUMNS
+  logic                                    turn_cols_valid;
+  bly_xform_beat_t                         turn_cols_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] turn_cols_data;
+
+  bly_xform_transpose u_turn_rows (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pass_transpose_valid(rows_turn_valid),
+      .pass_transpose_beat (rows_turn_beat),
+      .pass_transpose_data (rows_turn_data),
+      .transpose_pass_valid(turn_cols_valid),
+      .transpose_pass_beat (turn_cols_beat),
+      .transpose_pass_data (turn_cols_data)
   );
 
   // VERTICAL PASS
-  bly_xform_beat_t cols_out_beat;
+  logic                                    cols_turn_valid;
+  bly_xform_beat_t                         cols_turn_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] cols_turn_data;
 
-  bly_xform_cols #(
-      .INVERSE(1'b0)
+  bly_xform_rows #(
+      .INVERSE(1'b0),
+      .IN_W   (COEF_W),
+      .OUT_W  (COEF_W)
   ) u_cols (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pass_cols_valid (rows_cols_valid),
-      .pass_cols_beat  (rows_cols_beat),
-      .pass_cols_kernel(rows_cols_beat.tu.ver),
-      .pass_cols_shift (fwd_shift_second(rows_cols_beat.tu.log2_size_m2)),
-      .pass_cols_data  (rows_cols_data),
-      .cols_pass_valid (fwd_stage_valid),
-      .cols_pass_beat  (cols_out_beat),
-      .cols_pass_data  (fwd_stage_coef)
+      .pass_rows_valid (turn_cols_valid),
+      .pass_rows_beat  (turn_cols_beat),
+      .pass_rows_kernel(turn_cols_beat.tu.ver),
+      .pass_rows_shift (fwd_shift_second(turn_cols_beat.tu.log2_size_m2)),
+      .pass_rows_data  (turn_cols_data),
+      .rows_pass_valid (cols_turn_valid),
+      .rows_pass_beat  (cols_turn_beat),
+      .rows_pass_data  (cols_turn_data)
   );
 
-  assign fwd_stage_first = cols_out_beat.first;
-  assign fwd_stage_last  = cols_out_beat.last;
-  assign fwd_stage_tu    = cols_out_beat.tu;
+  // TRANSPOSE TO ROWS
+  logic                                    turn_out_valid;
+  bly_xform_beat_t                         turn_out_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] turn_out_data;
+
+  bly_xform_transpose u_turn_cols (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pass_transpose_valid(cols_turn_valid),
+      .pass_transpose_beat (cols_turn_beat),
+      .pass_transpose_data (cols_turn_data),
+      .transpose_pass_valid(turn_out_valid),
+      .transpose_pass_beat (turn_out_beat),
+      .transpose_pass_data (turn_out_data)
+  );
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fwd_stage_valid <= 1'b0;
+    else fwd_stage_valid <= turn_out_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (turn_out_valid) begin
+      fwd_stage_first <= turn_out_beat.first;
+      fwd_stage_last  <= turn_out_beat.last;
+      fwd_stage_tu    <= turn_out_beat.tu;
+      fwd_stage_coef  <= turn_out_data;
+    end
+  end
 
 endmodule

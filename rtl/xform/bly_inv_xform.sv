@@ -31,7 +31,6 @@ module bly_inv_xform
   bly_xform_beat_t       in_beat;
   logic            [4:0] in_count;
   logic            [4:0] in_index;
-  logic            [4:0] hold_beats;
 
   assign in_index = stage_inv_first ? 5'd0 : in_count;
   assign in_beat.first = stage_inv_first;
@@ -46,41 +45,78 @@ module bly_inv_xform
     end
   end
 
-  // The vertical pass comes first here, so the hold array rule applies at the input directly.
+  // A TU may start once both transpose stores have drained the previous TU by the time its own
+  // last beat reaches them, which for the second store is twice the distance of the first.
+  logic [5:0] spacing;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_beats <= '0;
+      spacing <= '0;
     end else if (stage_inv_valid && in_beat.last) begin
-      hold_beats <= xform_beats(stage_inv_tu.log2_size_m2);
-    end else if (hold_beats != 5'd0) begin
-      hold_beats <= hold_beats - 5'd1;
+      spacing <= {xform_beats(stage_inv_tu.log2_size_m2), 1'b0};
+    end else if (spacing != 6'd0) begin
+      spacing <= spacing - 6'd1;
     end
   end
 
-  assign inv_stage_ready = (hold_beats <= xform_beats(stage_inv_tu.log2_size_m2));
+  assign inv_stage_ready = (spacing <= {xform_beats(stage_inv_tu.log2_size_m2), 1'b0});
+
+  // TRANSPOSE TO COLUMNS
+  logic                                    turn_cols_valid;
+  bly_xform_beat_t                         turn_cols_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] turn_cols_data;
+
+  bly_xform_transpose u_turn_in (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pass_transpose_valid(stage_inv_valid),
+      .pass_transpose_beat (in_beat),
+      .pass_transpose_data (stage_inv_coef),
+      .transpose_pass_valid(turn_cols_valid),
+      .transpose_pass_beat (turn_cols_beat),
+      .transpose_pass_data (turn_cols_data)
+  );
 
   // VERTICAL PASS
-  logic                                    cols_rows_valid;
-  bly_xform_beat_t                         cols_rows_beat;
-  logic signed     [LANES-1:0][COEF_W-1:0] cols_rows_data;
+  logic                                    cols_turn_valid;
+  bly_xform_beat_t                         cols_turn_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] cols_turn_data;
 
-  bly_xform_cols #(
-      .INVERSE(1'b1)
+  bly_xform_rows #(
+      .INVERSE(1'b1),
+      .IN_W   (COEF_W),
+      .OUT_W  (COEF_W)
   ) u_cols (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pass_cols_valid (stage_inv_valid),
-      .pass_cols_beat  (in_beat),
-      .pass_cols_kernel(stage_inv_tu.ver),
-      .pass_cols_shift (INV_SHIFT_FIRST),
-      .pass_cols_data  (stage_inv_coef),
-      .cols_pass_valid (cols_rows_valid),
-      .cols_pass_beat  (cols_rows_beat),
-      .cols_pass_data  (cols_rows_data)
+      .pass_rows_valid (turn_cols_valid),
+      .pass_rows_beat  (turn_cols_beat),
+      .pass_rows_kernel(turn_cols_beat.tu.ver),
+      .pass_rows_shift (INV_SHIFT_FIRST),
+      .pass_rows_data  (turn_cols_data),
+      .rows_pass_valid (cols_turn_valid),
+      .rows_pass_beat  (cols_turn_beat),
+      .rows_pass_data  (cols_turn_data)
+  );
+
+  // TRANSPOSE TO ROWS
+  logic                                    turn_rows_valid;
+  bly_xform_beat_t                         turn_rows_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] turn_rows_data;
+
+  bly_xform_transpose u_turn_cols (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pass_transpose_valid(cols_turn_valid),
+      .pass_transpose_beat (cols_turn_beat),
+      .pass_transpose_data (cols_turn_data),
+      .transpose_pass_valid(turn_rows_valid),
+      .transpose_pass_beat (turn_rows_beat),
+      .transpose_pass_data (turn_rows_data)
   );
 
   // HORIZONTAL PASS
-  // The second stage is narrowed to the residual width with saturation. Reconstruction clips
+  // The second pass is narrowed to the residual width with saturation. Reconstruction clips
   // to the sample range afterwards, so the narrowing never changes a reconstructed sample.
   bly_xform_beat_t rows_out_beat;
 
@@ -91,11 +127,11 @@ module bly_inv_xform
   ) u_rows (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pass_rows_valid (cols_rows_valid),
-      .pass_rows_beat  (cols_rows_beat),
-      .pass_rows_kernel(cols_rows_beat.tu.hor),
-      .pass_rows_shift (inv_shift_second(cols_rows_beat.tu.depth)),
-      .pass_rows_data  (cols_rows_data),
+      .pass_rows_valid (turn_rows_valid),
+      .pass_rows_beat  (turn_rows_beat),
+      .pass_rows_kernel(turn_rows_beat.tu.hor),
+      .pass_rows_shift (inv_shift_second(turn_rows_beat.tu.depth)),
+      .pass_rows_data  (turn_rows_data),
       .rows_pass_valid (inv_stage_valid),
       .rows_pass_beat  (rows_out_beat),
       .rows_pass_data  (inv_stage_residual)

@@ -11,7 +11,8 @@ package bly_xform_pkg;
   localparam int XFORM_ACC_W = PRODUCT_W + 4;  // sum of 16 products
   localparam int XFORM_COEF_MAX = (1 << (COEF_W - 1)) - 1;
   localparam int XFORM_COEF_MIN = -(1 << (COEF_W - 1));
-  localparam int XFORM_LEVELS = $clog2(LANES);  // adder tree of the row pass
+  localparam int XFORM_TERM_W = COEF_W + KERNEL_COEF_W + 2;  // forward column product
+  localparam int XFORM_SUM_W = 28;  // 16 products of a 16-bit input, with the rounding
   localparam int XFORM_CORRECTION_W = 14;  // rounding plus inverted term count
   localparam int MIP_WEIGHT_W = 8;
   localparam int MIP_ROW_BYTES = 64;  // one table read
@@ -46,6 +47,11 @@ package bly_xform_pkg;
 
   localparam int SHIFT_W = 4;
 
+  // LATENCIES
+  // Register stages of one pass along the lanes. The forward pass adds a butterfly stage in front.
+  localparam int FWD_PASS_STAGES = 5;
+  localparam int INV_PASS_STAGES = 4;
+
   // Beats per TU at 16 lanes: 4x4 is one beat of four rows, 8x8 four beats of two rows and 16x16
   // sixteen beats of one row.
   function automatic logic [4:0] xform_beats(input logic [1:0] log2_size_m2);
@@ -54,6 +60,16 @@ package bly_xform_pkg;
       SIZE_8:  return 5'd4;
       default: return 5'd16;
     endcase
+  endfunction
+
+  // Cycles from the last input beat of a TU to its first output beat. Each pass waits for the whole
+  // TU in its transpose store, and the forward transform registers its output once more.
+  function automatic int fwd_xform_latency(input logic [1:0] log2_size_m2);
+    return 2 * FWD_PASS_STAGES + int'(xform_beats(log2_size_m2));
+  endfunction
+
+  function automatic int inv_xform_latency(input logic [1:0] log2_size_m2);
+    return 2 * INV_PASS_STAGES - 1 + int'(xform_beats(log2_size_m2));
   endfunction
 
   function automatic logic [2:0] log2_rows_per_beat(input logic [1:0] log2_size_m2);

@@ -21,8 +21,10 @@ module bly_xform_rows
     output logic signed     [LANES-1:0][OUT_W-1:0] rows_pass_data
 );
 
-  // butterfly inputs, products, tree levels, output
-  localparam int PIPE_STAGES = 8;
+  // Forward: butterfly inputs, product sources, products, sum, output. The inverse takes its
+  // product sources straight from the input.
+  localparam int SOURCE_STAGE = INVERSE ? 0 : 1;  // valid_pipe index behind the source registers
+  localparam int PIPE_STAGES = INVERSE ? INV_PASS_STAGES : FWD_PASS_STAGES;
 
   // The forward DCT-II multiplies butterfly outputs, one bit wider per level. The inverse
   // multiplies the coefficients themselves.
@@ -33,9 +35,9 @@ module bly_xform_rows
   localparam int OUT_MAX = (1 << (OUT_W - 1)) - 1;
   localparam int OUT_MIN = -(1 << (OUT_W - 1));
 
-  // The lane trees are one netlist for both directions, so the terms must have their width.
-  if (TERM_W != PRODUCT_W || OUT_W > COEF_W) begin : g_width_check
-    $error("bly_xform_rows terms are %0d bits and bly_xform_tree takes %0d", TERM_W, PRODUCT_W);
+  // The lane trees are one netlist for every pass, so no pass may have wider terms.
+  if (TERM_W > XFORM_TERM_W || OUT_W > COEF_W) begin : g_width_check
+    $error("bly_xform_rows terms are %0d bits and bly_xform_tree takes %0d", TERM_W, XFORM_TERM_W);
   end
 
   // TERM MAP
@@ -94,7 +96,9 @@ module bly_xform_rows
     int size;
     size = 4 << size_code;
     if (lane / size != slot / size) return make_term(SOURCE_NONE, 2'd0, 4'd0, 0);
-    return make_term(SOURCE_SINE, 2'd0, 4'(slot), entry(KERNEL_DST7, size_code, lane % size, slot % size));
+    return make_term(
+        SOURCE_SINE, 2'd0, 4'(slot), entry(KERNEL_DST7, size_code, lane % size, slot % size)
+    );
   endfunction
 
   // Forward: lane k takes the butterfly level that holds its frequency class. Inverse: lane n takes
@@ -183,8 +187,11 @@ module bly_xform_rows
     for (int size_code = 0; size_code < 3; size_code++) begin
       for (int k = 0; k < (4 << size_code); k++) begin
         for (int n = 0; n < (4 << size_code); n++) begin
-          if (kernel_entry(KERNEL_DCT8, size_code, k, n) !=
-              ((k % 2 == 1) ? -1 : 1) * kernel_entry(KERNEL_DST7, size_code, k, (4 << size_code) - 1 - n))
+          if (kernel_entry(
+                  KERNEL_DCT8, size_code, k, n
+              ) != ((k % 2 == 1) ? -1 : 1) * kernel_entry(
+                  KERNEL_DST7, size_code, k, (4 << size_code) - 1 - n
+              ))
             return 1'b0;
         end
       end
@@ -227,15 +234,12 @@ module bly_xform_rows
     end
   end
 
-  logic [1:0] size_s1;
   logic [1:0] size_s2;
 
-  assign size_s1 = beat_pipe[0].tu.log2_size_m2;
-  assign size_s2 = beat_pipe[1].tu.log2_size_m2;
+  assign size_s2 = beat_pipe[SOURCE_STAGE].tu.log2_size_m2;
 
   // PRODUCT SOURCES
   logic signed [   IN_W-1:0] data_in  [LANES];
-  logic signed [   IN_W-1:0] sine_s1  [LANES];
   logic signed [   IN_W-1:0] sine_s2  [LANES];
   logic signed [ODD16_W-1:0] odd16_s2 [8];
   logic signed [ ODD8_W-1:0] odd8_s2  [2][4];
@@ -246,18 +250,18 @@ module bly_xform_rows
     for (int lane = 0; lane < LANES; lane++) data_in[lane] = $signed(pass_rows_data[lane]);
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_pipe[0]) sine_s2 <= sine_s1;
-  end
-
   if (!INVERSE) begin : g_forward_sources
     // First butterfly level for each size, then two more levels on the even halves.
-    logic signed [IN_W:0] even16_s1[8];
-    logic signed [IN_W:0] odd16_s1 [8];
-    logic signed [IN_W:0] even8_s1 [2][4];
-    logic signed [IN_W:0] odd8_s1  [2][4];
-    logic signed [IN_W:0] even4_s1 [4][2];
-    logic signed [IN_W:0] odd4_s1  [4][2];
+    logic signed [IN_W-1:0] sine_s1  [LANES];
+    logic        [     1:0] size_s1;
+    logic signed [  IN_W:0] even16_s1[    8];
+    logic signed [  IN_W:0] odd16_s1 [    8];
+    logic signed [  IN_W:0] even8_s1 [    2] [4];
+    logic signed [  IN_W:0] odd8_s1  [    2] [4];
+    logic signed [  IN_W:0] even4_s1 [    4] [2];
+    logic signed [  IN_W:0] odd4_s1  [    4] [2];
+
+    assign size_s1 = beat_pipe[0].tu.log2_size_m2;
 
     always_ff @(posedge clk) begin
       if (pass_rows_valid) begin
@@ -291,8 +295,8 @@ module bly_xform_rows
     logic signed [IN_W+1:0] odd16_level2 [4];
     logic signed [IN_W+2:0] even16_level3[2];
     logic signed [IN_W+2:0] odd16_level3 [2];
-    logic signed [IN_W+1:0] even8_level2 [2][2];
-    logic signed [IN_W+1:0] odd8_level2  [2][2];
+    logic signed [IN_W+1:0] even8_level2 [2] [2];
+    logic signed [IN_W+1:0] odd8_level2  [2] [2];
 
     always_comb begin
       for (int i = 0; i < 4; i++) begin
@@ -306,7 +310,7 @@ module bly_xform_rows
       for (int unit = 0; unit < 2; unit++) begin
         for (int i = 0; i < 2; i++) begin
           even8_level2[unit][i] = (IN_W + 2)'(even8_s1[unit][i]) + (IN_W + 2)'(even8_s1[unit][3-i]);
-          odd8_level2[unit][i]  = (IN_W + 2)'(even8_s1[unit][i]) - (IN_W + 2)'(even8_s1[unit][3-i]);
+          odd8_level2[unit][i] = (IN_W + 2)'(even8_s1[unit][i]) - (IN_W + 2)'(even8_s1[unit][3-i]);
         end
       end
     end
@@ -314,6 +318,7 @@ module bly_xform_rows
     // Units not used by the size are fed zero.
     always_ff @(posedge clk) begin
       if (valid_pipe[0]) begin
+        sine_s2  <= sine_s1;
         odd16_s2 <= odd16_s1;
         for (int unit = 0; unit < 2; unit++) begin
           for (int i = 0; i < 4; i++) begin
@@ -341,31 +346,32 @@ module bly_xform_rows
 
   end else begin : g_inverse_sources
     // Each unit takes the coefficients of its frequency class.
-    always_ff @(posedge clk) begin
-      if (pass_rows_valid) sine_s1 <= data_in;
-    end
+    logic [1:0] size_in;
+
+    assign size_in = pass_rows_beat.tu.log2_size_m2;
 
     always_ff @(posedge clk) begin
-      if (valid_pipe[0]) begin
-        for (int i = 0; i < 8; i++) odd16_s2[i] <= sine_s1[2*i+1];
+      if (pass_rows_valid) begin
+        sine_s2 <= data_in;
+        for (int i = 0; i < 8; i++) odd16_s2[i] <= data_in[2*i+1];
         for (int unit = 0; unit < 2; unit++) begin
           for (int i = 0; i < 4; i++) begin
-            if (size_s1 == SIZE_16) odd8_s2[unit][i] <= (unit == 0) ? sine_s1[4*i+2] : '0;
-            else if (size_s1 == SIZE_8) odd8_s2[unit][i] <= sine_s1[8*unit+2*i+1];
+            if (size_in == SIZE_16) odd8_s2[unit][i] <= (unit == 0) ? data_in[4*i+2] : '0;
+            else if (size_in == SIZE_8) odd8_s2[unit][i] <= data_in[8*unit+2*i+1];
             else odd8_s2[unit][i] <= '0;
           end
         end
         for (int unit = 0; unit < 4; unit++) begin
           for (int i = 0; i < 2; i++) begin
-            if (size_s1 == SIZE_16) begin
-              odd4_s2[unit][i] <= (unit == 0) ? sine_s1[8*i+4] : '0;
-              even_s2[unit][i] <= (unit == 0) ? sine_s1[8*i] : '0;
-            end else if (size_s1 == SIZE_8) begin
-              odd4_s2[unit][i] <= (unit < 2) ? sine_s1[8*(unit%2)+4*i+2] : '0;
-              even_s2[unit][i] <= (unit < 2) ? sine_s1[8*(unit%2)+4*i] : '0;
+            if (size_in == SIZE_16) begin
+              odd4_s2[unit][i] <= (unit == 0) ? data_in[8*i+4] : '0;
+              even_s2[unit][i] <= (unit == 0) ? data_in[8*i] : '0;
+            end else if (size_in == SIZE_8) begin
+              odd4_s2[unit][i] <= (unit < 2) ? data_in[8*(unit%2)+4*i+2] : '0;
+              even_s2[unit][i] <= (unit < 2) ? data_in[8*(unit%2)+4*i] : '0;
             end else begin
-              odd4_s2[unit][i] <= sine_s1[4*unit+2*i+1];
-              even_s2[unit][i] <= sine_s1[4*unit+2*i];
+              odd4_s2[unit][i] <= data_in[4*unit+2*i+1];
+              even_s2[unit][i] <= data_in[4*unit+2*i];
             end
           end
         end
@@ -378,10 +384,10 @@ module bly_xform_rows
   // constant multiplier for each pair.
   logic                     select_dct_s2;
   logic                     flip_odd_s2;
-  logic signed [TERM_W-1:0] terms_s3     [LANES][LANES];
+  logic signed [TERM_W-1:0] terms_s3      [LANES][LANES];
 
-  assign select_dct_s2 = (kernel_pipe[1] == KERNEL_DCT2);
-  assign flip_odd_s2   = INVERSE && (kernel_pipe[1] == KERNEL_DCT8);
+  assign select_dct_s2 = (kernel_pipe[SOURCE_STAGE] == KERNEL_DCT2);
+  assign flip_odd_s2   = INVERSE && (kernel_pipe[SOURCE_STAGE] == KERNEL_DCT8);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar slot = 0; slot < LANES; slot++) begin : g_slot
@@ -433,7 +439,7 @@ module bly_xform_rows
       end
 
       always_ff @(posedge clk) begin
-        if (valid_pipe[1]) begin
+        if (valid_pipe[SOURCE_STAGE]) begin
           if (select_dct_s2) begin
             terms_s3[lane][slot] <= cosine_products[size_s2] ^ {TERM_W{cosine_negative[size_s2]}};
           end else begin
@@ -450,13 +456,13 @@ module bly_xform_rows
   logic signed [XFORM_CORRECTION_W-1:0] correction_s3[LANES];
 
   always_ff @(posedge clk) begin
-    if (valid_pipe[1]) begin
+    if (valid_pipe[SOURCE_STAGE]) begin
       for (int lane = 0; lane < LANES; lane++) begin
         logic signed [XFORM_CORRECTION_W-1:0] count;
         logic signed [XFORM_CORRECTION_W-1:0] rounding;
-        count = XFORM_CORRECTION_W'(INVERTED[kernel_pipe[1]][size_s2][lane]);
-        rounding = XFORM_CORRECTION_W'(1) <<< (shift_pipe[1] - SHIFT_W'(1));
-        if (!INVERSE && kernel_pipe[1] == KERNEL_DCT8 && lane % 2 == 1) begin
+        count = XFORM_CORRECTION_W'(INVERTED[kernel_pipe[SOURCE_STAGE]][size_s2][lane]);
+        rounding = XFORM_CORRECTION_W'(1) <<< (shift_pipe[SOURCE_STAGE] - SHIFT_W'(1));
+        if (!INVERSE && kernel_pipe[SOURCE_STAGE] == KERNEL_DCT8 && lane % 2 == 1) begin
           correction_s3[lane] <= count - rounding - XFORM_CORRECTION_W'(1);
         end else begin
           correction_s3[lane] <= count + rounding;
@@ -467,25 +473,25 @@ module bly_xform_rows
 
   // ADDER TREES
   logic signed [COEF_W-1:0] clipped[LANES];
-  logic [XFORM_LEVELS-1:0] level_valid;
-
-  always_comb begin
-    for (int level = 0; level < XFORM_LEVELS; level++) level_valid[level] = valid_pipe[level+2];
-  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_tree
-    logic invert;
+    logic                           invert;
+    logic signed [XFORM_TERM_W-1:0] terms  [LANES];
 
     assign invert = !INVERSE && kernel_pipe[PIPE_STAGES-2] == KERNEL_DCT8 && lane % 2 == 1;
 
+    always_comb begin
+      for (int slot = 0; slot < LANES; slot++) terms[slot] = XFORM_TERM_W'(terms_s3[lane][slot]);
+    end
+
     bly_xform_tree u_tree (
-        .clk                  (clk),
-        .rows_tree_terms      (terms_s3[lane]),
-        .rows_tree_correction (correction_s3[lane]),
-        .rows_tree_level_valid(level_valid),
-        .rows_tree_invert     (invert),
-        .rows_tree_shift      (shift_pipe[PIPE_STAGES-2]),
-        .tree_rows_clipped    (clipped[lane])
+        .clk                 (clk),
+        .pass_tree_terms     (terms),
+        .pass_tree_correction(correction_s3[lane]),
+        .pass_tree_valid     (valid_pipe[PIPE_STAGES-3]),
+        .pass_tree_invert    (invert),
+        .pass_tree_shift     (shift_pipe[PIPE_STAGES-2]),
+        .tree_pass_clipped   (clipped[lane])
     );
   end
 
@@ -507,9 +513,8 @@ module bly_xform_rows
     if (valid_pipe[PIPE_STAGES-2]) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (INVERSE && kernel_pipe[PIPE_STAGES-2] == KERNEL_DCT8) begin
-          rows_pass_data[lane] <= narrowed[4'(lane)^size_mask(
-              beat_pipe[PIPE_STAGES-2].tu.log2_size_m2
-          )];
+          rows_pass_data[lane] <=
+              narrowed[4'(lane)^size_mask(beat_pipe[PIPE_STAGES-2].tu.log2_size_m2)];
         end else begin
           rows_pass_data[lane] <= narrowed[lane];
         end

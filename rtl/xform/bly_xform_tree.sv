@@ -1,60 +1,105 @@
-// Adder tree, shift and clip of one output lane of the row pass.
+// Carry-save adder tree, shift and clip of one output lane of a transform pass.
 module bly_xform_tree
   import bly_pkg::*;
   import bly_xform_pkg::*;
 (
     input logic clk,
 
-    input logic signed [         PRODUCT_W-1:0] rows_tree_terms      [LANES],
-    input logic signed [XFORM_CORRECTION_W-1:0] rows_tree_correction,
-    input logic        [      XFORM_LEVELS-1:0] rows_tree_level_valid,
-    input logic                                 rows_tree_invert,
-    input logic        [           SHIFT_W-1:0] rows_tree_shift,
+    input logic signed [      XFORM_TERM_W-1:0] pass_tree_terms     [LANES],
+    input logic signed [XFORM_CORRECTION_W-1:0] pass_tree_correction,
+    input logic                                 pass_tree_valid,
+    input logic                                 pass_tree_invert,
+    input logic        [           SHIFT_W-1:0] pass_tree_shift,
 
-    output logic signed [COEF_W-1:0] tree_rows_clipped
+    output logic signed [COEF_W-1:0] tree_pass_clipped
 );
 
   // The module has no parameters of its own, so that synthesis can keep one netlist for all lanes.
-  typedef logic signed [XFORM_ACC_W-1:0] acc_t;
+  typedef logic [XFORM_SUM_W-1:0] sum_t;
 
-  // ADDER TREE
-  // One registered level per stage, because the sums pass 24 bits. Level n is PRODUCT_W + n bits
-  // wide at most.
-  for (genvar level = 1; level <= XFORM_LEVELS; level++) begin : g_level
-    localparam int SUM_W = (PRODUCT_W + level < XFORM_ACC_W) ? PRODUCT_W + level : XFORM_ACC_W;
-    logic signed [SUM_W-1:0] sums[LANES>>level];
+  localparam int OPERANDS = LANES + 1;  // terms and the correction
 
-    if (level == 1) begin : g_first
-      always_ff @(posedge clk) begin
-        if (rows_tree_level_valid[0]) begin
-          for (int term = 0; term < LANES / 2; term++) begin
-            sums[term] <= SUM_W'(rows_tree_terms[2*term]) + SUM_W'(rows_tree_terms[2*term+1]) +
-                          ((term == 0) ? SUM_W'(rows_tree_correction) : SUM_W'(0));
-          end
-        end
-      end
+  function automatic int reduced(input int count);
+    return (count / 3) * 2 + count % 3;
+  endfunction
+
+  function automatic int count_at(input int level);
+    int count;
+    count = OPERANDS;
+    for (int step = 0; step < level; step++) count = reduced(count);
+    return count;
+  endfunction
+
+  function automatic int csa_levels();
+    int levels;
+    levels = 0;
+    while (count_at(levels) > 2) levels++;
+    return levels;
+  endfunction
+
+  localparam int LEVELS = csa_levels();
+
+  // OPERANDS
+  sum_t operands[OPERANDS];
+
+  always_comb begin
+    for (int term = 0; term < LANES; term++) operands[term] = sum_t'(pass_tree_terms[term]);
+    operands[LANES] = sum_t'(pass_tree_correction);
+  end
+
+  // CARRY-SAVE LEVELS
+  // The terms reduce to two vectors without a carry chain, so the one carry-propagate add below
+  // fits one stage with the reduction in front of it. The sum wraps at its width, which never
+  // changes the result because the exact sum fits.
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int IN_COUNT = count_at(level);
+    localparam int GROUPS = IN_COUNT / 3;
+    localparam int OUT_COUNT = reduced(IN_COUNT);
+
+    sum_t inputs [ IN_COUNT];
+    sum_t outputs[OUT_COUNT];
+
+    if (level == 0) begin : g_first
+      assign inputs = operands;
     end else begin : g_next
-      always_ff @(posedge clk) begin
-        if (rows_tree_level_valid[level-1]) begin
-          for (int term = 0; term < (LANES >> level); term++) begin
-            sums[term] <= SUM_W'(g_level[level-1].sums[2*term]) +
-                          SUM_W'(g_level[level-1].sums[2*term+1]);
-          end
-        end
-      end
+      assign inputs = g_level[level-1].outputs;
     end
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      sum_t a;
+      sum_t b;
+      sum_t c;
+
+      assign a = inputs[3*group];
+      assign b = inputs[3*group+1];
+      assign c = inputs[3*group+2];
+      assign outputs[2*group] = a ^ b ^ c;
+      assign outputs[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+
+    for (genvar rest = 0; rest < IN_COUNT % 3; rest++) begin : g_rest
+      assign outputs[2*GROUPS+rest] = inputs[3*GROUPS+rest];
+    end
+  end
+
+  // CARRY-PROPAGATE ADD
+  sum_t sum_s1;
+
+  always_ff @(posedge clk) begin
+    if (pass_tree_valid) sum_s1 <= g_level[LEVELS-1].outputs[0] + g_level[LEVELS-1].outputs[1];
   end
 
   // SHIFT AND CLIP
   always_comb begin
-    acc_t sum;
-    acc_t shifted;
-    sum = acc_t'(g_level[XFORM_LEVELS].sums[0]);
-    if (rows_tree_invert) sum = ~sum;
-    shifted = sum >>> rows_tree_shift;
-    if (shifted > acc_t'(XFORM_COEF_MAX)) tree_rows_clipped = COEF_W'(XFORM_COEF_MAX);
-    else if (shifted < acc_t'(XFORM_COEF_MIN)) tree_rows_clipped = COEF_W'(XFORM_COEF_MIN);
-    else tree_rows_clipped = COEF_W'(shifted);
+    sum_t sum;
+    sum_t shifted;
+    sum = pass_tree_invert ? ~sum_s1 : sum_s1;
+    shifted = sum_t'($signed(sum) >>> pass_tree_shift);
+    if ($signed(shifted) > $signed(sum_t'(XFORM_COEF_MAX)))
+      tree_pass_clipped = COEF_W'(XFORM_COEF_MAX);
+    else if ($signed(shifted) < $signed(sum_t'(XFORM_COEF_MIN)))
+      tree_pass_clipped = COEF_W'(XFORM_COEF_MIN);
+    else tree_pass_clipped = COEF_W'(shifted);
   end
 
 endmodule

@@ -6,7 +6,6 @@ module tb_bly_xform;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MAX_TUS = 4096;
-  localparam int XFORM_LATENCY = 13;  // last input beat to first output beat of one transform
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -113,10 +112,12 @@ module tb_bly_xform;
   endtask
 
   // LATENCY
-  // Cycles from a TU's last input beat to its first output beat.
+  // Cycles from a TU's last input beat to its first output beat, which must equal the package
+  // figure for its size.
   int last_in_cycle[MAX_TUS];
   int latency_min;
   int latency_max;
+  int latency_errors;
 
   // DRIVER
   // Lane l of beat b carries row b x (16 / N) + l / N, column l mod N.
@@ -189,10 +190,24 @@ module tb_bly_xform;
     if (rst_n && mon_valid) begin
       int size;
       if (out_beat == 0) begin
-        if (cycles - 1 - last_in_cycle[out_tu] < latency_min)
-          latency_min = cycles - 1 - last_in_cycle[out_tu];
-        if (cycles - 1 - last_in_cycle[out_tu] > latency_max)
-          latency_max = cycles - 1 - last_in_cycle[out_tu];
+        int latency;
+        int wanted;
+        latency = cycles - 1 - last_in_cycle[out_tu];
+        wanted = inverse ? inv_xform_latency(tus[out_tu].log2_size_m2) :
+            fwd_xform_latency(tus[out_tu].log2_size_m2);
+        if (chain) begin
+          wanted = fwd_xform_latency(tus[out_tu].log2_size_m2) + int'(xform_beats(
+              tus[out_tu].log2_size_m2)) - 1 + inv_xform_latency(tus[out_tu].log2_size_m2);
+        end
+        if (latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        if (latency != wanted) begin
+          if (latency_errors < 20) begin
+            $display("ERROR TU %0d size %0d: latency %0d cycles, expected %0d", out_tu,
+                     tu_size(tus[out_tu]), latency, wanted);
+          end
+          latency_errors++;
+        end
       end
       if (verbose) $display("out beat %0d of TU %0d: %p", out_beat, out_tu, mon_data);
       size = tu_size(tus[out_tu]);
@@ -258,6 +273,7 @@ module tb_bly_xform;
     checked_tus = 0;
     latency_min = WATCHDOG_CYCLES;
     latency_max = 0;
+    latency_errors = 0;
     cycles = 0;
     errors = 0;
     out_beat = 0;
@@ -275,11 +291,7 @@ module tb_bly_xform;
     drive();
     while (checked_tus < tu_count) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (!chain && (latency_min != XFORM_LATENCY || latency_max != XFORM_LATENCY)) begin
-      $display("ERROR latency %0d to %0d cycles, expected %0d", latency_min, latency_max,
-               XFORM_LATENCY);
-      errors++;
-    end
+    errors += latency_errors;
     if (errors != 0) $fatal(1, "FAIL %s: %0d mismatches in %0d TUs", path, errors, tu_count);
     $display("PASS %s: %0d TUs %s, latency %0d to %0d cycles", path, tu_count,
              chain ? "chained" : inverse ? "inverse" : "forward", latency_min, latency_max);
