@@ -340,10 +340,10 @@ accumulators at once through a fixed permutation per TU size, so that depth ``d`
 ``o`` holds position ``o`` of the ``d``-th group to leave. The readout then gives one 4x4 group of
 all five pairs per cycle, from the last group of the scan down to group 0. The trellis receives
 the group it needs first, and the hold registers remain a shift chain that nothing indexes. The
-first group leaves 13 cycles after the last residual beat, and the ready rule of ``bly_fwd_xform``
-(twice the distance) still applies.
+first group leaves 10 cycles after the last residual beat, and the module keeps the ready rule of
+its first release (twice the distance), which no longer matches ``bly_fwd_xform``.
 
-The 13 cycles are the eight stages of ``bly_xform_rows``, the operand, product and row group sum
+The 10 cycles are the five stages of ``bly_xform_rows``, the operand, product and row group sum
 stages of the column pass (which is why the sideband delay has 11 stages), the load of the hold
 registers and the output register. The hold registers keep the sums at ``XFORM_ACC_W`` (27) bits.
 The shift by ``n + 6`` and the clip to 16 bits sit in front of the output register, in 80 units
@@ -491,7 +491,7 @@ Decide schedule
 """""""""""""""
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
-forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
+forward transform (first group 13 cycles after the last beat), selection 6,
 from choice to the first quad 3, dequantizer and coefficient queue 7, ``bly_mts_former4`` 5 and
 ``bly_inv_xform4`` 6. From its last quad an engine returns group 0 of a TU 23 cycles later and
 one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
@@ -502,6 +502,10 @@ comes after the last quad of every TU that started before it, its group 0 leaves
 group of every such TU, and at most two of them are still busy (first quad to last group) at its
 first quad. The feed checker asserts every first quad at its count and the level path checker
 every group at its count, so the 23 cycles are checked on every TU that ``unit-trellis_feed`` runs.
+
+The five-pair transform now gives its first group 10 cycles after the last beat, because its row
+kernels are the five-stage passes of the new transforms. The counts below still assume 13, so the
+table has to be generated again for the shorter latency before decide instances the module.
 
 Large lane
 ''''''''''
@@ -846,7 +850,7 @@ Verification plan
        and the first beat of the next in the row pass, and the next TU starts in the first cycle
        after it
      - pass: 1,498 TUs (515 at 4x4, 477 at 8x8, 506 at 16x16) and 10,519 groups equal in all five
-       pairs, with the group number and the first and last flags, the first group 13 cycles after
+       pairs, with the group number and the first and last flags, the first group 10 cycles after
        the last beat and the others back to back. Six expected coefficients are at the clip
        limits. A copy with the two middle groups of an 8x8 TU swapped fails it
    * - ``unit-inv_xform4``

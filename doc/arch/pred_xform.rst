@@ -33,11 +33,12 @@ beats of two rows and a 16x16 block sixteen beats of one row.
    * - ``bly_fwd_xform``
      - 2-D forward transform, any kernel pair, 4 to 16 points
      - one beat per cycle, subject to ``fwd_stage_ready``
-     - first coefficient row 13 cycles after the last residual row
+     - first coefficient row ``10 + B`` cycles after the last residual row, ``B`` being the beats
+       of the TU
    * - ``bly_inv_xform``
      - 2-D inverse transform
      - one beat per cycle, subject to ``inv_stage_ready``
-     - first residual row 13 cycles after the last coefficient row
+     - first residual row ``7 + B`` cycles after the last coefficient row
    * - ``bly_quant``
      - scalar quantization
      - one beat per cycle
@@ -969,7 +970,8 @@ substitutes sample by sample, not run by run.
        functions with the largest magnitude sums, back to back and with 30% input gaps; 630 TUs
        through the forward transform straight into the inverse transform. The latency of every TU
        is checked.
-     - pass, latency 13 cycles
+     - pass, latency 11, 14 and 26 cycles forward, 8, 11 and 23 inverse and 19, 28 and 64 through
+       both at 4x4, 8x8 and 16x16
    * - ``unit-quant``
      - 1,728 beats over every QP of every bit depth and size, scalar and dependent with random Q1
        flags, extreme levels and coefficients

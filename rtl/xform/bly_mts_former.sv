@@ -26,7 +26,7 @@ module bly_mts_former
 );
 
   localparam int KERNELS = 3;
-  localparam int ROW_STAGES = 8;  // latency of bly_xform_rows
+  localparam int ROW_STAGES = FWD_PASS_STAGES;  // latency of bly_xform_rows
   localparam int STAGES = ROW_STAGES + 3;  // operands, products, row group sums
   localparam int SLOTS = LANES;
   localparam int GROUPS = 16;
@@ -142,7 +142,8 @@ module bly_mts_former
 
   // COLUMN OPERANDS
   // The operands of a horizontal kernel feed every pair that starts from it, and the weights of a
-  // vertical kernel every pair that ends in it. The slot layout is that of bly_xform_cols.
+  // vertical kernel every pair that ends in it. Multiplier (s, l) serves output row s of column l
+  // at 16 points, and the smaller sizes pair the slots as bly_xform_sums adds them.
   /* verilator lint_off UNUSEDSIGNAL */
   sideband_t rows_sideband;  // each stage reads only some fields
   /* verilator lint_on UNUSEDSIGNAL */

@@ -105,67 +105,103 @@ module bly_xform_transpose
     end
   end
 
-  // LANE POSITIONS
-  bank_t [LANES-1:0] write_lane_bank;
-  word_t [LANES-1:0] write_lane_word;
-  bank_t [LANES-1:0] read_lane_bank;
-  word_t [LANES-1:0] read_lane_word;
-  logic  [LANES-1:0] bypass_lane;
-  bank_t [LANES-1:0] bypass_source;
+  // LANE MAPS
+  // The maps are constant tables by size and beat, so no lane computes an index at run time.
+  typedef struct packed {
+    bank_t [LANES-1:0] lane;  // input lane that each bank writes
+    word_t [LANES-1:0] word;
+  } write_map_t;
 
-  always_comb begin
-    logic [1:0] write_size;
-    logic [1:0] read_size;
-    write_size = pass_transpose_beat.tu.log2_size_m2;
-    read_size  = read_tu.log2_size_m2;
-    for (int lane = 0; lane < LANES; lane++) begin
-      int row;
-      int column;
+  typedef struct packed {
+    bank_t [LANES-1:0] bank;  // bank that each output lane reads
+    word_t [LANES-1:0] word;  // word that each bank reads
+  } read_map_t;
+
+  typedef write_map_t [2:0][LANES-1:0] write_table_t;
+  typedef read_map_t [2:0][LANES-1:0] read_table_t;
+
+  typedef struct packed {
+    logic [LANES-1:0]  bypass;  // output lanes taken from the input in the first drain cycle
+    bank_t [LANES-1:0] source;
+  } bypass_map_t;
+
+  typedef bypass_map_t [2:0] bypass_table_t;
+
+  function automatic write_table_t build_write_maps();
+    write_table_t maps;
+    maps = '0;
+    for (int size_code = 0; size_code < 3; size_code++) begin
+      for (int beat = 0; beat < int'(xform_beats(2'(size_code))); beat++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          int row;
+          bank_t bank;
+          row = beat_row(2'(size_code), beat, lane);
+          bank = position_bank(2'(size_code), row, beat_column(2'(size_code), lane));
+          maps[size_code][beat].lane[bank] = bank_t'(lane);
+          maps[size_code][beat].word[bank] = position_word(2'(size_code), row);
+        end
+      end
+    end
+    return maps;
+  endfunction
+
+  // Lane l of transposed beat j is element (l mod N, j x (16 / N) + l / N).
+  function automatic read_table_t build_read_maps();
+    read_table_t maps;
+    maps = '0;
+    for (int size_code = 0; size_code < 3; size_code++) begin
+      for (int beat = 0; beat < int'(xform_beats(2'(size_code))); beat++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          int row;
+          bank_t bank;
+          row = beat_column(2'(size_code), lane);
+          bank = position_bank(2'(size_code), row, beat_row(2'(size_code), beat, lane));
+          maps[size_code][beat].bank[lane] = bank;
+          maps[size_code][beat].word[bank] = position_word(2'(size_code), row);
+        end
+      end
+    end
+    return maps;
+  endfunction
+
+  function automatic bypass_table_t build_bypass();
+    bypass_table_t table_out;
+    table_out = '0;
+    for (int size_code = 0; size_code < 3; size_code++) begin
       int size;
       int last_row;
-      row = beat_row(write_size, int'(write_beat), lane);
-      column = beat_column(write_size, lane);
-      write_lane_bank[lane] = position_bank(write_size, row, column);
-      write_lane_word[lane] = position_word(write_size, row);
-
-      // Lane l of transposed beat j is element (l mod N, j x (16 / N) + l / N).
-      size = 4 << read_size;
-      row = beat_column(read_size, lane);
-      column = beat_row(read_size, int'(read_beat), lane);
-      read_lane_bank[lane] = position_bank(read_size, row, column);
-      read_lane_word[lane] = position_word(read_size, row);
+      size = 4 << size_code;
       last_row = size - LANES / size;
-      bypass_lane[lane] = start && (row >= last_row);
-      bypass_source[lane] = bank_t'((row - last_row) * size + column);
+      for (int lane = 0; lane < LANES; lane++) begin
+        int row;
+        int column;
+        row = beat_column(2'(size_code), lane);
+        column = beat_row(2'(size_code), 0, lane);
+        if (row >= last_row) begin
+          table_out[size_code].bypass[lane] = 1'b1;
+          table_out[size_code].source[lane] = bank_t'((row - last_row) * size + column);
+        end
+      end
     end
-  end
+    return table_out;
+  endfunction
+
+  localparam write_table_t WRITE_MAPS = build_write_maps();
+  localparam read_table_t READ_MAPS = build_read_maps();
+  localparam bypass_table_t BYPASS = build_bypass();
+
+  write_map_t  write_map;
+  read_map_t   read_map;
+  bypass_map_t bypass_map;
+
+  assign write_map  = WRITE_MAPS[pass_transpose_beat.tu.log2_size_m2][write_beat];
+  assign read_map   = READ_MAPS[read_tu.log2_size_m2][read_beat];
+  assign bypass_map = BYPASS[read_tu.log2_size_m2];
 
   // BANKS
   logic [LANES-1:0][COEF_W-1:0] bank_read_data;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-    logic               bank_write;
-    word_t              bank_write_word;
-    word_t              bank_read_word;
-    logic  [COEF_W-1:0] bank_write_data;
-
-    always_comb begin
-      bank_write      = 1'b0;
-      bank_write_word = '0;
-      bank_read_word  = '0;
-      bank_write_data = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (write_lane_bank[lane] == bank_t'(bank)) begin
-          bank_write      = 1'b1;
-          bank_write_word = bank_write_word | write_lane_word[lane];
-          bank_write_data = bank_write_data | pass_transpose_data[lane];
-        end
-        if (read_lane_bank[lane] == bank_t'(bank)) begin
-          bank_read_word = bank_read_word | read_lane_word[lane];
-        end
-      end
-    end
-
     // The store holds data only and is never read across a reset, so the warning stays low.
     bly_sram_1r1w #(
         .DEPTH          (DEPTH),
@@ -175,19 +211,22 @@ module bly_xform_transpose
         .clk          (clk),
         .rst_warn     (1'b0),
         .read_enable  (1'b1),
-        .read_address ({read_half, bank_read_word}),
+        .read_address ({read_half, read_map.word[bank]}),
         .read_data    (bank_read_data[bank]),
-        .write_enable (pass_transpose_valid && bank_write),
-        .write_address({write_half, bank_write_word}),
-        .write_data   (bank_write_data)
+        .write_enable (pass_transpose_valid),
+        .write_address({write_half, write_map.word[bank]}),
+        .write_data   (pass_transpose_data[write_map.lane[bank]])
     );
   end
 
   // LANE ORDER
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (bypass_lane[lane]) transpose_pass_data[lane] = pass_transpose_data[bypass_source[lane]];
-      else transpose_pass_data[lane] = bank_read_data[read_lane_bank[lane]];
+      if (start && bypass_map.bypass[lane]) begin
+        transpose_pass_data[lane] = pass_transpose_data[bypass_map.source[lane]];
+      end else begin
+        transpose_pass_data[lane] = bank_read_data[read_map.bank[lane]];
+      end
     end
   end
 

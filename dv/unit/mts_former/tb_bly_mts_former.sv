@@ -8,7 +8,7 @@ module tb_bly_mts_former;
   localparam int MAX_TUS = 2048;
   localparam int MAX_SAMPLES = 256;
   localparam int MAX_GROUPS = 16;
-  localparam int LATENCY = 13;  // last beat to first group
+  localparam int LATENCY = FWD_PASS_STAGES + 5;  // last beat to first group
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic clk = 1'b0;
