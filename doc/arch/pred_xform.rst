@@ -499,13 +499,12 @@ flops of the two stores, 2 x 2 x 256 words of 16 bits.
 Synthesis
 '''''''''
 
-``make synth`` synthesizes ``bly_xform_tree`` and ``bly_xform_column`` once each and reads their
-netlists as black boxes in both transforms, and the transform netlists are black boxes in the
-stages. The timing of a transform links the lane netlists, so every path through a lane is timed
-whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>`` at
-480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
-instances.
-The MIP table copy was synthesized alone with the same scripts.
+``make synth`` synthesizes ``bly_xform_tree`` and ``bly_xform_transpose`` once each and reads
+their netlists as black boxes in both transforms, and the transform netlists are black boxes in the
+stages. The timing of a transform links these netlists, so every path through a lane or a store is
+timed whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>``
+at 480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
+trees and two stores. The MIP table copy was synthesized alone with the same scripts.
 
 .. list-table::
    :header-rows: 1
@@ -516,36 +515,38 @@ The MIP table copy was synthesized alone with the same scripts.
      - worst setup slack
      - run time, peak memory
    * - ``bly_xform_tree``
-     - 3,522
-     - 494 um2
-     - +249 ps
-     - 21 s, 168 MB
-   * - ``bly_xform_column``
-     - 22,075
-     - 2,815 um2
-     - +149 ps
-     - 191 s, 206 MB
+     - 2,035
+     - 269 um2
+     - +218 ps
+     - 40 s, 170 MB
+   * - ``bly_xform_transpose``
+     - TRANSPOSE_CELLS
+     - TRANSPOSE_AREA
+     - TRANSPOSE_SLACK
+     - TRANSPOSE_TIME
    * - ``bly_fwd_xform``
-     - 522,759 (113,239 outside the lanes)
-     - 67,307 um2
-     - +523 ps
-     - 1,164 s, 1,403 MB
+     - not run in this version
+     -
+     -
+     -
    * - ``bly_inv_xform``
-     - 538,098 (128,578 outside the lanes)
-     - 68,963 um2
-     - +432 ps
-     - 2,347 s, 1,527 MB
+     - not run in this version
+     -
+     -
+     -
    * - ``bly_mip_table``
      - 1,323, two of them macros
      - 5,627 um2, 5,586 um2 in the macros
      - +1.14 ns
      - not recorded
 
-A lane module alone is timed with the port delays of a unit, 30% of the period at each side, which
-its paths through the shift and clip do not need inside a transform. In both transforms the worst
-path is the input TU to the ready output, and the worst register path runs from the column
-sideband through the accumulator adders with 560 ps to spare. The inverse run took twice as long
-as the forward one while other builds shared the machine.
+A lane module alone is timed with the port delays of a unit, 30% of the period at each side. The
+worst path of ``bly_xform_tree`` runs from the shift input through the shift and clip to the
+output, and every path through the carry-save levels and the carry-propagate add into the sum
+register meets the clock with at least as much to spare, with 625 ps of input delay in front.
+
+The transforms of the first release, with their general multipliers, measured 522,759 cells
+(``bly_fwd_xform``) and 538,098 cells (``bly_inv_xform``).
 
 The recon kernels were last synthesized before the flow buffered and sized its nets. Their figures
 are 8,370 cells and -1.11 ns for ``bly_recon_fdct4`` and 9,233 cells and -0.78 ns for

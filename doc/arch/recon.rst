@@ -793,11 +793,14 @@ the 16x16 TU (40 to 55), and the 4x4 loop reads only at 24 and 44 around them. A
 the same counts (see Storage). With ``dq_en`` clear the counts of the Schedule section hold
 unchanged.
 
-The times are those that ``make unit-recon`` and ``make unit-recon_dq`` measure from the issue to
-the last rebuilt beat, both counted, which include the predictor's 7 cycles for DC. The same runs
-put ``L`` at 30 cycles after the issue of an 8x8 TU and 54 after that of a 16x16 TU. A MIP TU
-adds its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure. The MIP column is
-derived from the DC measurement and has not been run:
+The times run from the issue to the last rebuilt beat, both counted, and include the predictor's
+7 cycles for DC. ``make unit-recon`` and ``make unit-recon_dq`` measured them with transforms of 13
+cycles each. The transforms now take ``10 + B`` and ``7 + B`` cycles (Predictor, transforms and
+quantizer, section Latency and ready), which is one cycle less for an 8x8 TU and 23 more for a
+16x16 TU, and the table gives the measured figures moved by that difference. ``L`` moves from 30 to
+31 cycles after the issue of an 8x8 TU and from 54 to 67 after that of a 16x16 TU. A MIP TU adds
+its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure. The MIP column is derived
+from the DC figures and has not been run:
 
 .. list-table::
    :header-rows: 1
@@ -813,45 +816,45 @@ derived from the DC measurement and has not been run:
    * - 8x8 luma
      - 4
      - 4
-     - 57
-     - 76
-     - 79
+     - 56
+     - 75
+     - 78
      - 80 (``24 + 80 q`` to ``103 + 80 q``)
      - 23
    * - 16x16 luma
      - 16
      - 16
-     - 93
-     - 148
-     - 157
+     - 116
+     - 171
+     - 180
      - 312 (32 to 343)
      - 59
    * - 8x8 Cb
      - 4
      - 4
-     - 57
-     - 76
+     - 56
+     - 75
      -
      - 28 to 104
      - 23
    * - 8x8 Cr
      - 4
      - 4
-     - 57
-     - 76
+     - 56
+     - 75
      -
      - 84 to 160
      - 23
 
-An 8x8 MIP TU leaves one cycle of its 80-cycle window free, and a TU of any other mode four. Any
+An 8x8 MIP TU leaves two cycles of its 80-cycle window free, and a TU of any other mode five. Any
 further cycle in the 8x8 path needs a new issue count. In quadrant 3 the MIP TU rebuilds its last
-beat at count 342, inside the luma lane's end at 344.
+beat at count 341, inside the luma lane's end at 344.
 
 The chroma TUs do not fit a 60-cycle window, and we keep the Cr issue at count 84 (reads of the
 copy at 92 to 95). Cb and Cr do not depend on each other, so the chroma engine takes the Cr TU while
 the Cb TU is still in its inverse transform. Only the prediction park and the TU record are needed
-twice, and the trellis never holds both: Cb's last level beat comes at count 81 and Cr's first
-coefficient beat at 111. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
+twice, and the trellis never holds both: Cb's last level beat comes at count 82 and Cr's first
+coefficient beat at 112. The chroma park therefore holds two TUs (8 beats) addressed by the TU's
 parity. Every unit of the engine keeps the TUs in order, so each point that needs the parity
 (the park write, the park read, the level beats and the rebuilt beats) flips its own copy after
 the last beat of a TU passes it, and the TU records are kept per parity. The chroma lane is done
@@ -866,8 +869,8 @@ schedule, because its rate table is ready by count 20 and it reads the table onl
 block, and every reader of the copy keeps a request count of its own.
 
 The binarizer is the one consumer whose finish moves. It codes Cb, then Cr, then the luma TUs, and
-with ``dq_en`` set Cb's last level row leaves at count 81 instead of 58 and Cr's at 137 instead of
-118. The 16x16 TU's last level row leaves at count 145 (``L`` at 86), or 154 (``L`` at 95) for a
+with ``dq_en`` set Cb's last level row leaves at count 82 instead of 59 and Cr's at 138 instead of
+119. The 16x16 TU's last level row leaves at count 158 (``L`` at 99), or 167 (``L`` at 108) for a
 MIP TU, which is earlier than the count of 232 at which the entropy coder's worst case in its own test receives a
 16x16 CU. We therefore expect a CTU that waits on the chroma notices to finish about 20 cycles
 later than with the scalar quantizer, near 413 against the latest 393 seen so far and the deadline
@@ -1100,9 +1103,11 @@ the other modes reach the stage in its unit tests only.
 The 4x4 loop of this release predicts DC and transforms with DCT-II only, and a 4x4 CU with
 another mode or MTS pair stops the run in the checker. The schedule of the 4x4 loop section covers
 every mode and pair, and the checker rule goes when the loop builds them. The TU engine serves the larger TUs and takes the following cycles from
-its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them for DC.
-The MIP figures add ``d`` and are derived, because no unit test draws MIP TUs yet. The
-latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
+its issue to its last reconstructed beat, both counted, for DC. They are the figures that ``make
+unit-recon`` measured with 13-cycle transforms, moved by the latency difference given in the
+trellis section. The MIP figures add ``d`` and are derived, because no unit test draws MIP TUs yet. The
+latencies of its units are 7 cycles for the predictor, ``10 + B`` and ``7 + B`` for the forward and
+inverse transforms of a TU of ``B`` beats and 4 each for the
 quantizer and the dequantizer. The lane adds 6, of which 2 wait for the original beat and 1 reads
 the park.
 
@@ -1113,13 +1118,13 @@ the park.
      - cycles
      - window
    * - 16x16 luma
-     - 93, 102 for MIP
+     - 116, 125 for MIP
      - 316
    * - 8x8 luma
-     - 57, 60 for MIP
+     - 56, 59 for MIP
      - 76
    * - 8x8 chroma
-     - 57
+     - 56
      - 60
    * - 4x4 luma, in the loop
      - 20
