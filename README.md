@@ -48,8 +48,9 @@ The RTL runs end to end with the first-release tool set:
 - rate control, the slot scheduler with cut and dropped slices, the registers with the shadow and
   pending banks, counters and interrupt.
 
-The transforms multiply only by kernel constants at the operands' own widths, with DCT-II in
-even-odd form and one product set for DST-VII and DCT-VIII. Each of search, decide and reconstruct
+The transforms multiply only by kernel constants at the operands' own widths in both passes, with
+DCT-II in even-odd form, one product set for DST-VII and DCT-VIII, and a transpose store between
+the passes. Each of search, decide and reconstruct
 holds a copy of the MIP table, which every APB table write reaches with one wait state. The
 predictor (planar, 33 angles, MIP), the search MIP lane and the DST-VII and DCT-VIII kernels are
 built and unit-tested, but the stages do not use them yet. With dependent quantization on, decide
@@ -135,10 +136,9 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_decide_stage, without transforms and predictor, before its trellis engines and the plane RAM change | 258,061 | 37,273 | -38 ps |
 | bly_ctu_copy, four entries as in decide and reconstruct, on its own | 127,239 | 16,971 | +725 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
-| bly_xform_tree (each of 32) | 3,522 | 494 | +249 ps |
-| bly_xform_column (each of 32) | 22,075 | 2,815 | +149 ps |
-| bly_fwd_xform | 522,759 | 67,307 | +523 ps |
-| bly_inv_xform | 538,098 | 68,963 | +432 ps |
+| bly_xform_tree (each of 32) | 2,035 | 269 | +218 ps |
+| bly_fwd_xform, constant-coefficient passes and transpose stores | not run | | |
+| bly_inv_xform, constant-coefficient passes and transpose stores | not run | | |
 | whole design | not run | | |
 
 The input unit was about 157,600 cells before its CTU buffer moved into the stages. Its area is
