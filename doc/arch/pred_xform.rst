@@ -520,10 +520,10 @@ trees and two stores. The MIP table copy was synthesized alone with the same scr
      - +218 ps
      - 40 s, 170 MB
    * - ``bly_xform_transpose``
-     - TRANSPOSE_CELLS
-     - TRANSPOSE_AREA
-     - TRANSPOSE_SLACK
-     - TRANSPOSE_TIME
+     - 52,367, of which 8,192 flops of the banks
+     - 7,071 um2
+     - +21 ps
+     - 1,318 s, 198 MB
    * - ``bly_fwd_xform``
      - not run in this version
      -
@@ -544,6 +544,11 @@ A lane module alone is timed with the port delays of a unit, 30% of the period a
 worst path of ``bly_xform_tree`` runs from the shift input through the shift and clip to the
 output, and every path through the carry-save levels and the carry-propagate add into the sum
 register meets the clock with at least as much to spare, with 625 ps of input delay in front.
+The worst path of ``bly_xform_transpose`` runs from the size input of the TU through the lane
+maps, the bank read and the bypass to the transposed output, through both port budgets. Inside a
+transform its input is a pass's output register, and its output feeds the first stage of the next
+pass, so the stage behind a store is the path to watch in the transform runs. The stores are a
+large share of each transform, about 14,100 um2 for the two of them.
 
 The transforms of the first release, with their general multipliers, measured 522,759 cells
 (``bly_fwd_xform``) and 538,098 cells (``bly_inv_xform``).

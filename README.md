@@ -137,6 +137,7 @@ transform rows include their 32 lane instances and come from `make run-synth-<mo
 | bly_ctu_copy, four entries as in decide and reconstruct, on its own | 127,239 | 16,971 | +725 ps |
 | bly_recon_stage, without transforms | 479,204 | 66,417 | -95.5 ns |
 | bly_xform_tree (each of 32) | 2,035 | 269 | +218 ps |
+| bly_xform_transpose (each of 4) | 52,367 | 7,071 | +21 ps |
 | bly_fwd_xform, constant-coefficient passes and transpose stores | not run | | |
 | bly_inv_xform, constant-coefficient passes and transpose stores | not run | | |
 | whole design | not run | | |
