@@ -794,11 +794,13 @@ the same counts (see Storage). With ``dq_en`` clear the counts of the Schedule s
 unchanged.
 
 The times run from the issue to the last rebuilt beat, both counted, and include the predictor's
-7 cycles for DC. ``make unit-recon`` and ``make unit-recon_dq`` measured them with transforms of 13
-cycles each. The transforms now take ``10 + B`` and ``7 + B`` cycles (Predictor, transforms and
+7 cycles for DC. The transforms take ``10 + B`` and ``7 + B`` cycles (Predictor, transforms and
 quantizer, section Latency and ready), which is one cycle less for an 8x8 TU and 23 more for a
-16x16 TU, and the table gives the measured figures moved by that difference. ``L`` moves from 30 to
-31 cycles after the issue of an 8x8 TU and from 54 to 67 after that of a 16x16 TU. A MIP TU adds
+16x16 TU than with the column pass of the first release. ``make unit-recon_dq`` measures the
+figures with ``dq_en`` set on its three seeds, and puts ``L`` at 31 cycles after the issue of an
+8x8 TU and 67 after that of a 16x16 TU. The figures with ``dq_en`` clear are those that ``make
+unit-recon`` measured with the first release's transforms, moved by the same difference, and have
+not been run on the new transforms. A MIP TU adds
 its delay ``d`` (3 at 8x8 and 9 at 16x16, see MIP table) to every figure. The MIP column is derived
 from the DC figures and has not been run:
 
