@@ -23,7 +23,8 @@ cases E1-1 to E1-3. The counts of the 4x4 lane after the trellis, with the drain
 decide's own schedule, were read the same way and gave cases N1-1 and N1-2. The placement of the
 search lane's requests, gathers and best angles was read the same way before the lane was instanced,
 and gave cases H1-1 to H1-5. Decide's price in the transform domain, without its inverse
-transform, was read the same way before its RTL was written and gave cases D2-1 to D2-5. Each finding below was fixed in the plan or the specification, or is
+transform, was read the same way before its RTL was written and gave cases D2-1 to D2-5. Decide's schedule
+with dependent quantization on the rebuilt transforms was read the same way and gave case X2-1. Each finding below was fixed in the plan or the specification, or is
 marked open. The last column names the test or run that covers it, or says that it does not exist
 yet.
 
@@ -883,3 +884,15 @@ yet.
      - low
      - open: the module is taken out of decide's plan and stays unused until it is removed
      - elaboration of the top, which does not instance it
+   * - X2-1
+     - With the rebuilt transforms decide's schedule with dependent quantization breaks. Block 20's
+       last coefficient beat is at 92 while feed 0 reads its first group at 80, and block 16 waits
+       48 at the ``4 B - 3 B'`` ready rule, so its last coefficient lands at 120 against a first
+       read at 97. Blocks 0, 1, 8 and 9 are also read before they are written, and the last TU
+       would be measured past ``COST_COUNT``.
+     - high
+     - Decide's forward transform is built with ``FEEDS_INVERSE`` clear and applies ``2 B - B'``.
+       Feed 0 reads first at 94 and ``LEVEL_READ_COUNT`` is 277, both derived from
+       ``fwd_xform_latency``, so ``COST_COUNT`` is 354 and the decision is final at 389.
+     - ``make unit-decide``, whose checker asserts every first read against the coefficients
+       written and every TU done at ``COST_COUNT``

@@ -436,7 +436,8 @@ with ``4 B - 3 B'``, so that the coefficient rows of the forward transform alway
 transform's rule, whose latency grows by two cycles per beat of the TU. A chain of forward
 transform, quantizer, dequantizer and inverse transform with fixed latencies between them therefore
 never has to look at ``inv_stage_ready``. A 4x4 TU after a 16x16 TU waits 60 cycles at the forward
-input and an 8x8 TU 48. A TU's beats may have gaps but must not interleave with another TU.
+input and an 8x8 TU 48. A forward transform whose coefficients never reach an inverse transform is
+built with the parameter ``FEEDS_INVERSE`` clear and applies ``2 B - B'``, as decide's does. A TU's beats may have gaps but must not interleave with another TU.
 
 .. list-table::
    :header-rows: 1

@@ -345,19 +345,19 @@ at 16, which is enough for DC alone.
    * - 198 to 209
      - Hadamard reads, jobs of the three levels at 200 to 211
      -
-   * - 324
+   * - 338
      -
-     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``), 141 without
-   * - 340
+     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``), 139 without
+   * - 354
      -
      - ``COST_COUNT``, every TU asserted done
-   * - 341 to 365
+   * - 355 to 379
      -
      - block costs, one per cycle through a five-register pipeline
-   * - 367 to 374
+   * - 381 to 388
      -
      - partition choice, one addition per count
-   * - 375
+   * - 389
      -
      - decision record final
    * - 421 to 441
@@ -404,11 +404,11 @@ presents at odd counts and slot 1 at even counts.
    * - 0
      - 0, 0
      - 20
-     - 80
+     - 94
      - 128
-     - 83
-     - 209
-     - 262
+     - 97
+     - 223
+     - 276
    * - 1
      - 0, 1
      - 16 to 19
@@ -447,21 +447,33 @@ measured 12. The first reads are set by the coefficients:
      - last coefficient beat written, at most
      - first group read
    * - 20
-     - 79
-     - 80
+     - 92
+     - 94
    * - 16 to 19
-     - 95 + 4i
+     - 96 + 4i
      - 97 + 32i
    * - 0 to 7
-     - 111 + i
+     - 109 + i
      - 116 + 16i
    * - 8 to 15
-     - 119 + i
+     - 117 + i
      - 125 + 16i
 
-These counts come from the unit test's run of the scalar path (``make unit-decide``), where the
-beats leave the forward transform at fixed counts because the predictor, the residual reader and
-the transform depend on nothing but the block sizes.
+The residual beats enter the forward transform at fixed counts, because the predictor, the
+residual reader and the transform depend on nothing but the block sizes. The last residual beat of
+block 20 is at 51 (``LARGE_LAST_RESIDUAL_COUNT``), and a TU's last coefficient beat follows its
+last residual beat by ``fwd_xform_latency`` plus ``B - 1``, which is ``9 + 2B``. The package
+derives the first read of feed 0 from these, as the first even count after the last coefficient
+beat. The other feeds keep their first reads, which come one count after the last coefficient beat
+of block 16 and at least 7 counts after that of every 4x4 block. The checker asserts every first read against
+the coefficient beats written.
+
+Decide's forward transform is built with ``FEEDS_INVERSE`` clear, so its ready rule is the
+``2 B - B'`` of the transpose stores alone (Predictor, transforms and quantizer, section Latency
+and ready). Decide has no inverse transform, and the ``4 B - 3 B'`` rule would delay block 16 by
+24 counts and every later TU with it. With ``2 B - B'`` the residual beats keep the counts they had
+on the first release's transforms: the last beats of blocks 16 to 19 at ``79 + 4i`` and of block
+``b`` at ``98 + b``.
 
 Stores
 ''''''
@@ -486,7 +498,7 @@ Levels to the dequantizer
 '''''''''''''''''''''''''
 
 A level reader reads beat ``j`` of the work order from the level store and the sign store at count
-``LEVEL_READ_COUNT + j`` (263 + ``j``) and presents it three counts later to the dequantizer, with
+``LEVEL_READ_COUNT + j`` (277 + ``j``) and presents it three counts later to the dequantizer, with
 its sign, its Q1 flags (state 2 or 3) and the state group of every lane. The dequantizer runs with
 ``dq_en`` set, and the distortion takes the coefficients of each beat from the coefficient park as
 in the scalar path. The rate
@@ -504,41 +516,43 @@ until its first nonzero level.
      - into the dequantizer
    * - 20
      - 0 to 15
-     - 262
-     - 263 to 278
-     - 263 + 3 to 278 + 3
+     - 276
+     - 277 to 292
+     - 277 + 3 to 292 + 3
    * - 16 + i
      - 16 + 4i to 19 + 4i
      - 159 + 32i
-     - 279 + 4i to 282 + 4i
+     - 293 + 4i to 296 + 4i
      - three counts later
    * - b = 0 to 7
      - 32 + b
      - 172 + 16b
-     - 295 + b
+     - 309 + b
      - three counts later
    * - b = 8 to 15
      - 32 + b
      - 181 + 16(b - 8)
-     - 295 + b
+     - 309 + b
      - three counts later
 
-The 16x16 TU sets ``LEVEL_READ_COUNT``. Every other TU is stored at least 17 counts before it
-is read. The last beat enters the dequantizer at 313, and nothing after the dequantizer waits on a
+The 16x16 TU sets ``LEVEL_READ_COUNT``, which the package derives from the first read of feed 0,
+its 64 quads and the drain of 53 (``LARGE_DRAIN``). Every other TU is stored at least 31 counts
+before it is read. The last beat enters the dequantizer at 327, and nothing after the dequantizer waits on a
 TU size, so the 48 beats stay back to back. The dequantizer takes 4 counts
 (``DEQUANT_LATENCY``) and the distortion 7 (``DISTORTION_LATENCY``), so the last TU is measured
-at 313 + 4 + 7 = 324, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
-after its last level beat, earlier than its distortion. ``make unit-decide`` reports 324 on every
-run with ``dq_en`` set and 141 without it. The checker asserts every TU done at ``COST_COUNT``.
+at 327 + 4 + 7 = 338, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
+after its last level beat, earlier than its distortion. ``make unit-decide`` reports 338 on every
+run with ``dq_en`` set and 139 without it. The checker asserts every TU done at ``COST_COUNT``.
 
 Costs and the end of the slot
 '''''''''''''''''''''''''''''
 
-``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 16 (``COST_MARGIN``), 340 for every
+``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 16 (``COST_MARGIN``), 354 for every
 frame, with or without dependent quantization, so the block costs, the partition choice and the
-decision record keep one set of counts. The decision record is final at 375, and the handoff stays
-at count 447 with 72 counts of margin. A change of the forward transform's latency moves the
-trellis feeds and ``LEVEL_READ_COUNT``, and the cost counts follow it through these constants.
+decision record keep one set of counts. The decision record is final at 389, and the handoff stays
+at count 447 with 58 counts of margin. A change of the forward transform's latency moves the
+first read of feed 0 and ``LEVEL_READ_COUNT`` through ``fwd_xform_latency``, and the cost counts
+follow them. The reads of the other feeds are constants and must be checked again.
 With ``dq_en`` clear the scalar quantizer feeds the dequantizer, the stores are not written and
 the feeds and the reader stay idle.
 
@@ -547,7 +561,7 @@ Rate tables
 
 ``bly_trellis_rates`` is started at count 0 with the snapshot ``ec_decide_ctx_states``, the
 lambda of the token's QP and the bit depth, so the set is valid from count 20 and stays valid
-until the next count 0. The first quad of the CTU is at 83, and the last TU leaves the engines
+until the next count 0. The first quad of the CTU is at 97, and the last TU leaves the engines
 by 293, so every quad and every traceback of a CTU uses the tables of its own snapshot.
 
 Relation to the worst case
@@ -558,7 +572,7 @@ transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane
 needs up to eight engines. Here one candidate per block runs through the 16-lane datapath, and
 two engines are enough. The 16x16 chain has the same shape in both: its slot is held for 128
 cycles, and the TU leaves the engine about 53 cycles after its last quad. In the subset that chain
-ends at 262 and the decision at 375, while the worst case puts the decision at 304 with the
+ends at 276 and the decision at 389, while the worst case puts the decision at 304 with the
 four-position step. Adding MIP, MTS or more candidates requires the worst-case schedule, not an
 extension of this one.
 
@@ -766,6 +780,6 @@ The checkers are bound to the stages and assert:
 - every first candidate that decide predicts is DC, the only luma mode the stage implements,
 - the reference reads and the beat reads never meet on the CTU copy's port,
 - every TU of decide is rated and measured and every beat has left the residual reader by
-  ``COST_COUNT`` (340),
+  ``COST_COUNT`` (354),
 - every lane's coefficient error ``C - C'`` lies between ``-2^15`` and ``2^15``,
 - the decision record holds no mode or MTS entry at a position that starts no CU.

@@ -273,14 +273,31 @@ package bly_decide_pkg;
     logic [1:0]              log2_size_m2;
   } bly_trellis_feed_t;
 
+  // The 16x16 TU is read from the first even count after its last coefficient beat, because
+  // slot 0 presents at odd counts. Its last residual beat is set by the predictor and the reader.
+  localparam int LARGE_LAST_RESIDUAL_COUNT = 51;
+  localparam int LARGE_STORED_COUNT = LARGE_LAST_RESIDUAL_COUNT + fwd_xform_latency(SIZE_16) +
+      int'(xform_beats(SIZE_16)) - 1;
+  localparam int LARGE_FIRST_READ = LARGE_STORED_COUNT + 2 - LARGE_STORED_COUNT % 2;
+  localparam int LARGE_QUADS = 64;
+  localparam int LARGE_DRAIN = 53;  // last quad to last level group, as unit-trellis measures
+
   localparam bly_trellis_feed_t [TRELLIS_FEEDS-1:0] TRELLIS_FEED = '{
       '{first_read: 9'd125, period: 8'd16, tus: 5'd8, first_order: 5'd13, log2_size_m2: SIZE_4},
       '{first_read: 9'd116, period: 8'd16, tus: 5'd8, first_order: 5'd5, log2_size_m2: SIZE_4},
       '{first_read: 9'd97, period: 8'd32, tus: 5'd4, first_order: 5'd1, log2_size_m2: SIZE_8},
-      '{first_read: 9'd80, period: 8'd128, tus: 5'd1, first_order: 5'd0, log2_size_m2: SIZE_16}
+      '{
+          first_read: SLOT_COUNT_W'(LARGE_FIRST_READ),
+          period: 8'd128,
+          tus: 5'd1,
+          first_order: 5'd0,
+          log2_size_m2: SIZE_16
+      }
   };
 
-  localparam int LEVEL_READ_COUNT = 263;  // beat j of the levels is read at this count + j
+  // Beat j of the levels is read at this count + j, once the 16x16 TU is stored.
+  localparam int LEVEL_READ_COUNT = LARGE_FIRST_READ + FEED_READ_LEAD + 2 * (LARGE_QUADS - 1) +
+      LARGE_DRAIN + 1;
   localparam int LEVEL_READ_LEAD = 3;  // level read to the dequantizer
 
   // COST SCHEDULE

@@ -179,8 +179,10 @@ module bly_decide_residual
   logic scalar_last;
   logic signed [LANES-1:0][LEVEL_W-1:0] scalar_rows;
 
+  // Decide has no inverse transform, so only the stores' own drain rule applies.
   bly_fwd_xform #(
-      .SAMPLES_PER_CYCLE(LANES)
+      .SAMPLES_PER_CYCLE(LANES),
+      .FEEDS_INVERSE    (1'b0)
   ) u_fwd_xform (
       .clk               (clk),
       .rst_n             (rst_n),

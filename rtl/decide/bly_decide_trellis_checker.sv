@@ -24,7 +24,7 @@ module bly_decide_trellis_checker
 );
 
   // Cycles from the last quad of a TU to its last level group, at most, by size code.
-  localparam int DRAIN[3] = '{47, 29, 53};
+  localparam int DRAIN[3] = '{47, 29, LARGE_DRAIN};
 
   function automatic int feed_groups(input int feed);
     return 1 << (2 * int'(TRELLIS_FEED[feed].log2_size_m2));

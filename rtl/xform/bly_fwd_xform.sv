@@ -3,7 +3,8 @@ module bly_fwd_xform
   import bly_pkg::*;
   import bly_xform_pkg::*;
 #(
-    parameter int SAMPLES_PER_CYCLE = LANES
+    parameter int SAMPLES_PER_CYCLE = LANES,
+    parameter bit FEEDS_INVERSE = 1'b1  // coefficients reach a bly_inv_xform at fixed latency
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,22 +47,28 @@ module bly_fwd_xform
   end
 
   // A TU may start once both transpose stores have drained the previous TU by the time its own
-  // last beat reaches them. The rule is applied at twice that distance again, so that the
-  // coefficient rows also meet the same rule of bly_inv_xform when they are passed on through
-  // fixed-latency stages. That costs cycles only where a TU follows a larger one.
+  // last beat reaches them, which is 2B - B' cycles after the previous last beat. With
+  // FEEDS_INVERSE the rule is applied at twice that distance again, so that the coefficient rows
+  // also meet the same rule of bly_inv_xform when they are passed on through fixed-latency
+  // stages. That costs cycles only where a TU follows a larger one.
+  localparam int SPACING_SHIFT = FEEDS_INVERSE ? 2 : 1;
+
   logic [6:0] spacing;
+  logic [6:0] spacing_limit;
+
+  assign spacing_limit = 7'(xform_beats(stage_fwd_tu.log2_size_m2)) << SPACING_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spacing <= '0;
     end else if (stage_fwd_valid && in_beat.last) begin
-      spacing <= {xform_beats(stage_fwd_tu.log2_size_m2), 2'b00};
+      spacing <= spacing_limit;
     end else if (spacing != 7'd0) begin
       spacing <= spacing - 7'd1;
     end
   end
 
-  assign fwd_stage_ready = (spacing <= {xform_beats(stage_fwd_tu.log2_size_m2), 2'b00});
+  assign fwd_stage_ready = (spacing <= spacing_limit);
 
   // HORIZONTAL PASS
   logic                                    rows_turn_valid;
