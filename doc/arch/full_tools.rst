@@ -318,11 +318,10 @@ lane ``n`` of the mirrored DCT-VIII row needs the magnitudes of DST-VII column `
 lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points would need up to 49 constant
 multipliers more. We leave that until the unit has synthesis figures.
 
-The five column passes keep the slot layout of ``bly_xform_cols``. The operand registers are kept
-once per horizontal kernel and the weight registers once per vertical kernel, so pairs 1 and 3
-share operands, as do pairs 2 and 4. Their lanes are ``bly_xform_sums``, the products, group
-sums and accumulators that ``bly_xform_column`` also instances under its hold registers and
-readout. The sideband, with the
+The five column passes keep the slot layout of the first release's column pass. The operand
+registers are kept once per horizontal kernel and the weight registers once per vertical kernel,
+so pairs 1 and 3 share operands, as do pairs 2 and 4. Their lanes are ``bly_xform_sums``, the
+products, group sums and accumulators. The sideband, with the
 ``bly_mts_tu_t`` record and the beat index, runs in one ``bly_xform_delay`` of 11 stages beside
 the row and column passes.
 
@@ -344,15 +343,14 @@ accumulators at once through a fixed permutation per TU size, so that depth ``d`
 ``o`` holds position ``o`` of the ``d``-th group to leave. The readout then gives one 4x4 group of
 all five pairs per cycle, from the last group of the scan down to group 0. The trellis receives
 the group it needs first, and the hold registers remain a shift chain that nothing indexes. The
-first group leaves 13 cycles after the last residual beat, and the ready rule of ``bly_fwd_xform``
-(twice the distance) still applies.
+first group leaves 10 cycles after the last residual beat, and the module keeps the ready rule of
+its first release (twice the distance), which no longer matches ``bly_fwd_xform``.
 
-The 13 cycles are the eight stages of ``bly_xform_rows``, the operand, product and row group sum
+The 10 cycles are the five stages of ``bly_xform_rows``, the operand, product and row group sum
 stages of the column pass (which is why the sideband delay has 11 stages), the load of the hold
 registers and the output register. The hold registers keep the sums at ``XFORM_ACC_W`` (27) bits.
 The shift by ``n + 6`` and the clip to 16 bits sit in front of the output register, in 80 units
-(five pairs of 16 positions), as in the readout of ``bly_xform_column``, and not in the 1,280
-lanes.
+(five pairs of 16 positions), and not in the 1,280 lanes.
 
 ``bly_mts_select`` sums ``|C_p|`` of every group for each pair, adds
 ``(LS x mb(p)) >> (bd + n - 5)`` after the last group and returns the pair of lowest ``M(p)``,
@@ -497,7 +495,7 @@ Decide schedule
 """""""""""""""
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
-forward transform as ``bly_fwd_xform`` (first group 13 cycles after the last beat), selection 6,
+forward transform (first group 13 cycles after the last beat), selection 6,
 from choice to the first quad 3, level path and dequantizer 6, distortion 7, ``J`` 4 and
 ``bly_mts_former4`` 5. From its last quad an engine returns group 0 of a TU 23 cycles later and
 one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
@@ -508,6 +506,10 @@ comes after the last quad of every TU that started before it, its group 0 leaves
 group of every such TU, and at most two of them are still busy (first quad to last group) at its
 first quad. The feed checker asserts every first quad at its count and the level path checker
 every group at its count, so the 23 cycles are checked on every TU that ``unit-trellis_feed`` runs.
+
+The five-pair transform now gives its first group 10 cycles after the last beat, because its row
+kernels are the five-stage passes of the new transforms. The counts below still assume 13, so the
+table has to be generated again for the shorter latency before decide instances the module.
 
 Large lane
 ''''''''''
@@ -755,7 +757,7 @@ read per cycle on the pair store and one group per cycle on each level path.
        ``RESID_W``, raster order) in. ``former4_stage_valid``, ``former4_stage_tu``,
        ``former4_stage_coef`` (``bly_pair_group_t`` in scan order) out, five cycles later
    * - ``bly_xform_sums``
-     - one lane of a column pass, in ``bly_mts_former`` and in ``bly_xform_column``
+     - one lane of a column pass of ``bly_mts_former``
      - 16 operands and weights of a beat in, the 16 accumulated sums out, read by the hold
        registers on the last beat
    * - ``bly_inv_xform4``
@@ -834,7 +836,7 @@ Verification plan
        and the first beat of the next in the row pass, and the next TU starts in the first cycle
        after it
      - pass: 1,498 TUs (515 at 4x4, 477 at 8x8, 506 at 16x16) and 10,519 groups equal in all five
-       pairs, with the group number and the first and last flags, the first group 13 cycles after
+       pairs, with the group number and the first and last flags, the first group 10 cycles after
        the last beat and the others back to back. Six expected coefficients are at the clip
        limits. A copy with the two middle groups of an 8x8 TU swapped fails it
    * - ``unit-inv_xform4``
