@@ -1486,3 +1486,7 @@ The loop as a whole has not been synthesized. ``make run-synth-bly_recon_loop4``
 32 minutes, at 4.6 GB and still in the technology mapping, while the shared machine had no memory
 left. So the lane gather of cycle 0, the residual of cycle 2 behind the MIP clip and the passes of
 cycles 3 to 5 and 15 to 19 still have no measured figure.
+
+The top-level tests have not been run with this loop. Its first ``make tb-build`` stopped at the
+target's limit of 3,600 s in the C++ compile, on a shared machine without free memory, so the
+top-level frames, whose decisions give 4x4 CUs DC and DCT-II only, are still to be run.
