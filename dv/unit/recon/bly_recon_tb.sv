@@ -615,6 +615,58 @@ module bly_recon_tb;
     end
   end
 
+  // MIP TABLE READS
+  // Reads of the TU engine and the loop are logged per quadrant window. A window with both shows
+  // how close they came, and the checker fails any cycle in which they meet.
+  localparam int QUADRANT_CYCLES = 4 * BLOCK4_CYCLES;
+  localparam int QUADRANT_WINDOWS = 4;
+  int engine_reads[QUADRANT_WINDOWS][$];
+  int loop_reads[QUADRANT_WINDOWS][$];
+  int shared_windows = 0;
+  int shared_gap_min = SLOT_CYCLES;
+
+  function automatic string read_list(int reads[$]);
+    string text = "";
+    foreach (reads[i]) text = {text, $sformatf(" %0d", reads[i])};
+    return text;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || (slot.busy && slot.count == 0)) begin
+      for (int window = 0; window < QUADRANT_WINDOWS; window++) begin
+        engine_reads[window].delete();
+        loop_reads[window].delete();
+      end
+    end else if (slot.busy) begin
+      int count;
+      int window;
+      count  = int'(slot.count);
+      window = (count - bly_recon_pkg::LUMA_START_COUNT) / QUADRANT_CYCLES;
+      if (count >= bly_recon_pkg::LUMA_START_COUNT && window < QUADRANT_WINDOWS) begin
+        if (dut.u_luma.luma_check_engine_table) engine_reads[window].push_back(count);
+        if (dut.u_luma.luma_check_loop_table) loop_reads[window].push_back(count);
+      end
+      if (count == SLOT_CYCLES - 1) begin
+        for (window = 0; window < QUADRANT_WINDOWS; window++) begin
+          if (engine_reads[window].size() != 0 && loop_reads[window].size() != 0) begin
+            shared_windows++;
+            foreach (engine_reads[window][i]) begin
+              foreach (loop_reads[window][j]) begin
+                int gap;
+                gap = engine_reads[window][i] - loop_reads[window][j];
+                if (gap < 0) gap = -gap;
+                if (gap < shared_gap_min) shared_gap_min = gap;
+              end
+            end
+            $display("MIP table, CTU %0d quadrant %0d window: engine reads at%s, loop reads at%s",
+                     finished, window, read_list(engine_reads[window]),
+                     read_list(loop_reads[window]));
+          end
+        end
+      end
+    end
+  end
+
   // MIP TABLE
   // Each word takes a prepare cycle and a write cycle, as the registers drive the copies.
   task automatic write_mip_table();
@@ -685,6 +737,10 @@ module bly_recon_tb;
       $display("TU engine %0s: %0d TUs, last coefficient beat at most %0d cycles after the issue, rebuilt in at most %0d cycles",
                size == 0 ? "8x8" : "16x16", engine_tus[size], coef_cycles_max[size],
                done_cycles_max[size]);
+    end
+    if (shared_windows != 0) begin
+      $display("MIP table: %0d quadrant windows read by both the engine and the loop, reads at least %0d cycles apart",
+               shared_windows, shared_gap_min);
     end
     $display("luma references: %0d TUs checked, %0d of them at x0 > 0 and y0 > 0", refs_checked,
              inner_corners_checked);

@@ -5,13 +5,12 @@
 
 #include "bly_decoder.h"
 #include "bly_model.h"
+#include "bly_model_int.h"
 
 #define CTU_SIZE 16
 #define CHROMA_SIZE 8
 #define STORE_CONTEXTS 128
 #define TABLE_WORDS (BLY_MODEL_MIP_TABLE_BYTES / 4)
-#define MODE_MIP 0x80
-#define MODE_TRANSPOSE 0x40
 #define COMP_Y 0
 #define COMP_CB 1
 #define COMP_CR 2
@@ -329,7 +328,100 @@ typedef struct {
   int dq;
   int dc_only;
   int no_mip;
+  int directed;
 } draw_options_t;
+
+/* DIRECTED CTUS */
+enum { DIRECTED_EDGE, DIRECTED_FULL_SCALE, DIRECTED_MIP };
+
+typedef struct {
+  int bits;
+  int above_available;
+  int dq_en;
+  int mip_en;
+  int kind;
+} directed_row_t;
+
+/* Every row is four CTUs wide, so columns 0 and 3 sit at the picture edges. Row 1 opens with the
+   full-scale DC block whose inverse row pass leaves the sample range. */
+static const directed_row_t directed_rows[] = {
+    {12, 0, 0, 0, DIRECTED_EDGE},       {12, 1, 0, 0, DIRECTED_EDGE},
+    {10, 0, 1, 0, DIRECTED_EDGE},       {8, 1, 1, 0, DIRECTED_EDGE},
+    {12, 1, 0, 0, DIRECTED_FULL_SCALE}, {12, 1, 1, 0, DIRECTED_FULL_SCALE},
+    {12, 0, 0, 0, DIRECTED_FULL_SCALE}, {10, 1, 0, 1, DIRECTED_MIP},
+    {8, 1, 1, 1, DIRECTED_MIP},
+};
+
+#define DIRECTED_ROWS ((int)(sizeof(directed_rows) / sizeof(directed_rows[0])))
+#define DIRECTED_WIDTH 4
+
+static void directed_split4(bly_model_recon_in_t *in) {
+  in->split16 = 1;
+  in->split8 = 0xF;
+  memset(in->luma_mode, 0, sizeof(in->luma_mode));
+  memset(in->mts_index, 0, sizeof(in->mts_index));
+}
+
+static void full_scale(uint16_t *out, int count, int bits) {
+  for (int i = 0; i < count; i++) out[i] = (uint16_t)(chance(50) ? (1 << bits) - 1 : 0);
+}
+
+/* Modes 10 to 26 read the above-left corner, 17 to 19 most directly */
+static void directed_edge(bly_model_recon_in_t *in, int row, int column) {
+  static const int corner_modes[] = {18, 17, 19, 10, 26, 14, 22, 11, 25};
+  static const int block0_modes[] = {18, 17, 19, 18};
+  directed_split4(in);
+  for (int b = 0; b < 16; b++) {
+    int mode = corner_modes[(b + column + row) % (int)(sizeof(corner_modes) / sizeof(corner_modes[0]))];
+    in->luma_mode[b] = (uint8_t)(chance(25) ? draw(10, 26) : mode);
+    in->mts_index[b] = (uint8_t)((b + row) % 5);
+  }
+  in->luma_mode[0] = (uint8_t)block0_modes[(column + row) % 4];
+}
+
+/* QP' 75 with a flat prediction of 3072 from the row above. Sample (3, 0) of block 0 gets a
+   residual far above 4095, so a reconstruction add narrower than the residual wraps. */
+static void directed_wide_residual(bly_model_recon_in_t *in) {
+  static const uint16_t block0[16] = {4095, 0,    4095, 4095, 4095, 4095, 4095, 4095,
+                                      0,    4095, 4095, 0,    0,    0,    4095, 4095};
+  in->qp = 75;
+  in->dq_en = 0;
+  for (int b = 0; b < 16; b++) in->luma_mode[b] = 1;
+  in->mts_index[0] = 0;
+  for (int y = 0; y < 4; y++)
+    for (int x = 0; x < 4; x++) in->original_luma[y * 16 + x] = block0[y * 4 + x];
+  for (int x = 16; x < 48; x++) in->above_luma[x] = 3072;
+}
+
+static void print_wide_residual(const bly_model_recon_in_t *in, const bly_model_recon_out_t *out) {
+  int32_t residual[16], coefficients[16], levels[16], dequantized[16], rebuilt[16];
+  for (int y = 0; y < 4; y++)
+    for (int x = 0; x < 4; x++) residual[y * 4 + x] = in->original_luma[y * 16 + x] - 3072;
+  bly_forward(4, 0, residual, coefficients, in->bit_depth);
+  bly_quant_scalar(4, in->qp, in->bit_depth, coefficients, levels);
+  bly_dequant(4, in->qp, in->bit_depth, 0, levels, dequantized);
+  bly_inverse(4, 0, dequantized, rebuilt, in->bit_depth);
+  printf("wide residual block: r(3, 0) = %d on a flat prediction of 3072, model sample %d, "
+         "DC level %d here and %d in the model\n",
+         rebuilt[3], out->luma[3], levels[0], out->levels_luma[0]);
+}
+
+/* Quadrant 0 is one 8x8 MIP CU and quadrant 1 always holds 4x4 MIP CUs, so both readers of the
+   table port work in the window of quadrant 0. */
+static void directed_mip(bly_model_recon_in_t *in, int column) {
+  static const int split8[DIRECTED_WIDTH] = {0x2, 0xA, 0x6, 0xE};
+  in->split16 = 1;
+  in->split8 = split8[column];
+  memset(in->luma_mode, 0, sizeof(in->luma_mode));
+  memset(in->mts_index, 0, sizeof(in->mts_index));
+  for (int b = 0; b < 16; b++) {
+    int size = cu_size_at(1, in->split8, b);
+    if (size == 8 && (b & 3)) continue;
+    int code = MODE_MIP | draw(0, mip_matrices(size) - 1);
+    in->luma_mode[b] = (uint8_t)(chance(50) ? code | MODE_TRANSPOSE : code);
+    in->mts_index[b] = (uint8_t)draw(0, 4);
+  }
+}
 
 static int write_vectors(const draw_options_t *options, const char *path) {
   FILE *out = fopen(path, "w");
@@ -353,6 +445,15 @@ static int write_vectors(const draw_options_t *options, const char *path) {
     int mip_en = !options->dc_only && !options->no_mip && chance(75);
     int mts_en = !options->dc_only && chance(75);
     int dq_en = options->dq >= 0 ? options->dq : chance(50);
+    const directed_row_t *directed = options->directed ? &directed_rows[row] : NULL;
+    if (directed) {
+      depth_code = (directed->bits - 8) / 2;
+      bits = directed->bits;
+      above_available = directed->above_available;
+      mip_en = directed->mip_en;
+      mts_en = 1;
+      dq_en = directed->dq_en;
+    }
     for (int column = 0; column < options->width; column++) {
       ctu_t *ctu = &ctus[row * options->width + column];
       bly_model_recon_in_t *in = &ctu->in;
@@ -394,6 +495,26 @@ static int write_vectors(const draw_options_t *options, const char *path) {
       texture(in->above_luma, 48, 48, bits);
       texture(in->above_cb, 24, 24, bits);
       texture(in->above_cr, 24, 24, bits);
+      if (directed) {
+        ctu->fallback = 0;
+        if (directed->kind == DIRECTED_EDGE) {
+          directed_edge(in, row, column);
+          if (row == 1 && column == 0) directed_wide_residual(in);
+        } else if (directed->kind == DIRECTED_FULL_SCALE) {
+          directed_split4(in);
+          in->qp = 75;
+          for (int b = 0; b < 16; b++) {
+            in->luma_mode[b] = luma_mode(4, 0);
+            in->mts_index[b] = (uint8_t)((b + column) % 5);
+          }
+          full_scale(in->original_luma, 256, bits);
+          full_scale(in->original_cb, 64, bits);
+          full_scale(in->original_cr, 64, bits);
+          full_scale(in->above_luma, 48, bits);
+        } else {
+          directed_mip(in, column);
+        }
+      }
       if (!above_available) {
         memset(in->above_luma, 0, sizeof(in->above_luma));
         memset(in->above_cb, 0, sizeof(in->above_cb));
@@ -428,6 +549,7 @@ static int write_vectors(const draw_options_t *options, const char *path) {
              64 * sizeof(uint16_t));
       memcpy(ctu->committed[2], ctu->fallback ? ctu->out.fallback_cr : ctu->out.cr,
              64 * sizeof(uint16_t));
+      if (directed && row == 1 && column == 0) print_wide_residual(in, &ctu->out);
       write_ctu(out, ctu);
     }
   }
@@ -626,13 +748,13 @@ static void usage(void) {
   fprintf(stderr,
           "usage: bly_recon_modes_gen --table FILE [--seed N] [--rows N] [--width N]\n"
           "                           [--sizes all|split4|large] [--dq on|off|mixed]\n"
-          "                           [--modes all|dc] [--mip on|off] [--monochrome]\n"
+          "                           [--modes all|dc] [--mip on|off] [--monochrome] [--directed]\n"
           "                           (--out FILE | --check-decoder)\n");
   exit(2);
 }
 
 int main(int argc, char **argv) {
-  draw_options_t options = {6, 4, SIZES_ALL, 0, -1, 0, 0};
+  draw_options_t options = {6, 4, SIZES_ALL, 0, -1, 0, 0, 0};
   const char *table_path = NULL, *out_path = NULL;
   int check_decoder = 0;
   unsigned long seed = 1;
@@ -640,6 +762,8 @@ int main(int argc, char **argv) {
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
     if (!strcmp(argv[i], "--check-decoder")) {
       check_decoder = 1;
+    } else if (!strcmp(argv[i], "--directed")) {
+      options.directed = 1;
     } else if (!strcmp(argv[i], "--monochrome")) {
       options.monochrome = 1;
     } else if (value && !strcmp(argv[i], "--table")) {
@@ -682,6 +806,10 @@ int main(int argc, char **argv) {
     return 1;
   }
   random_state = seed;
+  if (options.directed) {
+    options.rows = DIRECTED_ROWS;
+    options.width = DIRECTED_WIDTH;
+  }
   if (check_decoder) return cross_check_all() ? 1 : 0;
   if (write_vectors(&options, out_path) != 0) {
     fprintf(stderr, "cannot write %s\n", out_path);

@@ -28,7 +28,9 @@ recon-modes-build: $(RECON_MODES_GEN)
 	$(VERILATOR) $(RECON_MODES_FLAGS) $(RECON_UNIT_RTL) dv/tb/bly_tb_recon_monitor.sv \
 	  dv/unit/recon/bly_recon_tb.sv
 
-# Every draw runs even after a failing one, so the log names each failing seed.
+# Every draw runs even after a failing one, so the log names each failing seed. The directed draw
+# holds edge CTUs with corner modes, 12-bit full-scale blocks at QP' 75 and 8x8 MIP quadrants next
+# to 4x4 MIP CUs.
 unit-recon_modes: recon-modes-build
 	@failed=0; \
 	for sizes in $(RECON_MODES_SIZES); do \
@@ -40,5 +42,9 @@ unit-recon_modes: recon-modes-build
 	    $(RECON_MODES_RUN) +verilator+seed+$$seed +vectors=$$vectors || failed=$$((failed + 1)); \
 	  done; \
 	done; \
+	vectors=$(RECON_MODES_DIR)/directed.txt; \
+	$(RECON_MODES_GEN) --table $(RECON_MODES_TABLE) --seed 1 --directed --out $$vectors || exit 1; \
+	echo "draw directed seed 1"; \
+	$(RECON_MODES_RUN) +verilator+seed+1 +vectors=$$vectors || failed=$$((failed + 1)); \
 	echo "recon_modes: $$failed failing draws"; \
 	test $$failed -eq 0
