@@ -624,6 +624,7 @@ module bly_recon_tb;
   int loop_reads[QUADRANT_WINDOWS][$];
   int shared_windows = 0;
   int shared_gap_min = SLOT_CYCLES;
+  int table_ctu;
 
   function automatic string read_list(int reads[$]);
     string text = "";
@@ -633,6 +634,7 @@ module bly_recon_tb;
 
   always @(posedge clk) begin
     if (!rst_n || (slot.busy && slot.count == 0)) begin
+      table_ctu = finished;
       for (int window = 0; window < QUADRANT_WINDOWS; window++) begin
         engine_reads[window].delete();
         loop_reads[window].delete();
@@ -659,7 +661,7 @@ module bly_recon_tb;
               end
             end
             $display("MIP table, CTU %0d quadrant %0d window: engine reads at%s, loop reads at%s",
-                     finished, window, read_list(engine_reads[window]),
+                     table_ctu, window, read_list(engine_reads[window]),
                      read_list(loop_reads[window]));
           end
         end
