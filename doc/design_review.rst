@@ -22,7 +22,8 @@ was read the same way before the loop's RTL changed, and gave cases K1-1 to K1-7
 cases E1-1 to E1-3. The counts of the 4x4 lane after the trellis, with the drain of a 4x4 TU in
 decide's own schedule, were read the same way and gave cases N1-1 and N1-2. The placement of the
 search lane's requests, gathers and best angles was read the same way before the lane was instanced,
-and gave cases H1-1 to H1-5. Each finding below was fixed in the plan or the specification, or is
+and gave cases H1-1 to H1-5. The 4x4 loop with every mode and pair as built was read the same way
+and gave cases K2-1 to K2-5. Each finding below was fixed in the plan or the specification, or is
 marked open. The last column names the test or run that covers it, or says that it does not exist
 yet.
 
@@ -739,8 +740,9 @@ yet.
      - No test covered the new modes, the checker list dropped the rule that stops a 4x4 CU with
        another mode, and the text still said the reconstruct MIP copy was not built.
      - medium
-     - The checker rule stays until the loop builds the modes, the copy is described as loaded
-       but not read, and the Unit test section states what runs now and what is to run.
+     - The loop now builds every mode, so the rule is gone and the checker asserts the loop's counts
+       instead. The copy is described as read by the TU engine and the loop, and the Unit test
+       section states what runs.
      - unit-loop4_pred, and the loop with every mode and pair in unit-recon_modes, with the checker
        asserting the loop's counts in place of the rule
    * - K1-6
@@ -756,8 +758,51 @@ yet.
      - low
      - The overlap and the loop's counts are stated, the engine's counts stay in its own section,
        and an invalid following record reads nothing.
-     - the checker's one-requester rule (``a_table_read_alone``) in the ``all`` draws of
-       unit-recon_modes. No draw is known to place a MIP 8x8 quadrant next to MIP 4x4 CUs
+     - the checker's one-requester rule (``a_table_read_alone``) in the ``all`` draws and the
+       directed draw of unit-recon_modes, which places 8x8 MIP quadrants next to 4x4 MIP CUs
+       (see K2-2)
+   * - K2-1
+     - Cycle 19 was given as a 14-bit add, while the unclipped inverse row pass reaches about
+       +-31,615. A 12-bit DC block at QP' 75 with pair 0, references of 3072 and original rows
+       4095, 0, 4095, 4095 / 4095 x 4 / 0, 4095, 4095, 0 / 0, 0, 4095, 4095 has
+       ``r(3, 0) = 5643``. The decoder gives 4095, and a 14-bit add would wrap to 0.
+     - high
+     - The RTL already adds the 16-bit residual to the prediction in 18 bits before the clip, and
+       the directed block passed before any change. The schedule and timing tables now say 18 bits,
+       and the Transforms section gives the case.
+     - the directed draw of unit-recon_modes (the block itself, then 12-bit full-scale CTUs at
+       QP' 75 with every pair and both quantizers)
+   * - K2-2
+     - No draw placed an 8x8 MIP quadrant next to 4x4 MIP CUs, so case K1-7 was not exercised,
+       and the text did not say why the 16x16 MIP reads never meet a loop read.
+     - medium
+     - The directed draw has quadrant 0 as an 8x8 MIP CU and quadrant 1 as 4x4 MIP CUs, with
+       dependent quantization on and off, and the testbench logs every quadrant window read by
+       both. The MIP table sections state the offsets of both readers and that a 16x16 CU has no
+       4x4 CUs.
+     - the directed draw of unit-recon_modes, with ``a_table_read_alone``
+   * - K2-3
+     - The flag rule of the loop gave no corner rule for block 0 at CTU column 0. At the left
+       picture edge with the row above enabled, a corner taken from the line store's word ``c - 1``
+       would spoil sample (0, 0) of modes 17 to 19.
+     - medium
+     - The lane already clears the corner of block 0 unless the token has both
+       ``above_available`` and ``left_available``, and the directed CTUs passed before any change.
+       The Lane signals section states the corner rule.
+     - the directed draw of unit-recon_modes (every 4x4 position of CTUs in the first and last
+       column and the first row, the row above on and off, modes 10 to 26)
+   * - K2-4
+     - The text listed the forward DST-VII pre-adds for both directions.
+     - low
+     - The Transforms section tables the first-cycle terms of every kernel in both directions, as
+       the RTL forms them.
+     - unit-loop4_xform, every pair in both directions against the C model
+   * - K2-5
+     - The First release section still said that no unit test draws MIP TUs, and K1-5 still said
+       that the checker rule stays.
+     - low
+     - Both texts are brought up to date.
+     - none (documents)
    * - E1-1
      - The verification plan gave no result for ``unit-mts_former`` and ``unit-inv_xform4``, and the
        11-stage sideband delay of the five-pair transform was not tied to the 13 cycles from the

@@ -162,8 +162,9 @@ it would make ``d`` 4 at 8x8 and leave the 8x8 MIP TU with ``dq_en`` set no spar
 window.
 
 The 4x4 loop is the table's second reader and shares the port, with priority. The engine's reads
-end 11 cycles after its issue, at most 14 cycles into its quadrant window, and the loop reads only
-later in a window (see 4x4 loop), so the two never read in the same cycle. A CTU reads at most 16 rows, one per 4x4 CU, two per 8x8 CU and eight for
+of an 8x8 TU end at most 8 cycles into its quadrant window, and the loop reads 17 cycles into a
+window at the earliest (see 4x4 loop). A 16x16 TU reads up to count 42, but its CTU has no 4x4
+CU, so the two never read in the same cycle. A CTU reads at most 16 rows, one per 4x4 CU, two per 8x8 CU and eight for
 a 16x16 CU. The chroma lane never reads the table, because DM of a MIP CU resolves to
 planar. Software may write the table only while the encoder is disabled, and the registers refuse
 any other write, so a read never meets a write.
@@ -443,7 +444,8 @@ every cycle ends in a register.
    * - 18
      - inverse row sums and shift by ``20 - bd``
    * - 19
-     - parked prediction plus residual, clipped to the bit depth and written
+     - parked prediction plus the 16-bit residual in an 18-bit add, clipped to the bit depth and
+       written
    * - 20
      - next block issued, gathering its references from the boundary registers
 
@@ -497,14 +499,50 @@ result, because the rounding shift does not commute with a negation.
   follow. The clip is left out, because the Decoding process shows that the row
   pass of a valid residual never leaves 16 bits. The checker asserts this.
 - The forward column pass and both inverse passes keep two cycles. The first forms the butterflies
-  of DCT-II, or the pre-adds of the other two kernels (``x0 + x3``, ``x1 + x3``, ``x0 - x1`` and
-  ``x0 + x1 - x3``). The second forms each output as a signed sum of the products by 83 and 36, or
+  of DCT-II or the pre-adds of the other two kernels, which differ between the directions as the
+  table below gives. The second forms each output as a signed sum of the products by 83 and 36, or
   by 29, 55, 74 and 84, and the rounding, then shifts and clips.
 
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - kernel
+     - first cycle
+     - passed through
+   * - forward
+     - DCT-II
+     - ``x0 + x3``, ``x1 + x2``, ``x0 - x3``, ``x1 - x2``
+     -
+   * - forward
+     - DST-VII
+     - ``x0 + x3``, ``x1 + x3``, ``x0 - x1``, ``x0 + x1 - x3``
+     - ``x2``
+   * - forward
+     - DCT-VIII
+     - ``x0 + x3``, ``x0 + x2``, ``x3 - x2``, ``x0 - x2 - x3``
+     - ``x1``
+   * - inverse
+     - DCT-II
+     - ``x0 + x2``, ``x0 - x2``
+     - ``x1``, ``x3``
+   * - inverse
+     - DST-VII
+     - ``x0 + x2``, ``x2 + x3``, ``x0 - x3``, ``x0 - x2 + x3``
+     - ``x1``
+   * - inverse
+     - DCT-VIII
+     - ``x0 + x2``, ``x2 - x3``, ``x0 + x3``, ``x0 - x2 - x3``
+     - ``x1``
+
 Every constant product is a shift-add at the operand's own width. No add in the transforms is
-wider than 25 bits. The inverse row pass has no clip, as the Decoding process defines it. Its output still fits
-16 bits, because the magnitudes of no kernel column add up to more than 247, and 247 x 32768 is
-shifted right by at least 8.
+wider than 25 bits. The inverse row pass has no clip, as the Decoding process defines it. Its
+output still fits 16 bits, because the magnitudes of no kernel column add up to more than 247, and
+247 x 32768 is shifted right by at least 8. At 12 bits the residual can therefore reach about
++-31,615, far outside the sample range. Cycle 19 adds it to the parked prediction in 18 bits and
+clips the sum to the bit depth, which gives ``clip(0, 2^bd - 1, pred + r)`` for every residual. A
+narrower add would wrap (a flat prediction of 3072 and ``r = 5643`` give 4095, and a 14-bit sum 0).
+The TU engine saturates its residual to 13 bits first, which changes no reconstructed sample.
 
 The scalar dequantizer skips the wide rounding add. When ``QP' div 6`` is at least the shift
 ``bd - 7``, the rounding offset cannot carry into the result, and the scaled level is shifted left
@@ -549,8 +587,8 @@ clock-to-output and setup as 0.12 ns.
        and clip
      - 1.8
    * - 19
-     - 14-bit add, clip, lane write multiplexer
-     - 1.2
+     - 18-bit add, clip, lane write multiplexer
+     - 1.3
 
 The constant products are therefore not finished in the first cycle of a pass. The first cycle
 forms the butterflies or pre-adds only, and the second takes the shifted copies of them that make
@@ -574,7 +612,10 @@ change in shape.
 
 The loop requests at count ``21 + 20 b`` only, for a MIP 4x4 block ``b``, which is 1, 21, 41 or 61
 modulo 80. The luma TU engine reads the same port for its 8x8 and 16x16 MIP TUs, at counts that its
-own section states, and none of them may be one of these while the CTU has 4x4 CUs. Note that the
+own section states, and none of them may be one of these while the CTU has 4x4 CUs. An 8x8 TU
+reads 7 and 8 cycles into its quadrant window, or 3 and 4 with ``dq_en`` set, and the loop 17, 37,
+57 and 77 cycles into a window. A 16x16 CU has no 4x4 CUs, which is why its reads at 31 to 38, or
+35 to 42 with ``dq_en`` set, never meet a loop read. Note that the
 windows of the two do overlap here: block ``4 (q + 1)`` is prepared at ``101 + 80 q``, inside the
 window of quadrant ``q``, which may hold an 8x8 TU of the engine. The port takes the loop's request
 first, and the checker fails a run in which both requesters meet, because either would otherwise
@@ -619,8 +660,19 @@ directly.
 The lane derives the run flags from the availability it computes for the TU engine, one flag per
 run of four (``next_avail``). Above the CTU they follow ``above_available`` of the token, so a
 slice that may not predict from the row above substitutes every above run, and in the last CTU
-column the above-right run past the CTU is unavailable. At ``x0 = 0`` the left runs follow ``left_available``, and
-below the CTU no run is available. The following record is formed in the lane from the decision
+column the above-right run past the CTU is unavailable. At ``x0 = 0`` the left runs follow
+``left_available``, and below the CTU no run is available. The corner flag follows the same
+sides:
+
+- block 0 takes the line store's word ``c - 1`` only when the token has both ``above_available``
+  and ``left_available``,
+- the other blocks of the top row follow ``above_available``, and those of the left column
+  ``left_available``,
+- an inner block always has its corner.
+
+At the left picture edge block 0 therefore substitutes its corner even with the row above enabled.
+The left runs are unavailable too, so the corner and both left runs take ``p(0, -1)``, the first
+sample of the above run. The following record is formed in the lane from the decision
 record, at count 21 for block 0 and at tick 17 of block ``b - 1`` for block ``b``. It is valid only
 when the quadrant of that block is split into 4x4 CUs.
 
@@ -1149,7 +1201,9 @@ the other modes reach the stage in its unit tests only.
 
 The 4x4 loop builds every luma mode and MTS pair on the schedule of its own section. The TU engine serves the larger TUs and takes the following cycles from
 its issue to its last reconstructed beat, both counted, as ``make unit-recon`` measures them for DC.
-The MIP figures add ``d`` and are derived, because no unit test draws MIP TUs yet. The
+The MIP figures add ``d``. The draws of ``make unit-recon_modes`` run MIP TUs with both quantizers
+but report only the longest time over both, which is that of dependent quantization, so the
+scalar MIP figures below are derived. The
 latencies of its units are 7 cycles for the predictor, 13 for each transform and 4 each for the
 quantizer and the dequantizer. The lane adds 6, of which 2 wait for the original beat and 1 reads
 the park.
@@ -1338,6 +1392,21 @@ from regressing. ``make unit-recon_modes`` runs three seeds of each of ``split4`
 ``split4`` and ``all`` draws start with a fully split CTU at the left picture edge with no
 neighbours.
 
+The same target then runs one directed draw (``--directed``), nine rows of four CTUs with no
+fallback:
+
+- four rows of CTUs split into 4x4 CUs in modes 10 to 26, mostly 17 to 19, at 12, 12, 10 and 8
+  bits, with the row above off, on, off and on. Columns 0 and 3 sit at the picture edges, so every
+  4x4 position takes its corner at the left edge, the last column and the first row.
+- the CTU of case K2-1 of the design review at the start of row 1 (see Transforms). Its block 0
+  is DC with pair 0 on a flat prediction of 3072, and the generator prints the model's ``r(3, 0)``
+  of 5643 and its sample of 4095.
+- three rows of 12-bit CTUs split into 4x4 CUs at QP' 75, with samples at 0 or 4095, every pair
+  in every CTU and both quantizers,
+- two rows in which quadrant 0 is an 8x8 MIP CU and quadrant 1 holds 4x4 MIP CUs, with dependent
+  quantization off and on. The testbench prints every quadrant window in which both the TU engine
+  and the loop read the table.
+
 .. list-table::
    :header-rows: 1
 
@@ -1376,11 +1445,20 @@ neighbours.
      - 728
      - 20 cycles
      - pass
+   * - ``unit-recon_modes``, directed draw
+     - 36
+     - 512
+     - 20 cycles
+     - pass
 
 The same ``large`` and ``all`` draws measure the TU engine with every mode at 33 cycles from the
 issue to the last coefficient beat of an 8x8 TU and 79 to its last rebuilt beat, and at 63 and
 157 for a 16x16 TU, which are the MIP figures of the trellis section. No fault was planted in the
 loop to show that the draws detect it.
+
+In the directed draw ten quadrant windows are read by both. The 8x8 TU reads at counts 31 and 32
+(27 and 28 with dependent quantization), or 80 later in quadrant 2, and the loop at 101 or 261, so
+the nearest reads are 69 cycles apart.
 
 ``make unit-trellis_tu`` runs ``bly_recon_trellis_tu`` with its checker bound against
 ``bly_model_trellis`` through DPI (``dv/unit/trellis_tu``). The stage's rate builder makes the
