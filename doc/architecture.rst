@@ -430,3 +430,124 @@ Each stage's worst-case schedule is given below and asserted by the stage's chec
 .. include:: arch/recon.rst
 .. include:: arch/ec.rst
 .. include:: arch/control.rst
+
+Area and timing
+---------------
+
+We synthesize each unit of the top at MAX_WIDTH 3840 with ``syn/synth.tcl`` and time it with
+``syn/sta.tcl`` at the slow corner before placement, with 30% of the period as port delay on each
+side, as ``make synth`` does. Area is in square micrometres with the macros. A module that repeats
+is synthesized once and read as a black box where it is instanced, and the figures of a unit that
+holds black boxes include them. The whole design has not been synthesized in one run, so the table
+mixes versions, and the last column says which RTL each row was measured on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - worst setup slack
+     - RTL measured
+   * - ``bly_reset_sync``
+     - 6
+     - 1.4
+     - +1,269 ps
+     - unchanged since
+   * - ``bly_reg_file``
+     - 7,500
+     - 1,077
+     - +391 ps
+     - unchanged since
+   * - ``bly_frame_ctx``
+     - 1,544
+     - 227
+     - +572 ps
+     - unchanged since
+   * - ``bly_seq``
+     - 3,544
+     - 489
+     - +709 ps
+     - unchanged since
+   * - ``bly_rate_ctrl``
+     - 2,369
+     - 282
+     - +483 ps
+     - unchanged since
+   * - ``bly_slot_sched``
+     - 3,544
+     - 465
+     - +579 ps
+     - before the reset warning gate of ``m_slice_tvalid``
+   * - ``bly_slice_buffer``
+     - 996
+     - 26,946
+     - +1,084 ps
+     - unchanged since
+   * - ``bly_line_store``
+     - 19,091
+     - 8,411
+     - +1,142 ps
+     - unchanged since
+   * - ``bly_input``
+     - 20,021
+     - 103,356
+     - +26 ps
+     - unchanged since
+   * - ``bly_ec_ctx_store``
+     - 56,372
+     - 7,799
+     - +47 ps
+     - unchanged since
+   * - ``bly_ec_coder``
+     - 17,327
+     - 3,121
+     - +334 ps
+     - unchanged since
+   * - ``bly_ec_front``, without the generic abc pass
+     - 145,413
+     - 16,767
+     - -43.5 ps
+     - this version
+   * - ``bly_search_stage``
+     - 208,975
+     - 27,576
+     - +475 ps
+     - unchanged since
+   * - ``bly_decide_stage``, without transforms and predictor
+     - 258,061
+     - 37,273
+     - -38 ps
+     - before its trellis engines, the plane RAM change and the price in the transform domain
+   * - ``bly_recon_stage``, without transforms
+     - 479,204
+     - 66,417
+     - -95.5 ns
+     - an earlier RTL, mapped without buffering
+   * - ``bly_xform_tree``, each of 32 per transform
+     - 2,035
+     - 269
+     - +218 ps
+     - this version
+   * - ``bly_xform_transpose``, each of 2 per transform
+     - 52,367
+     - 7,071
+     - +21 ps
+     - this version
+   * - ``bly_fwd_xform``, ``bly_inv_xform``
+     - not run
+     -
+     -
+     - this version. With accumulating column passes they measured 522,759 and 538,098 cells
+
+The figures that say "unchanged since" were measured on an RTL of the unit that this version keeps.
+A run of ``make synth`` on the version before the new transforms completed every unit but the three
+stages in one invocation: the old transforms, the control, scheduling, line store and coder units,
+the input unit and the entropy front end. It was stopped after the decide stage had mapped for
+95 minutes at 5.4 GB and reconstruct for 40 minutes at 5.4 GB, because the machine, shared with
+testbench builds, ran out of memory.
+
+The entropy front end's worst paths run from the slot input to the bin buffer write word and spend
+both port budgets, so the worst path between its own registers is not known. The decide stage
+missed on the read address of its CTU copy before the plane RAM registered its bank words, and has
+not been synthesized since.
