@@ -110,7 +110,8 @@ while they are still counted as failed.
   on the model and reached 87.5% with every tool, but it raised the RD cost to 4.54% (gradient
   images 14% to 21%) and was not taken. The blank third row of the text image alone caps the mean
   near 94.9%.
-- `registers_edges` is brought to the register timing of the Interface specification and has not completed a run on this version.
+- `registers_edges` is brought to the register timing of the Interface specification, and now stops
+  on its cycle watchdog with no frame started. It has not been traced.
 - Timing at 480 MHz is not closed after two attempts: the entropy front end misses by 43.5 ps on a
   port-to-port path from the slot input to the bin buffer word. The decide and reconstruct stages,
   reconstruct's TU trellis and the 4x4 loop have not been synthesized on this RTL, and the new
