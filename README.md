@@ -89,6 +89,7 @@ on one machine.
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file. Last full run, on the version before: 26 killed, 3 proved equivalent by eqy, 2 waived, M14 survives | `make mutants` |
 | formal proofs | all proved | 7 proofs and 2 simulation runs of the same properties pass, with the slot proof bounded at depth 19 | `make formal` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | `bly_reg_file`: 11,053 instances, no router or antenna violation, setup +292 ps, hold +8.4 ps. `bly_ec_coder`: setup +74.9 ps, hold +11.2 ps. Other units not laid out | the flow with `syn/config.mk` for one unit, as `make pnr` runs it |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -119,9 +120,8 @@ while they are still counted as failed.
 - `make synth` has not completed on the whole design after three attempts. The last, on the
   version before the new transforms, completed every unit but the three stages in one invocation
   and was stopped when the machine ran out of memory (doc/architecture.rst, Area and timing).
-- `make pnr` has laid out the arithmetic coder at 1280 (setup +74.9 ps, hold +11.2 ps, no router
-  violation). The register file's run was stopped by the kernel for lack of memory in detailed
-  routing. No other unit has been laid out, and the gate-level check from X has not been run.
+- `make pnr` has laid out two units at 1280, the arithmetic coder and the register file, and no
+  other. The gate-level check from X has not been run.
 - `mutants`: M14 survives, equivalent by reasoning, with its eqy proof undecided within the row
   limit. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
 - `signoff-coverage`: coverage has not been measured since the storage change.
