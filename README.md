@@ -49,7 +49,7 @@ hardware mode (Encoder algorithm, Tools and releases):
   so no transform multiplies two signals,
 - the binarizer, context store, arithmetic coder and byte packer,
 - rate control, the slot scheduler with cut and dropped slices, the registers with the shadow and
-  pending banks, counters, interrupt and the register timing of the Interface specification,
+  pending banks, counters and interrupt,
 - the MIP table copies of the three stages, loaded over APB.
 
 The C encoder model and the C decoder cover the whole format with every tool.
@@ -88,7 +88,7 @@ on one machine.
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed in the entropy front end (-43.5 ps); other units in doc/architecture.rst, section Area and timing | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file. Last full run, on the version before: 26 killed, 3 proved equivalent by eqy, 2 waived, M14 survives | `make mutants` |
-| formal proofs | all proved | 7 proofs and 2 simulation runs of the same properties pass, with the slot proof bounded at depth 19 | `make formal` |
+| formal proofs | all proved | on this version 6 proofs and both simulation runs of the same properties pass. The slot scheduler's proof, bounded at depth 19, ran past its 120 s limit on a loaded machine and passed alone in 228 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | `bly_reg_file`: 11,053 instances, no router or antenna violation, setup +292 ps, hold +8.4 ps. `bly_ec_coder`: setup +74.9 ps, hold +11.2 ps. Other units not laid out | the flow with `syn/config.mk` for one unit, as `make pnr` runs it |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
