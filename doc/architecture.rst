@@ -534,11 +534,16 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 7,071
      - +21 ps
      - this version
-   * - ``bly_fwd_xform``, ``bly_inv_xform``
+   * - ``bly_fwd_xform``, without the generic abc pass, with its 32 lane trees and 2 stores
+     - 398,407
+     - 51,243
+     - +282 ps
+     - this version. With accumulating column passes it measured 522,759 cells and 67,340
+   * - ``bly_inv_xform``
      - not run
      -
      -
-     - this version. With accumulating column passes they measured 522,759 and 538,098 cells
+     - with accumulating column passes it measured 538,098 cells
 
 The figures that say "unchanged since" were measured on an RTL of the unit that this version keeps.
 A run of ``make synth`` on the version before the new transforms completed every unit but the three

@@ -64,7 +64,7 @@ make -k lint elab test
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
 whose own tests pass, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. The last CI run of `.ci/run` that passed took 4,070 s on an 8-core machine.
+result under `build/results/`. This version's `.ci/run` on a clean clone with an empty HOME took about 88 minutes on an 8-core machine shared with a layout and a synthesis run, and closed with 88 passed and 14 failed, every failure a known issue.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
@@ -87,7 +87,7 @@ on one machine.
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 65.4% with every tool and 68.8% with the first-release tools (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed in the entropy front end (-43.5 ps); other units in doc/architecture.rst, section Area and timing | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
-| mutants killed | 30, at most two waived | 31 rows, M20 gone with its file. Last full run, on the version before: 26 killed, 3 proved equivalent by eqy, 2 waived, M14 survives | `make mutants` |
+| mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
 | formal proofs | all proved | on this version 6 proofs and both simulation runs of the same properties pass. The slot scheduler's proof, bounded at depth 19, ran past its 120 s limit on a loaded machine and passed alone in 228 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | `bly_reg_file`: 11,053 instances, no router or antenna violation, setup +292 ps, hold +8.4 ps. `bly_ec_coder`: setup +74.9 ps, hold +11.2 ps. Other units not laid out | the flow with `syn/config.mk` for one unit, as `make pnr` runs it |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
@@ -115,8 +115,8 @@ while they are still counted as failed.
   on its cycle watchdog with no frame started. It has not been traced.
 - Timing at 480 MHz is not closed after two attempts: the entropy front end misses by 43.5 ps on a
   port-to-port path from the slot input to the bin buffer word. The decide and reconstruct stages,
-  reconstruct's TU trellis and the 4x4 loop have not been synthesized on this RTL, and the new
-  transforms only as their lane tree (+218 ps) and transpose store (+21 ps).
+  reconstruct's TU trellis, the 4x4 loop and the new inverse transform have not been synthesized on
+  this RTL. The new forward transform measures 398,407 cells and +282 ps (522,759 before).
 - `make synth` has not completed on the whole design after three attempts. The last, on the
   version before the new transforms, completed every unit but the three stages in one invocation
   and was stopped when the machine ran out of memory (doc/architecture.rst, Area and timing).
