@@ -64,7 +64,7 @@ make -k lint elab test
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
 whose own tests pass, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. This version's `.ci/run` on a clean clone with an empty HOME took about 88 minutes on an 8-core machine shared with a layout and a synthesis run, and closed with 88 passed and 14 failed, every failure a known issue.
+result under `build/results/`. This version's `.ci/run` on a clean clone with an empty HOME took 82 minutes on an 8-core machine shared with a layout and a synthesis run, and closed with 88 passed and 14 failed, every failure a known issue.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
