@@ -418,7 +418,10 @@ Tools and releases
 ------------------
 
 The MIP, MTS and dependent quantization switches of the frame context select the steps above that
-apply. The current RTL implements a subset, and the model must be configured to follow it:
+apply. The RTL implements a subset of them, and the model is configured to follow it. Two subsets
+are defined.
+
+The first release:
 
 - search evaluates DC only, so every block has one candidate and the chroma list is DC three times,
 - decide uses DC and DCT-II, so it supports frames with MIP and MTS disabled,
@@ -426,4 +429,12 @@ apply. The current RTL implements a subset, and the model must be configured to 
   trellis (section Trellis) when it is set,
 - the partition choice, the rate estimate from the snapshot and the complexity are complete.
 
+The second release keeps all of the first except the search and the candidates:
+
+- search runs the whole regular search of section Rough search (planar, DC and the angles, and the
+  four chroma modes), without MIP, and keeps three candidates per block,
+- decide prices only the first luma candidate of each block, with DCT-II, and takes the first
+  chroma candidate without pricing it.
+
+The model selects the second release with ``BLY_MODEL_TOOLS_SECOND_RELEASE``.
 With a chroma list of one mode the chroma choice is DC and is not priced.

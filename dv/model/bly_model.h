@@ -16,6 +16,11 @@ extern "C" {
 #define BLY_MODEL_TOOLS_ALL 0xFu
 #define BLY_MODEL_TOOLS_FIRST_RELEASE BLY_MODEL_TOOL_DQ
 
+/* Decide prices only the first luma candidate of each block and takes the first chroma candidate */
+#define BLY_MODEL_LIMIT_FIRST_CANDIDATE 0x10u
+#define BLY_MODEL_TOOLS_SECOND_RELEASE \
+  (BLY_MODEL_TOOL_SEARCH | BLY_MODEL_TOOL_DQ | BLY_MODEL_LIMIT_FIRST_CANDIDATE)
+
 /* RESULT CODES */
 #define BLY_MODEL_ERR_CONFIG -1
 #define BLY_MODEL_ERR_TOOL -2

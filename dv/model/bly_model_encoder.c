@@ -584,11 +584,12 @@ int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
   memset(decision, 0, sizeof(*decision));
 
   /* Luma blocks and partition */
+  int first_only = (frame->tools & BLY_MODEL_LIMIT_FIRST_CANDIDATE) != 0;
   block_choice_t choice[21];
   for (int b = 0; b < 21; b++) {
     int modes[3];
     int count = 0;
-    for (int i = 0; i < 3; i++)
+    for (int i = 0; i < (first_only ? 1 : 3); i++)
       if (candidates->cost[b][i] != EMPTY_COST) modes[count++] = candidates->mode[b][i];
     choice[b] = price_block(pos, original, snapshot, b, modes, count, 0);
   }
@@ -604,7 +605,7 @@ int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
     distinct += !repeat;
   }
   int64_t chroma_sample = 0;
-  if (distinct <= 1) {
+  if (distinct <= 1 || first_only) {
     decision->chroma_mode = candidates->chroma_mode[0];
     total += price_chroma(pos, snapshot, decision->chroma_mode, &chroma_sample);
     *sample_cost += chroma_sample;
