@@ -600,7 +600,7 @@ Sign-off checks
        sequencer, the sequencer's slots, the slot scheduler's stream and slot accounting and the
        APB slave, and each property again as concurrent SVA in two Verilator runs
      - every proof passes. All are unbounded except the slot scheduler's slot accounting, which
-       is bounded at depth 19. An undecided proof fails
+       is bounded at depth 19. Each proof and run has 600 s, and one that is undecided or out of time fails
    * - ``make coverage``
      - every top-level test with Verilator line and user coverage, merged, then line and branch
        coverage of ``rtl/`` per unit, and the cover points of the test plan

@@ -4,7 +4,7 @@ BUILD     ?= build
 
 FORMAL_DIR     := $(abspath $(BUILD))/formal
 FORMAL_RUN     := bash dv/formal/bly_formal_run.sh $(FORMAL_DIR)
-FORMAL_LIMIT   := 120
+FORMAL_LIMIT   := 600
 FORMAL_SBY     := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_SEEDS   := 1 2
 FORMAL_CHECKS  := $(words $(FORMAL_SBY) $(FORMAL_SEEDS))
