@@ -145,10 +145,13 @@ module bly_ec_commit
   end
 
   // FALLBACK RECORDS
-  // The fallback flag and the offsets overwrite the start of the CTU's half after the commit.
-  logic [FALLBACK_BITS-1:0] fallback_bits;
-  logic [              1:0] word_index;
-  logic                     fallback_writing;
+  // The fallback flag and the offsets overwrite the start of the CTU's half after the commit, at
+  // counts 433 and 434. The write port is registered because the word depends on the slot count
+  // and the chroma format, which arrive on ports with most of the cycle spent.
+  logic           [FALLBACK_BITS-1:0] fallback_bits;
+  logic           [              1:0] word_index;
+  logic                               fallback_writing;
+  ec_group_word_t                     fallback_word;
 
   always_ff @(posedge clk) begin
     if (recon_ec_fallback_valid) begin
@@ -184,10 +187,24 @@ module bly_ec_commit
        SLOT_COUNT_W'((groups_q + GROUP_COUNT_W'(WORD_RECORDS - 1)) >> WORD_RECORDS_W));
 
   always_comb begin
-    commit_buffer_wr_valid = fallback_writing;
-    commit_buffer_wr_addr  = {commit_slot_half, (BIN_BUF_ADDR_W - 1)'(word_index)};
     for (int record = 0; record < WORD_RECORDS; record++) begin
-      commit_buffer_wr_word[record] = fallback_record(3'({word_index, 2'(record)}));
+      fallback_word[record] = fallback_record(3'({word_index, 2'(record)}));
+    end
+  end
+
+  // BIN BUFFER WRITE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_buffer_wr_valid <= 1'b0;
+    end else begin
+      commit_buffer_wr_valid <= fallback_writing;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fallback_writing) begin
+      commit_buffer_wr_addr <= {commit_slot_half, (BIN_BUF_ADDR_W - 1)'(word_index)};
+      commit_buffer_wr_word <= fallback_word;
     end
   end
 
