@@ -345,9 +345,9 @@ at 16, which is enough for DC alone.
    * - 198 to 209
      - Hadamard reads, jobs of the three levels at 200 to 211
      -
-   * - 338
+   * - 339
      -
-     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``), 139 without
+     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``), 140 without
    * - 354
      -
      - ``COST_COUNT``, every TU asserted done
@@ -539,15 +539,15 @@ The 16x16 TU sets ``LEVEL_READ_COUNT``, which the package derives from the first
 its 64 quads and the drain of 53 (``LARGE_DRAIN``). Every other TU is stored at least 31 counts
 before it is read. The last beat enters the dequantizer at 327, and nothing after the dequantizer waits on a
 TU size, so the 48 beats stay back to back. The dequantizer takes 4 counts
-(``DEQUANT_LATENCY``) and the distortion 7 (``DISTORTION_LATENCY``), so the last TU is measured
-at 327 + 4 + 7 = 338, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
-after its last level beat, earlier than its distortion. ``make unit-decide`` reports 338 on every
-run with ``dq_en`` set and 139 without it. The checker asserts every TU done at ``COST_COUNT``.
+(``DEQUANT_LATENCY``) and the distortion 8 (``DISTORTION_LATENCY``), so the last TU is measured
+at 327 + 4 + 8 = 339, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
+after its last level beat, earlier than its distortion. ``make unit-decide`` reports 339 on every
+run with ``dq_en`` set and 140 without it. The checker asserts every TU done at ``COST_COUNT``.
 
 Costs and the end of the slot
 '''''''''''''''''''''''''''''
 
-``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 16 (``COST_MARGIN``), 354 for every
+``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 15 (``COST_MARGIN``), 354 for every
 frame, with or without dependent quantization, so the block costs, the partition choice and the
 decision record keep one set of counts. The decision record is final at 389, and the handoff stays
 at count 447 with 58 counts of margin. A change of the forward transform's latency moves the
@@ -685,8 +685,11 @@ meet the data. A beat of the dequantizer at count ``t`` goes through these regis
      - pair sums, 16 to 8, 4 and 2
      - 32 to 34 bits
    * - ``t + 7``
-     - beat sum, added to the TU sum, which is written on the last beat of the TU
-     - 35 and 39 bits
+     - beat sum
+     - 35 bits
+   * - ``t + 8``
+     - TU sum, which the cost unit writes on the last beat of the TU
+     - 39 bits
 
 A nonzero ``C'`` always has the sign of ``C``, so ``|C - C'|`` is at most ``2^15`` and its square
 fits 31 bits. The checker asserts the bound on every lane. ``Dt`` of a 16x16 TU is then below

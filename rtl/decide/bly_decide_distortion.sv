@@ -152,7 +152,8 @@ module bly_decide_distortion
   end
 
   // TU ACCUMULATION
-  // Accumulation restarts after the last beat of every TU.
+  // Accumulation restarts after the last beat of every TU. The TU sum is registered before it
+  // leaves, so the 39-bit add and the write setup of the cost unit's RAM never share a cycle.
   logic accumulate_fresh;
   logic [DIST_W-1:0] tu_distortion;
   logic beat_valid;
@@ -165,17 +166,19 @@ module bly_decide_distortion
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accumulate_fresh <= 1'b1;
-      tu_distortion    <= '0;
-    end else if (slot_start) begin
-      accumulate_fresh <= 1'b1;
-    end else if (beat_valid) begin
-      tu_distortion    <= distortion_cost_value;
-      accumulate_fresh <= beat_last;
+      accumulate_fresh      <= 1'b1;
+      tu_distortion         <= '0;
+      distortion_cost_valid <= 1'b0;
+    end else begin
+      distortion_cost_valid <= beat_valid && beat_last;
+      if (beat_valid) begin
+        tu_distortion <= (accumulate_fresh ? '0 : tu_distortion) + DIST_W'(beat_sum);
+      end
+      if (slot_start) accumulate_fresh <= 1'b1;
+      else if (beat_valid) accumulate_fresh <= beat_last;
     end
   end
 
-  assign distortion_cost_valid = beat_valid && beat_last;
-  assign distortion_cost_value = (accumulate_fresh ? '0 : tu_distortion) + DIST_W'(beat_sum);
+  assign distortion_cost_value = tu_distortion;
 
 endmodule

@@ -304,10 +304,10 @@ package bly_decide_pkg;
   // The last level beat of the trellis path is the latest beat into the dequantizer in every
   // mode, so the cost counts follow LEVEL_READ_COUNT.
   localparam int DEQUANT_LATENCY = 4;
-  localparam int DISTORTION_LATENCY = 7;  // dequantized beat to the TU distortion
+  localparam int DISTORTION_LATENCY = 8;  // dequantized beat to the TU distortion
   localparam int LAST_MEASURE_COUNT = LEVEL_READ_COUNT + CTU_BEATS - 1 + LEVEL_READ_LEAD +
       DEQUANT_LATENCY + DISTORTION_LATENCY;
-  localparam int COST_MARGIN = 16;
+  localparam int COST_MARGIN = 15;
   localparam int COST_COUNT = LAST_MEASURE_COUNT + COST_MARGIN;
   localparam int PARTITION_COUNT = COST_COUNT + NUM_BLOCKS + 6;
   localparam int DECISION_COUNT = PARTITION_COUNT + 8;
