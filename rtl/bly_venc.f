@@ -35,7 +35,9 @@ rtl/ec/bly_ec_group_bins.sv
 rtl/ec/bly_ec_group_prep.sv
 rtl/ec/bly_ec_grouper.sv
 rtl/ec/bly_ec_packer.sv
+rtl/ec/bly_ec_sequencer.sv
 rtl/ec/bly_ec_tu_head.sv
+rtl/ec/bly_ec_tu_setup.sv
 rtl/input/bly_fetch.sv
 rtl/input/bly_input.sv
 rtl/input/bly_input_frame.sv
