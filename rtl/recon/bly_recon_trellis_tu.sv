@@ -190,7 +190,13 @@ module bly_recon_trellis_tu
   end
 
   assign size16 = (tu_q.log2_size_m2 == 2'd2);
-  assign rates  = rates_trellis_set[tu_q.table_index];
+
+  // The TU's table is selected from the set into a register, because the set arrives on a port
+  // and the group stage fans it out to every lane. The group stage reads it only after the TU's
+  // last beat.
+  always_ff @(posedge clk) begin
+    rates <= rates_trellis_set[tu_q.table_index];
+  end
 
   // COEFFICIENT STORE
   // The forward beats are written in raster order and read back one 4x4 group at a time.
