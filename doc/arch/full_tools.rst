@@ -258,11 +258,11 @@ about 0.23 million cells to each datapath below and does not change the choice.
      - the 48 4x4 TUs queue behind the larger TUs and the ready rule of the forward transform
    * - a 16-lane large lane and a 4x4 lane (chosen)
      - 2.05 million plus 0.18 million (``bly_mts_former4``)
-     - 357
+     - 358
      - the 4x4 lane runs its 48 TUs beside the large lane
    * - two 16-lane lanes
      - 4.10 million
-     - about 357
+     - about 358
      - no gain on the chain, which is set by the trellis
    * - one 64-lane lane
      - about 8.2 million
@@ -496,7 +496,7 @@ Decide schedule
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
 forward transform (first group 13 cycles after the last beat), selection 6,
-from choice to the first quad 3, level path and dequantizer 6, distortion 7, ``J`` 4 and
+from choice to the first quad 3, level path and dequantizer 6, distortion 8, ``J`` 4 and
 ``bly_mts_former4`` 5. From its last quad an engine returns group 0 of a TU 23 cycles later and
 one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
 4x4 TU in 23. The 47 cycles that ``make unit-trellis`` measures for a 4x4 TU include a wait behind
@@ -528,41 +528,41 @@ Large lane
      - ``53 + 4m``
      - ``62 + 4m``, plus 1 for odd ``m``
      - 121, 126, 129, 134, 137, 142
-     - 138, 143, 146, 151, 154, 159
+     - 139, 144, 147, 152, 155, 160
    * - 16x16 candidate 0
      - 58 to 73
      - 101
      - 110
      - 289
-     - 306
+     - 307
    * - 16x16 candidate 1
      - 74 to 89
      - 117
      - 127
      - 306
-     - 323
+     - 324
    * - 16x16 candidate 2
      - 93 to 108
      - 136
      - 146
      - 325
-     - 342
+     - 343
    * - 8x8 ``j`` (0 to 7)
      - ``133 + 4j`` to ``136 + 4j``
      - ``152 + 4j``
      - ``161 + 4j``, plus 1 for even ``j``
      - ``220 + 4j``, plus 1 for even ``j``
-     - ``237 + 4j``, plus 1 for even ``j``
+     - ``238 + 4j``, plus 1 for even ``j``
    * - 8x8 ``j`` (8 to 11)
      - 168, 175, 182, 189, four each
      - 187, 194, 201, 208
      - 196, 203, 210, 217
      - 255, 262, 269, 276
-     - 272, 279, 286, 293
+     - 273, 280, 287, 294
 
 The 8x8 TUs start at 133 because the forward transform waits 24 cycles after a 16x16 TU. From
 ``j = 8`` they wait for P0, which delivers an 8x8 MIP block every seven cycles. ``J`` of a TU is
-17 counts after its last group leaves the engine: 6 for the level path and dequantizer, 7 for the
+18 counts after its last group leaves the engine: 6 for the level path and dequantizer, 8 for the
 distortion and 4 for the cost. No TU waits on another after the engines.
 
 The 16x16 chain
@@ -602,16 +602,16 @@ The 16x16 chain
      - 6
      - 331
    * - coefficient error, square, group sum, ``Dt``
-     - 7
-     - 338
+     - 8
+     - 339
    * - shift of ``Dt``, ``lambda x Rt``, ``J``
      - 4
-     - 342
+     - 343
    * - block cost, partition, chroma choice, decision record
      - 15
-     - 357
+     - 358
 
-The decision buffer loads at 447, which leaves 90 cycles.
+The decision buffer loads at 447, which leaves 89 cycles.
 
 4x4 lane
 ''''''''
