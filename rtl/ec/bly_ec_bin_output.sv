@@ -6,7 +6,6 @@ module bly_ec_bin_output
 (
     input logic clk,
     input logic rst_n,
-    input logic slot_start,
     input logic active,
     input logic sequencer_output_ctx_valid,
     input logic [3:0] sequencer_output_ctx_count,
@@ -43,11 +42,14 @@ module bly_ec_bin_output
       (acc_count > ACC_COUNT_W'(UNIT_BYPASS_BINS)) ? 5'(UNIT_BYPASS_BINS) : 5'(acc_count);
 
   // BYPASS ACCUMULATOR
+  // The accumulator is cleared in every cycle outside the binarizer's window, count 0 included,
+  // rather than by the slot start. The slot start comes from a port late in the cycle, and as a
+  // clear it would reach every bit of the shift network behind it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc       <= '0;
       acc_count <= '0;
-    end else if (slot_start) begin
+    end else if (!active) begin
       acc       <= '0;
       acc_count <= '0;
     end else begin
@@ -56,7 +58,7 @@ module bly_ec_bin_output
       drained = acc << drain_count;
       left    = acc_count - ACC_COUNT_W'(drain_count);
       for (int slot = 0; slot < 2; slot++) begin
-        if (active && 2'(slot) < sequencer_output_push_count) begin
+        if (2'(slot) < sequencer_output_push_count) begin
           drained = drained | (BYPASS_ACC_W'({sequencer_output_push_code[slot].bits,
                                               (BYPASS_ACC_W - CODE_W)'(0)}) >> left);
           left = left + ACC_COUNT_W'(sequencer_output_push_code[slot].length);
@@ -70,9 +72,9 @@ module bly_ec_bin_output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_mine <= 1'b0;
-    end else if (slot_start) begin
+    end else if (!active) begin
       acc_mine <= 1'b0;
-    end else if (active) begin
+    end else begin
       if (sequencer_output_list_final) acc_mine <= 1'b0;
       else if (sequencer_output_list_push) acc_mine <= 1'b1;
     end

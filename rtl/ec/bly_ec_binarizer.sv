@@ -39,8 +39,8 @@ module bly_ec_binarizer
   // SLOT
   // Binarization runs from count 0 to COMMIT_COUNT - 2. Past count 0 the flag comes from a register
   // that takes the next count's value, which holds because the slot counter steps by one. The bin
-  // output sees only that register, so the slot input reaches the bypass accumulator through the
-  // slot start alone, and every register there is cleared by the slot start at count 0.
+  // output sees only that register and is cleared while it is low, so no slot input reaches the
+  // bypass accumulator.
   logic slot_start;
   logic active;  // binarization stops before the commit
   logic active_after_start;
@@ -362,7 +362,6 @@ module bly_ec_binarizer
   bly_ec_bin_output u_bin_output (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .slot_start                 (slot_start),
       .active                     (active_after_start),
       .sequencer_output_ctx_valid (sequencer_output_ctx_valid),
       .sequencer_output_ctx_count (sequencer_output_ctx_count),
