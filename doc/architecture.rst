@@ -505,9 +505,9 @@ mixes versions, and the last column says which RTL each row was measured on.
      - +334 ps
      - unchanged since
    * - ``bly_ec_front``, without the generic abc pass
-     - 145,413
-     - 16,767
-     - -43.5 ps
+     - 144,930
+     - 16,850
+     - +108.9 ps
      - this version
    * - ``bly_search_stage``
      - 208,975
@@ -552,7 +552,13 @@ the input unit and the entropy front end. It was stopped after the decide stage 
 95 minutes at 5.4 GB and reconstruct for 40 minutes at 5.4 GB, because the machine, shared with
 testbench builds, ran out of memory.
 
-The entropy front end's worst paths run from the slot input to the bin buffer write word and spend
-both port budgets, so the worst path between its own registers is not known. The decide stage
+The entropy front end was timed with ``make run-synth-bly_ec_front run-sta-bly_ec_front
+BLY_GENERIC_ABC=0``. No path runs from an input port to an output port, its total negative slack is
+zero, and its worst path runs from the binarizer's group start register (``group_start``) through
+the group preparation into the prepared group register (``cg``) of ``bly_ec_group_bins``. Its
+worst path from an input port ends in the coefficient buffer with 318 ps to spare. With the commit's
+write port registered and the accumulator still cleared by the slot start, the same run measured
+143,096 cells and missed by 81.6 ps (total negative slack 3.39 ns), every failing path running from
+the slot's busy bit through that clear into the bypass accumulator. The decide stage
 missed on the read address of its CTU copy before the plane RAM registered its bank words, and has
 not been synthesized since.

@@ -17,8 +17,12 @@ Everything the two slots exchange is named by the CTU, so neither stage ever wai
      - levels of the CTU in reconstruct in a plane RAM, with a nonzero flag and last position per
        4x4 group and the template registers
    * - ``bly_ec_binarizer``
-     - syntax sequencing: the state machine, TU setup, group reads, the 768-bin switch and the
-       exact context-bin count
+     - the slot window, the copy of the decision record and coding flags, and the modules below
+   * - ``bly_ec_sequencer``
+     - syntax sequencing: the state machine over the prediction syntax, TUs and groups, the
+       768-bin switch and the exact context-bin count
+   * - ``bly_ec_tu_setup``
+     - TU geometry and reserve, group flags and last group, TU readiness and group reads
    * - ``bly_ec_cu_syntax``
      - partition, QP delta and luma mode codes, the reserve of the TUs still to come, and the QP
        and mode predictors carried from CTU to CTU
@@ -112,16 +116,23 @@ rate the worst CTUs of the unit test are done by count 393.
      - commit check against the registered bound, record count and context-bin count
    * - 432
      - ``ec_recon_commit`` valid for one cycle
-   * - 432 and 433
+   * - 433 and 434
      - fallback records, when the CTU falls back, overwrite the first two words of its half
    * - 447
      - handoff of the half and the record count; the store moves its banks
 
+No path runs in one cycle from an input port of the front end to its bin buffer write port.
+The grouper's writes leave its own registers, and the commit registers the fallback words, whose
+address and contents follow the slot count and the chroma format. The fallback writes therefore
+come at counts 433 and 434 rather than right after the commit. The handoff at 447 still leaves 13
+counts of slack, and the binarizer's counts do not move.
+
 The binarizer's window flag is a register, loaded in each cycle with the window test of the
 following count, which the slot counter reaches by one step. At count 0 the slot start stands in
-for it. The bypass accumulator is gated by the
-register alone, because the slot start clears it anyway, so the slot input reaches the accumulator
-only through that clear. The front end checker asserts that the flag equals the count window.
+for it. The bypass accumulator sees the register alone and is cleared in every cycle in which it
+is low, count 0 included, so no slot input reaches the accumulator. As a slot-start clear, the
+port's busy bit had been mapped deep into the accumulator's shift network and missed by 82 ps.
+The front end checker asserts that the flag equals the count window.
 
 A CTU whose binarization is not finished at count 431 falls back, and so does one whose record
 count reaches 432. The fallback is the specification's, so the slice stays decodable, but the
@@ -241,13 +252,11 @@ Known limits
   model.
 - The grouper has no backpressure on the binarizer. Its queue is sized for the worst unit, and the
   front end checker asserts that it never overflows.
-- Before placement the front end missed 480 MHz by 100 ps (``make run-synth-bly_ec_front`` and
-  ``make run-sta-bly_ec_front``, total negative slack 4.71 ns) on paths from the decision record
-  input (``decide_recon_decision``), which the constraints give 30% of the period, through the
-  prediction syntax and the push codes into the bypass accumulator. The binarizer now reads only
-  its copy of the record, so those paths end at the copy. The front end has not been timed since
-  that change, and the worst path between its own registers is not known, because the ten worst
-  paths of the earlier run all started at the record input.
+- Before placement the front end meets 480 MHz with 108.9 ps to spare (``make
+  run-synth-bly_ec_front`` and ``make run-sta-bly_ec_front`` with ``BLY_GENERIC_ABC=0``). Its worst
+  path runs from the sequencer's ``group_start`` into the prepared group register of
+  ``bly_ec_group_bins``. The figure holds for the constraints' port budgets only, and the front end
+  has not been laid out.
 - The packer queue absorbs a burst of at most eight entries. In the unit test every slice was
   done within 7 cycles of the end of its last code slot, against a ``T_FLUSH`` of 64, with runs of
   up to 939 ones in the payload, and the packer checker asserts that the queue never overflows.

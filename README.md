@@ -85,7 +85,7 @@ on one machine.
 | decide's last TU price | before its cost count | count 339 with dependent quantization and 140 without, cost count 354 | `make unit-decide` |
 | mean RD cost against the exhaustive search, C model | within 4% | 2.18% above, 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 65.4% with every tool and 68.8% with the first-release tools (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed in the entropy front end (-43.5 ps); other units in doc/architecture.rst, section Area and timing | `make synth` |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | entropy front end +108.9 ps. The decide and reconstruct stages missed on earlier RTL and are not timed on this one (doc/architecture.rst, section Area and timing) | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
 | formal proofs | all proved | on this version 6 proofs and both simulation runs of the same properties pass. The slot scheduler's proof, bounded at depth 19, ran past its 120 s limit on a loaded machine and passed alone in 228 s | `make formal` |
