@@ -519,6 +519,16 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 37,273
      - -38 ps
      - before its trellis engines, the plane RAM change and the price in the transform domain
+   * - ``bly_decide_distortion``, without the generic abc pass
+     - 35,882
+     - 5,323
+     - +486 ps
+     - this version
+   * - ``bly_decide_cost``, without the generic abc pass
+     - 44,469
+     - 6,035
+     - +530 ps
+     - this version
    * - ``bly_recon_stage``, without transforms
      - 479,204
      - 66,417
@@ -562,3 +572,10 @@ write port registered and the accumulator still cleared by the slot start, the s
 the slot's busy bit through that clear into the bypass accumulator. The decide stage
 missed on the read address of its CTU copy before the plane RAM registered its bank words, and has
 not been synthesized since.
+
+Two of decide's modules were synthesized alone with ``make run-synth-<module> run-sta-<module>
+BLY_GENERIC_ABC=0`` once the TU distortion left a register. In ``bly_decide_distortion`` the worst
+path is the square of one lane's coefficient error, and in ``bly_decide_cost`` it is the product of
+lambda and a split flag cost. Neither module has a path from an input port to an output port, and
+the distortion's output comes straight from its TU sum register. The stage that holds them was not
+synthesized.

@@ -693,7 +693,9 @@ meet the data. A beat of the dequantizer at count ``t`` goes through these regis
 
 A nonzero ``C'`` always has the sign of ``C``, so ``|C - C'|`` is at most ``2^15`` and its square
 fits 31 bits. The checker asserts the bound on every lane. ``Dt`` of a 16x16 TU is then below
-``2^39``. Every addition wider than 24 bits has a register of its own, the TU sum included.
+``2^39``. Every addition wider than 24 bits has a register of its own, the TU sum included. The
+TU sum leaves from its register, so the 39-bit add and the write setup of the cost unit's
+distortion RAM never share a cycle.
 
 The cost shifts ``Dt`` left by ``12 + K``, with ``K = 2 (bd + n - 15)`` of the TU's size and the
 frame's bit depth. The shift is 2 to 14 and is taken in the first register of the cost pipeline,
