@@ -1512,7 +1512,9 @@ its cell count nor its worst path is known, and ``bly_recon_trellis_tu`` has not
 group stage repeats the loop's cycles 6 to 9 with one more bit in the error multiply, so its branch
 stages carry the same timing risk as the loop's. The values that every lane shares carry a large
 fan-out in the group: the scale fields of the TU and the rate table, which ``bly_recon_trellis_tu``
-selects from the set by the TU's table index in front of the rate terms of cycle 8.
+selects from the set by the TU's table index. The selected table is held in a register, because
+the set arrives on a port. The group stage reads it only after the TU's last beat, and the
+register moves no count.
 
 ``make unit-trellis4`` runs ``bly_recon_trellis4`` alone against vectors of the C model
 (``dv/unit/trellis4``). A generator linked with the model draws 20,000 TUs over the three bit depths,

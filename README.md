@@ -113,10 +113,14 @@ while they are still counted as failed.
   near 94.9%.
 - `registers_edges` is brought to the register timing of the Interface specification, and now stops
   on its cycle watchdog with no frame started. It has not been traced.
-- Timing at 480 MHz is not closed after two attempts: the entropy front end misses by 43.5 ps on a
-  port-to-port path from the slot input to the bin buffer word. The decide and reconstruct stages,
-  reconstruct's TU trellis, the 4x4 loop and the new inverse transform have not been synthesized on
-  this RTL. The new forward transform measures 398,407 cells and +282 ps (522,759 before).
+- Timing at 480 MHz is not closed. The entropy front end now meets it (+108.9 ps), as do decide's
+  distortion and cost units, but the decide and reconstruct stages, reconstruct's TU trellis, the
+  4x4 loop and the new inverse transform have not been synthesized on this RTL. The new forward
+  transform measures 398,407 cells and +282 ps (522,759 before).
+- The top-level testbench has not been rebuilt since the front end's fallback writes, decide's TU
+  distortion and the TU trellis's rate table were registered and the binarizer was split, so the
+  top-level figures above come from the version before. The unit tests of the entropy coder,
+  decide and reconstruct pass on this version.
 - `make synth` has not completed on the whole design after three attempts. The last, on the
   version before the new transforms, completed every unit but the three stages in one invocation
   and was stopped when the machine ran out of memory (doc/architecture.rst, Area and timing).
