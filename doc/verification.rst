@@ -56,7 +56,7 @@ The binarizer's commit deadline follows from the commit rule of the Bitstream sp
 (Bound and commit), which needs the bound, the record count and the context-bin count of the whole
 CTU. ``bly_ec_front_checker`` asserts it in ``bly_ec_front`` (``a_binarizer_deadline``), so it
 runs in every top-level test and in ``unit-ec``. At count 431 (``COMMIT_COUNT - 1``) the grouper
-must have taken the binarizer's last unit, unless the CTU falls back whatever its remaining bins
+must have written the CTU's last record, unless the CTU falls back whatever its remaining bins
 would add, because its record count has overflowed or its partial bound already exceeds the
 margin. Both only grow, so such a CTU falls back in the model as well. A kept CTU that missed the
 deadline would fall back in the RTL and not in the model, so the assertion shows the deadline for

@@ -123,9 +123,9 @@ rate the worst CTUs of the unit test are done by count 393.
 
 No path runs in one cycle from an input port of the front end to its bin buffer write port.
 The grouper's writes leave its own registers, and the commit registers the fallback words, whose
-address and contents follow the slot count and the chroma format. The fallback writes therefore
-come at counts 433 and 434 rather than right after the commit. The handoff at 447 still leaves 13
-counts of slack, and the binarizer's counts do not move.
+address and contents follow the slot count and the chroma format. That register costs the
+fallback writes one count, which the 12 idle counts before the handoff absorb, and the binarizer's
+counts do not move.
 
 The binarizer's window flag is a register, loaded in each cycle with the window test of the
 following count, which the slot counter reaches by one step. At count 0 the slot start stands in
