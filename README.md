@@ -82,10 +82,10 @@ on one machine.
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles, 1,880 blocks with every luma mode and MTS pair | `make unit-recon_modes` |
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
 | reconstruct's 8x8 and 16x16 TUs with the trellis | within their windows | 75 of 80 cycles and 171 of 312 | `make unit-recon_dq` |
-| decide's last TU price | before its cost count | count 338 with dependent quantization and 139 without, cost count 354 | `make unit-decide` |
+| decide's last TU price | before its cost count | count 339 with dependent quantization and 140 without, cost count 354 | `make unit-decide` |
 | mean RD cost against the exhaustive search, C model | within 4% | 2.18% above, 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 65.4% with every tool and 68.8% with the first-release tools (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed in the entropy front end (-43.5 ps); other units in doc/architecture.rst, section Area and timing | `make synth` |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | entropy front end +108.9 ps. The decide and reconstruct stages missed on earlier RTL and are not timed on this one (doc/architecture.rst, section Area and timing) | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
 | formal proofs | all proved | on this version 6 proofs and both simulation runs of the same properties pass. The slot scheduler's proof, bounded at depth 19, ran past its 120 s limit on a loaded machine and passed alone in 228 s | `make formal` |
@@ -113,10 +113,14 @@ while they are still counted as failed.
   near 94.9%.
 - `registers_edges` is brought to the register timing of the Interface specification, and now stops
   on its cycle watchdog with no frame started. It has not been traced.
-- Timing at 480 MHz is not closed after two attempts: the entropy front end misses by 43.5 ps on a
-  port-to-port path from the slot input to the bin buffer word. The decide and reconstruct stages,
-  reconstruct's TU trellis, the 4x4 loop and the new inverse transform have not been synthesized on
-  this RTL. The new forward transform measures 398,407 cells and +282 ps (522,759 before).
+- Timing at 480 MHz is not closed. The entropy front end now meets it (+108.9 ps), as do decide's
+  distortion and cost units, but the decide and reconstruct stages, reconstruct's TU trellis, the
+  4x4 loop and the new inverse transform have not been synthesized on this RTL. The new forward
+  transform measures 398,407 cells and +282 ps (522,759 before).
+- The top-level testbench has not been rebuilt since the front end's fallback writes, decide's TU
+  distortion and the TU trellis's rate table were registered and the binarizer was split, so the
+  top-level figures above come from the version before. The unit tests of the entropy coder,
+  decide and reconstruct pass on this version.
 - `make synth` has not completed on the whole design after three attempts. The last, on the
   version before the new transforms, completed every unit but the three stages in one invocation
   and was stopped when the machine ran out of memory (doc/architecture.rst, Area and timing).
