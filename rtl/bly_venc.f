@@ -109,6 +109,7 @@ rtl/xform/bly_mts_former4.sv
 rtl/xform/bly_mts_select.sv
 rtl/xform/bly_xform_transpose.sv
 rtl/xform/bly_xform_delay.sv
+rtl/xform/bly_xform_framer.sv
 rtl/xform/bly_xform_rows.sv
 rtl/xform/bly_xform_sums.sv
 rtl/xform/bly_xform_tree.sv

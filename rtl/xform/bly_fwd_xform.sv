@@ -28,47 +28,23 @@ module bly_fwd_xform
     $error("bly_fwd_xform is built for %0d samples per cycle", LANES);
   end
 
-  // BEAT FRAMING
-  bly_xform_beat_t       in_beat;
-  logic            [4:0] in_count;
-  logic            [4:0] in_index;
-
-  assign in_index = stage_fwd_first ? 5'd0 : in_count;
-  assign in_beat.first = stage_fwd_first;
-  assign in_beat.last = (in_index + 5'd1 == xform_beats(stage_fwd_tu.log2_size_m2));
-  assign in_beat.tu = stage_fwd_tu;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_count <= '0;
-    end else if (stage_fwd_valid) begin
-      in_count <= in_beat.last ? 5'd0 : in_index + 5'd1;
-    end
-  end
-
-  // A TU may start once both transpose stores have drained the previous TU by the time its own
-  // last beat reaches them, which is 2B - B' cycles after the previous last beat. With
-  // FEEDS_INVERSE the rule is applied at twice that distance again, so that the coefficient rows
-  // also meet the same rule of bly_inv_xform when they are passed on through fixed-latency
+  // BEAT FRAMING AND TU SPACING
+  // With FEEDS_INVERSE the spacing rule is applied at twice its distance, so that the coefficient
+  // rows also meet the same rule of bly_inv_xform when they are passed on through fixed-latency
   // stages. That costs cycles only where a TU follows a larger one.
-  localparam int SPACING_SHIFT = FEEDS_INVERSE ? 2 : 1;
+  bly_xform_beat_t in_beat;
 
-  logic [6:0] spacing;
-  logic [6:0] spacing_limit;
-
-  assign spacing_limit = 7'(xform_beats(stage_fwd_tu.log2_size_m2)) << SPACING_SHIFT;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spacing <= '0;
-    end else if (stage_fwd_valid && in_beat.last) begin
-      spacing <= spacing_limit;
-    end else if (spacing != 7'd0) begin
-      spacing <= spacing - 7'd1;
-    end
-  end
-
-  assign fwd_stage_ready = (spacing <= spacing_limit);
+  bly_xform_framer #(
+      .SPACING_SHIFT(FEEDS_INVERSE ? 2 : 1)
+  ) u_framer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_framer_valid(stage_fwd_valid),
+      .stage_framer_first(stage_fwd_first),
+      .stage_framer_tu   (stage_fwd_tu),
+      .framer_stage_ready(fwd_stage_ready),
+      .framer_pass_beat  (in_beat)
+  );
 
   // HORIZONTAL PASS
   logic                                    rows_turn_valid;

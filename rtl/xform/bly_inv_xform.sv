@@ -27,39 +27,20 @@ module bly_inv_xform
     $error("bly_inv_xform is built for %0d samples per cycle", LANES);
   end
 
-  // BEAT FRAMING
-  bly_xform_beat_t       in_beat;
-  logic            [4:0] in_count;
-  logic            [4:0] in_index;
+  // BEAT FRAMING AND TU SPACING
+  bly_xform_beat_t in_beat;
 
-  assign in_index = stage_inv_first ? 5'd0 : in_count;
-  assign in_beat.first = stage_inv_first;
-  assign in_beat.last = (in_index + 5'd1 == xform_beats(stage_inv_tu.log2_size_m2));
-  assign in_beat.tu = stage_inv_tu;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_count <= '0;
-    end else if (stage_inv_valid) begin
-      in_count <= in_beat.last ? 5'd0 : in_index + 5'd1;
-    end
-  end
-
-  // A TU may start once both transpose stores have drained the previous TU by the time its own
-  // last beat reaches them, which for the second store is twice the distance of the first.
-  logic [5:0] spacing;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spacing <= '0;
-    end else if (stage_inv_valid && in_beat.last) begin
-      spacing <= {xform_beats(stage_inv_tu.log2_size_m2), 1'b0};
-    end else if (spacing != 6'd0) begin
-      spacing <= spacing - 6'd1;
-    end
-  end
-
-  assign inv_stage_ready = (spacing <= {xform_beats(stage_inv_tu.log2_size_m2), 1'b0});
+  bly_xform_framer #(
+      .SPACING_SHIFT(1)
+  ) u_framer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_framer_valid(stage_inv_valid),
+      .stage_framer_first(stage_inv_first),
+      .stage_framer_tu   (stage_inv_tu),
+      .framer_stage_ready(inv_stage_ready),
+      .framer_pass_beat  (in_beat)
+  );
 
   // TRANSPOSE TO COLUMNS
   logic                                    turn_cols_valid;

@@ -3,7 +3,7 @@ XFORM_UNIT_DIR   := $(BUILD)/unit/xform
 XFORM_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/bly_xform_delay.sv \
                     rtl/xform/bly_xform_tree.sv rtl/xform/bly_xform_rows.sv \
                     rtl/mem/bly_mem_pkg.sv rtl/mem/bly_sram_1r1w.sv rtl/xform/bly_xform_transpose.sv \
-                    rtl/xform/bly_fwd_xform.sv \
+                    rtl/xform/bly_xform_framer.sv rtl/xform/bly_fwd_xform.sv \
                     rtl/xform/bly_inv_xform.sv rtl/xform/bly_xform_checker.sv
 XFORM_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_xform \
                     -Mdir $(XFORM_UNIT_DIR)/obj -o Vtb_bly_xform -Wno-fatal \
