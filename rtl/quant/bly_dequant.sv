@@ -57,21 +57,17 @@ module bly_dequant
   logic       valid_pipe[STAGES];
   logic [1:0] flags_pipe[STAGES];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < STAGES; stage++) valid_pipe[stage] <= 1'b0;
-    end else begin
-      valid_pipe[0] <= stage_dequant_valid;
-      for (int stage = 1; stage < STAGES; stage++) valid_pipe[stage] <= valid_pipe[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_dequant_valid) flags_pipe[0] <= {stage_dequant_first, stage_dequant_last};
-    for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_pipe[stage-1]) flags_pipe[stage] <= flags_pipe[stage-1];
-    end
-  end
+  bly_xform_delay #(
+      .STAGES(STAGES),
+      .WIDTH (2)
+  ) u_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (stage_dequant_valid),
+      .pass_delay_sideband({stage_dequant_first, stage_dequant_last}),
+      .delay_pass_valid   (valid_pipe),
+      .delay_pass_sideband(flags_pipe)
+  );
 
   // STEP AND MULTIPLE
   // The QP split and the level multiple are registered so that the multiply starts from flops.

@@ -32,21 +32,17 @@ module bly_quant
   logic       valid_pipe[STAGES];
   logic [1:0] flags_pipe[STAGES];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < STAGES; stage++) valid_pipe[stage] <= 1'b0;
-    end else begin
-      valid_pipe[0] <= stage_quant_valid;
-      for (int stage = 1; stage < STAGES; stage++) valid_pipe[stage] <= valid_pipe[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_quant_valid) flags_pipe[0] <= {stage_quant_first, stage_quant_last};
-    for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_pipe[stage-1]) flags_pipe[stage] <= flags_pipe[stage-1];
-    end
-  end
+  bly_xform_delay #(
+      .STAGES(STAGES),
+      .WIDTH (2)
+  ) u_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (stage_quant_valid),
+      .pass_delay_sideband({stage_quant_first, stage_quant_last}),
+      .delay_pass_valid   (valid_pipe),
+      .delay_pass_sideband(flags_pipe)
+  );
 
   // STEP PARAMETERS AND MAGNITUDES
   // qbits = 14 + QP / 6 + (15 - bit depth - log2 size), between 13 and 27. The QP split gets a

@@ -48,30 +48,32 @@ module bly_trellis_branch
   } sideband_t;
 
   // SIDEBAND
-  logic      valid_pipe   [STAGES];
-  sideband_t sideband_pipe[STAGES];
+  logic                              valid_pipe   [STAGES];
+  sideband_t                         sideband_in;
+  logic      [$bits(sideband_t)-1:0] sideband_bits[STAGES];
+  sideband_t                         sideband_pipe[STAGES];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < STAGES; stage++) valid_pipe[stage] <= 1'b0;
-    end else begin
-      valid_pipe[0] <= stage_branch_valid;
-      for (int stage = 1; stage < STAGES; stage++) valid_pipe[stage] <= valid_pipe[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_branch_valid) begin
-      sideband_pipe[0] <= '{
+  assign sideband_in = '{
           slot: stage_branch_slot,
           first: stage_branch_first,
           last: stage_branch_last,
           tu: stage_branch_tu
       };
-    end
-    for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_pipe[stage-1]) sideband_pipe[stage] <= sideband_pipe[stage-1];
-    end
+
+  bly_xform_delay #(
+      .STAGES(STAGES),
+      .WIDTH ($bits(sideband_t))
+  ) u_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (stage_branch_valid),
+      .pass_delay_sideband(sideband_in),
+      .delay_pass_valid   (valid_pipe),
+      .delay_pass_sideband(sideband_bits)
+  );
+
+  always_comb begin
+    for (int stage = 0; stage < STAGES; stage++) sideband_pipe[stage] = sideband_bits[stage];
   end
 
   // STEP PARAMETERS

@@ -28,7 +28,8 @@ DECIDE_TRELLIS_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xfor
                         rtl/decide/bly_decide_pkg.sv rtl/quant/bly_trellis_pkg.sv \
                         rtl/mem/bly_plane_ram.sv rtl/mem/bly_sram_1r1w.sv rtl/mem/bly_sram_1r1w_macro.sv \
                         $(wildcard rtl/mem/model/*.sv) rtl/quant/bly_trellis_rates.sv \
-                        rtl/quant/bly_trellis_branch.sv rtl/quant/bly_trellis_step.sv \
+                        rtl/xform/bly_xform_delay.sv rtl/quant/bly_trellis_branch.sv \
+                        rtl/quant/bly_trellis_step.sv \
                         rtl/quant/bly_trellis_quad_step.sv rtl/quant/bly_trellis_engine.sv \
                         rtl/quant/bly_trellis_checker.sv rtl/quant/bly_trellis_step_checker.sv \
                         rtl/decide/bly_decide_trellis.sv rtl/decide/bly_decide_trellis_checker.sv

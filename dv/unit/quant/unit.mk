@@ -1,7 +1,7 @@
 # Quantizer and dequantizer over every QP, size and bit depth against the Python reference.
 QUANT_UNIT_DIR   := $(BUILD)/unit/quant
-QUANT_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/quant/bly_quant.sv \
-                    rtl/quant/bly_dequant.sv
+QUANT_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/bly_xform_delay.sv \
+                    rtl/quant/bly_quant.sv rtl/quant/bly_dequant.sv
 QUANT_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_quant \
                     -Mdir $(QUANT_UNIT_DIR)/obj -o Vtb_bly_quant -Wno-fatal \
                     --x-assign unique --x-initial unique

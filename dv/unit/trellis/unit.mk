@@ -5,7 +5,8 @@ TRELLIS_UNIT_SEEDS := 1 2 3
 TRELLIS_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/mem/bly_mem_pkg.sv \
                       rtl/ec/bly_ec_tables_pkg.sv $(wildcard rtl/mem/bly_sram*.sv) \
                       $(wildcard rtl/mem/model/*.sv) rtl/quant/bly_trellis_pkg.sv \
-                      rtl/quant/bly_trellis_rates.sv rtl/quant/bly_trellis_branch.sv \
+                      rtl/quant/bly_trellis_rates.sv rtl/xform/bly_xform_delay.sv \
+                      rtl/quant/bly_trellis_branch.sv \
                       rtl/quant/bly_trellis_step.sv rtl/quant/bly_trellis_quad_step.sv \
                       rtl/quant/bly_trellis_engine.sv rtl/quant/bly_trellis_checker.sv \
                       rtl/quant/bly_trellis_step_checker.sv

@@ -6,7 +6,8 @@ TRELLIS_FEED_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/b
                            rtl/mem/bly_mem_pkg.sv rtl/ec/bly_ec_tables_pkg.sv \
                            rtl/quant/bly_trellis_pkg.sv rtl/decide/bly_decide_table_pkg.sv \
                            $(wildcard rtl/mem/bly_sram*.sv) $(wildcard rtl/mem/model/*.sv) \
-                           rtl/quant/bly_quant.sv rtl/quant/bly_dequant.sv \
+                           rtl/xform/bly_xform_delay.sv rtl/quant/bly_quant.sv \
+                           rtl/quant/bly_dequant.sv \
                            rtl/quant/bly_trellis_rates.sv rtl/quant/bly_trellis_branch.sv \
                            rtl/quant/bly_trellis_step.sv rtl/quant/bly_trellis_quad_step.sv \
                            rtl/quant/bly_trellis_engine.sv \
