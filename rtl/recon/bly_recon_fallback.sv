@@ -83,24 +83,24 @@ module bly_recon_fallback
   // COPY READS
   // Rows 0 to 23 of the entry are read at counts 0 to 23, before any other reader of the copy
   // starts. A row holds one row of two luma blocks or of the Cb and Cr blocks.
-  logic [PLANE_READ_LATENCY-1:0] read_valid;
-  logic [PLANE_ROW_W-1:0] read_row[PLANE_READ_LATENCY];
+  logic                   read_valid[PLANE_READ_LATENCY];
+  logic [PLANE_ROW_W-1:0] read_row  [PLANE_READ_LATENCY];
 
   assign fallback_top_read = top_fallback_busy &&
       (top_fallback_count < SLOT_COUNT_W'(FALLBACK_READ_ROWS));
   assign fallback_top_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(top_fallback_count), x: 4'd0};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_valid <= '0;
-    else read_valid <= {read_valid[PLANE_READ_LATENCY-2:0], fallback_top_read};
-  end
-
-  always_ff @(posedge clk) begin
-    if (fallback_top_read) read_row[0] <= fallback_top_addr.y;
-    for (int stage = 1; stage < PLANE_READ_LATENCY; stage++) begin
-      if (read_valid[stage-1]) read_row[stage] <= read_row[stage-1];
-    end
-  end
+  bly_xform_delay #(
+      .STAGES(PLANE_READ_LATENCY),
+      .WIDTH (PLANE_ROW_W)
+  ) u_read_delay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (fallback_top_read),
+      .pass_delay_sideband(fallback_top_addr.y),
+      .delay_pass_valid   (read_valid),
+      .delay_pass_sideband(read_row)
+  );
 
   // ROW SUMS
   logic                              row_valid_s1;
