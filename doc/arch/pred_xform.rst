@@ -439,6 +439,12 @@ never has to look at ``inv_stage_ready``. A 4x4 TU after a 16x16 TU waits 60 cyc
 input and an 8x8 TU 48. A forward transform whose coefficients never reach an inverse transform is
 built with the parameter ``FEEDS_INVERSE`` clear and applies ``2 B - B'``, as decide's does. A TU's beats may have gaps but must not interleave with another TU.
 
+Both transforms take their input through one ``bly_xform_framer``. It marks the first and last beat
+of each TU from ``first`` and the TU size, and it holds the spacing counter behind the ready
+output. The counter is loaded with ``2 B`` at a TU's last beat, or ``4 B`` with ``FEEDS_INVERSE``,
+and counts down by one per cycle. The input is ready while the counter is at most ``2 B'``, or
+``4 B'``, for the TU offered.
+
 .. list-table::
    :header-rows: 1
 
@@ -461,7 +467,9 @@ sample range afterwards, so the narrowing never changes a reconstructed sample.
 Both passes carry their valid bit and the sideband of each beat (first, last, TU, shift and
 kernel) through one ``bly_xform_delay``. A sideband stage loads only behind a valid beat, and only
 the valid bits are reset. The checker of each store asserts the framing of its input and that no TU
-completes while the previous one still drains.
+completes while the previous one still drains. The quantizer, the dequantizer, the trellis branch
+stages and the copy reads of reconstruct's fallback lane carry their own valid bits and sidebands
+through the same module.
 
 Multipliers
 '''''''''''

@@ -986,11 +986,14 @@ at 84. With ``dq_en`` clear each must be final 60 cycles after its issue. With `
 TU is issued at count 28 and final by 104, and the Cr TU is final by 160, as the TU engine section
 above shows. The chroma lane has its own TU engine, the
 same module as the luma lane, so the two lanes never share a transform. Both lanes instance
-``bly_recon_engine``, which holds the TU engine, the records of the TUs in flight and the queue of
-level rows, with the park depth and the number of TUs in flight as parameters (one for luma, two for
-chroma). The chroma mode comes from the
-decision. DM takes the luma mode of the CU that covers luma sample (8, 8), as the Bitstream
-specification defines it.
+``bly_recon_engine``, which holds the TU engine (``bly_recon_tu``) with its records of the TUs in
+flight and forms the engine's reads of the CTU copy. The park depth and the number of TUs in flight
+are its parameters (one for luma, two for chroma). Each lane also instances its own queue of level
+rows (``bly_recon_level_rows``), four rows deep for luma and eight for chroma. The luma lane merges
+the levels and rebuilt beats of the 4x4 loop with those of its engine in front of the queue and the
+boundary registers, so the two lanes share these modules but not the wiring between them. The
+chroma mode comes from the decision. DM takes the luma mode of the CU that covers luma sample
+(8, 8), as the Bitstream specification defines it.
 
 In 4:0:0 the chroma lane issues nothing and announces no TU.
 
