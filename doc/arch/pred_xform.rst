@@ -505,7 +505,8 @@ their netlists as black boxes in both transforms, and the transform netlists are
 stages. The timing of a transform links these netlists, so every path through a lane or a store is
 timed whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>``
 at 480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
-trees and two stores. The MIP table copy was synthesized alone with the same scripts.
+trees and two stores. The MIP table copy and the input framer of the transforms were synthesized
+alone with the same scripts, the framer with ``BLY_GENERIC_ABC=0``.
 
 .. list-table::
    :header-rows: 1
@@ -535,6 +536,11 @@ trees and two stores. The MIP table copy was synthesized alone with the same scr
      -
      -
      -
+   * - ``bly_xform_framer``
+     - 92, of which 11 flops
+     - 12 um2
+     - +558 ps
+     - 8 s, 162 MB
    * - ``bly_mip_table``
      - 1,323, two of them macros
      - 5,627 um2, 5,586 um2 in the macros
