@@ -21,6 +21,29 @@
 #define BLY_MIP_TABLE          0x1000u
 #define BLY_MIP_TABLE_WORDS    1280u
 
+/* Access type of each register */
+#define BLY_ACCESS_RO          0u
+#define BLY_ACCESS_RW          1u
+#define BLY_ACCESS_W1C         2u
+#define BLY_ACCESS_RC          3u  /* cleared by a write with any strobe set */
+#define BLY_ACCESS_WO          4u
+
+#define BLY_ID_ACCESS                 BLY_ACCESS_RO
+#define BLY_CTRL_ACCESS               BLY_ACCESS_RW
+#define BLY_STATUS_ACCESS             BLY_ACCESS_RO
+#define BLY_FRAME_NUMBER_ACCESS       BLY_ACCESS_RO
+#define BLY_CFG_SIZE_ACCESS           BLY_ACCESS_RW
+#define BLY_CFG_FORMAT_ACCESS         BLY_ACCESS_RW
+#define BLY_CFG_RATE_ACCESS           BLY_ACCESS_RW
+#define BLY_CFG_OFFSET_ACCESS         BLY_ACCESS_RW
+#define BLY_IRQ_STATUS_ACCESS         BLY_ACCESS_W1C
+#define BLY_IRQ_ENABLE_ACCESS         BLY_ACCESS_RW
+#define BLY_LAST_SLICE_ACCESS         BLY_ACCESS_RO
+#define BLY_CNT_ACCESS                BLY_ACCESS_RC
+#define BLY_CNT_PAYLOAD_BYTES_ACCESS  BLY_ACCESS_RC
+#define BLY_CNT_BUDGET_BYTES_ACCESS   BLY_ACCESS_RC
+#define BLY_MIP_TABLE_ACCESS          BLY_ACCESS_WO
+
 #define BLY_ID_VALUE           0x424C5901u
 
 /* Reset values of the shadow registers, a legal configuration */

@@ -76,8 +76,12 @@ def fields_of(contents):
 
 
 # HEADER
-def c_value(expression, name):
-    cleaned = re.sub(r"\(uint32_t\)", "", expression)
+def c_value(expression, name, known=None):
+    cleaned = re.sub(r"/\*.*?\*/", "", expression).strip()
+    for other, value in (known or {}).items():
+        if value is not None:
+            cleaned = re.sub(r"\b%s\b" % other, str(value), cleaned)
+    cleaned = re.sub(r"\(uint32_t\)", "", cleaned)
     cleaned = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", cleaned)
     if not re.fullmatch(r"[0-9A-Fa-fx()<>|&+\-* \t]+", cleaned):
         fail(f"header: cannot evaluate {name} = {expression}")
@@ -125,8 +129,49 @@ def parse_header(text):
             expression = match.group(2)
             for event, value in events.items():
                 expression = re.sub(r"\b%s\b" % event, str(value), expression)
-            defines[match.group(1)] = c_value(expression, match.group(1))
+            defines[match.group(1)] = c_value(expression, match.group(1), defines)
     return defines, functions, events
+
+
+def header_lines(text):
+    """Every line of the header outside comments must be a guard, an include, a definition, the
+    event enum or an inline function, or the check fails. Returns the inline function names."""
+    inline = []
+    code = re.sub(r"/\*.*?\*/", lambda m: "\n" * m.group(0).count("\n"), text, flags=re.S)
+    code = re.sub(r"//[^\n]*", "", code)
+    depth = 0
+    block = None
+    continued = False
+    for number_, line in enumerate(code.splitlines(), 1):
+        stripped = line.strip()
+        if continued:
+            continued = stripped.endswith("\\")
+            continue
+        if depth > 0:
+            depth += line.count("{") - line.count("}")
+            if depth == 0 and block == "enum" and not re.fullmatch(r"\}\s*;", stripped):
+                fail(f"header line {number_}: cannot parse the end of the enum '{stripped}'")
+            continue
+        if not stripped:
+            continue
+        if re.fullmatch(r"#(ifndef|define|endif)\b.*", stripped) or \
+                re.fullmatch(r"#include\s+<\w+\.h>", stripped):
+            continued = stripped.endswith("\\")
+            continue
+        match = re.match(r"static inline uint32_t (\w+)\(([^)]*)\)\s*\{", stripped)
+        if match:
+            inline.append(match.group(1))
+            block = "function"
+            depth = line.count("{") - line.count("}")
+            continue
+        if re.fullmatch(r"enum\s+bly_event\s*\{", stripped):
+            block = "enum"
+            depth = 1
+            continue
+        fail(f"header line {number_}: cannot parse '{stripped}'")
+    if depth != 0:
+        fail("header: unbalanced braces")
+    return inline
 
 
 def call(functions, name, arguments):
@@ -150,6 +195,25 @@ def field_mask(high, low):
     return ((1 << (high - low + 1)) - 1) << low
 
 
+# Access column of the register table and the header's access constant for it.
+ACCESS_TYPES = {
+    "RO": "BLY_ACCESS_RO",
+    "RW": "BLY_ACCESS_RW",
+    "W1C": "BLY_ACCESS_W1C",
+    "RC by write": "BLY_ACCESS_RC",
+    "WO": "BLY_ACCESS_WO",
+}
+
+# Registers whose contents cell names no field with a bit range, because their bits are given
+# by another table or by the register as a whole.
+WHOLE_REGISTERS = ("ID", "STATUS", "FRAME_NUMBER", "IRQ_STATUS", "IRQ_ENABLE", "CNT_PAYLOAD_BYTES",
+                   "CNT_BUDGET_BYTES")
+
+# The header's inline functions that the slot arithmetic below compiles.
+SLOT_FUNCTIONS = ("bly_ctu_columns", "bly_row_period", "bly_slot_beats", "bly_offset_min",
+                  "bly_offset_max")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--spec", required=True)
@@ -162,7 +226,26 @@ def main():
     with open(arguments.header) as handle:
         header = handle.read()
     defines, functions, events = parse_header(header)
+    inline = header_lines(header)
     used = set()
+    for name in inline:
+        if name not in SLOT_FUNCTIONS:
+            fail(f"header function {name} matches nothing in the specification")
+    access_values = {}
+    for access, define in ACCESS_TYPES.items():
+        if define not in defines or defines[define] is None:
+            fail(f"header lacks {define} (access type {access})")
+        else:
+            access_values[access] = defines[define]
+            used.add(define)
+    if len(set(access_values.values())) != len(access_values):
+        fail("header access types are not distinct")
+
+    def expect_access(register, access):
+        if access not in ACCESS_TYPES:
+            fail(f"cannot parse the access type of {register}: {access}")
+        elif access in access_values:
+            expect(f"BLY_{register}_ACCESS", access_values[access], f"{register} access")
 
     def expect(name, value, what):
         if name not in defines:
@@ -198,8 +281,14 @@ def main():
                     fail(f"BLY_CNT(0) does not give {hex(first)}")
                 used.add("BLY_CNT")
                 counter_range = (first, last)
+                expect_access("CNT", access)
+                if reset != "0":
+                    fail(f"cannot parse the reset value of {name}: {reset}")
             elif name == "MIP_TABLE":
                 expect("BLY_MIP_TABLE", first, "MIP table window")
+                expect_access("MIP_TABLE", access)
+                if reset != "kept":
+                    fail(f"cannot parse the reset value of {name}: {reset}")
                 words = re.search(r"([\d,]+) words", contents)
                 if not words:
                     fail("cannot parse the MIP table size")
@@ -214,7 +303,14 @@ def main():
             fail(f"cannot parse register address {row}")
             continue
         expect(f"BLY_{name}", int(address, 16), f"{name} offset")
-        if reset not in ("0", "kept"):
+        expect_access(name, access)
+        if reset == "0":
+            reset_values[name] = 0
+            if f"BLY_{name}_RESET" in defines:
+                expect(f"BLY_{name}_RESET", 0, f"{name} reset value")
+        elif reset == "kept":
+            fail(f"register {name} has no reset value")
+        else:
             try:
                 value = number(reset)
             except ValueError:
@@ -225,6 +321,22 @@ def main():
             expect(reset_name, value, f"{name} reset value")
 
         fields = fields_of(contents)
+        named = len(re.findall(r"\bbits? \d+(?::\d+)? ``\w+``", contents))
+        mentioned = len(re.findall(r"\bbits? \d+(?::\d+)?\b", contents))
+        if named != len(fields):
+            fail(f"{name} names a field twice: {contents}")
+        if mentioned != named and name != "LAST_SLICE":
+            fail(f"cannot parse every bit range of {name}: {contents}")
+        occupied = 0
+        for field, (high, low) in fields.items():
+            if high > 31 or high < low:
+                fail(f"{name}.{field} has bits {high}:{low}, outside a 32-bit register")
+                continue
+            if occupied & field_mask(high, low):
+                fail(f"{name}.{field} overlaps another field")
+            occupied |= field_mask(high, low)
+        if fields and reset_values.get(name, 0) & ~occupied:
+            fail(f"{name} reset value {hex(reset_values[name])} sets bits outside its fields")
         for field, (high, low) in fields.items():
             stem = FIELD_STEMS.get((name, field), f"BLY_{name}_{field}")
             if high == low and f"{stem}_SHIFT" not in defines:
@@ -235,10 +347,12 @@ def main():
                 elif low != 0:
                     fail(f"header lacks {stem}_SHIFT ({name}.{field})")
                 expect(f"{stem}_MASK", field_mask(high, low), f"{name}.{field} mask")
-            default = re.search(r"``%s``\s*\(([\d,]+)[\),]" % re.escape(field), contents)
+            default = re.search(r"``%s``[^`(]*\(([\d,]+)[\),]" % re.escape(field), contents)
             if default and name in reset_values:
                 if (reset_values[name] >> low) & ((1 << (high - low + 1)) - 1) != number(default.group(1)):
                     fail(f"{name}.{field} default {default.group(1)} disagrees with the reset value")
+        if name in WHOLE_REGISTERS and fields:
+            fail(f"{name} has fields that the check does not compare: {contents}")
         if name == "LAST_SLICE":
             match = re.fullmatch(r"bits 15:0 payload length and bits 23:16 row .*", contents)
             if not match:
@@ -246,8 +360,7 @@ def main():
             expect("BLY_LAST_SLICE_BYTES_MASK", field_mask(15, 0), "LAST_SLICE length")
             expect("BLY_LAST_SLICE_ROW_SHIFT", 16, "LAST_SLICE row position")
             expect("BLY_LAST_SLICE_ROW_MASK", field_mask(23, 16), "LAST_SLICE row mask")
-        elif name in ("ID", "STATUS", "FRAME_NUMBER", "IRQ_STATUS", "IRQ_ENABLE",
-                      "CNT_PAYLOAD_BYTES", "CNT_BUDGET_BYTES"):
+        elif name in WHOLE_REGISTERS:
             pass
         elif not fields:
             fail(f"cannot parse the fields of {name}: {contents}")
@@ -355,8 +468,9 @@ def main():
 #include <stdio.h>
 #include "{os.path.abspath(arguments.header)}"
 int main(void) {{
-  printf("%u %u %u %u %u\\n", bly_row_period(3840), bly_offset_min(3840), bly_slot_beats(3840, {bpp16}),
-         bly_offset_max(3840, {bpp16}), bly_offset_min({reset_width}));
+  printf("%u %u %u %u %u %u %u %u\\n", bly_row_period(3840), bly_offset_min(3840),
+         bly_slot_beats(3840, {bpp16}), bly_offset_max(3840, {bpp16}), bly_offset_min({reset_width}),
+         bly_ctu_columns(64), bly_ctu_columns(65), bly_ctu_columns(3840));
   return bly_offset_max({reset_width}, {reset_bpp16}) < bly_offset_min({reset_width});
 }}
 """
@@ -373,6 +487,7 @@ int main(void) {{
                 ran = subprocess.run([binary], capture_output=True, text=True)
                 got = [int(v) for v in ran.stdout.split()] if ran.stdout.strip() else []
                 want = [number(example.group(i)) for i in range(2, 6)] + [number(offset_reset.group(1))]
+                want += [-(-width // 16) for width in (64, 65, 3840)]
                 if got != want:
                     fail(f"slot arithmetic of the header gives {got}, the specification {want}")
                 if ran.returncode != 0:
