@@ -715,7 +715,26 @@ endtask
 // ROW BUFFER OVERRUN
 // Rows arrive faster than the encoder takes them. The first beat of the row that would overwrite
 // a half not yet fetched closes the frame, and the rows ready before it are still coded.
-task automatic run_overrun(bly_tb_frame frame, int overrun_row);
+// Lines of a frame whose tlast is taken after the edge that closed it have no frame. A line that
+// ends on that very edge is left out of the stimulus, because the two streams meet there.
+function automatic int lines_after(bly_tb_frame frame, longint unsigned closed_edge);
+  int lines = 0;
+  foreach (frame.luma_end[y]) begin
+    if (frame.luma_end[y] == closed_edge)
+      report_error($sformatf("stimulus: luma line %0d of %s ends on the closing edge", y, frame.name));
+    if (frame.luma_end[y] > closed_edge) lines++;
+  end
+  if (frame.chroma_420)
+    foreach (frame.chroma_end[y]) begin
+      if (frame.chroma_end[y] == closed_edge)
+        report_error($sformatf("stimulus: chroma line %0d of %s ends on the closing edge", y,
+                               frame.name));
+      if (frame.chroma_end[y] > closed_edge) lines++;
+    end
+  return lines;
+endfunction
+
+task automatic run_overrun(bly_tb_frame frame, int overrun_row, inout int no_frame_lines);
   longint unsigned overrun_edge;
   launch(frame);
   overrun_edge = frame.sof_cycle + frame.line_start(overrun_row * CTU_SIZE);
@@ -731,12 +750,14 @@ task automatic run_overrun(bly_tb_frame frame, int overrun_row);
                  ));
   wait_sent(frame);
   drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+  no_frame_lines += lines_after(frame, overrun_edge);
 endtask
 
 task automatic test_overrun();
   bly_tb_frame frame;
   logic [31:0] value;
   int frames_coded = 0;
+  int no_frame_lines = 0;
   apb.write(REG_IRQ_ENABLE, 1 << EVENT_OVERRUN);
 
   frame = make_frame("before", "texture_256x64_10", 128, 64, 10);
@@ -748,10 +769,13 @@ task automatic test_overrun();
   // Every line at 80 cycles: row 2 reaches the half of row 0, which is still being fetched.
   frame = make_frame("fast", "texture_256x64_10", 128, 64, 10, 16, 0);
   frame.line_period = 80;
-  run_overrun(frame, 2);
+  run_overrun(frame, 2, no_frame_lines);
   frames_coded++;
   expect_counter(EVENT_OVERRUN, 1);
   expect_counter(EVENT_FRAME_SHORT, frames_short);
+  expect_counter(EVENT_NO_SOF_LINE, no_frame_lines);
+  if (no_frame_lines != 32 + 16)
+    report_error($sformatf("stimulus: %0d lines after the overrun, planned 48", no_frame_lines));
   if (irq !== 1'b1) report_error("irq low after an overrun");
   apb.check(REG_IRQ_STATUS, 32'h68, 32'h68);
   print_counters("after the first overrun");
@@ -771,7 +795,7 @@ task automatic test_overrun();
   write_config(frame);
   commit();
   repeat (COMMIT_SETTLE + 2) @(negedge clk);
-  run_overrun(frame, 3);
+  run_overrun(frame, 3, no_frame_lines);
   frames_coded++;
   expect_counter(EVENT_OVERRUN, 2);
   if (irq !== 1'b1) report_error("irq low after the second overrun");
@@ -785,6 +809,9 @@ task automatic test_overrun();
 
   expect_counter(EVENT_OVERRUN, 2);
   expect_counter(EVENT_FRAME_SHORT, frames_short);
+  expect_counter(EVENT_NO_SOF_LINE, no_frame_lines);
+  if (no_frame_lines != 48 + 16)
+    report_error($sformatf("stimulus: %0d lines after both overruns, planned 64", no_frame_lines));
   expect_counter(EVENT_ROW_LATE, rows_late);
   expect_counter(EVENT_SLICE_SENT, slices_checked);
   expect_counter(EVENT_FRAME_DONE, frames_coded);
@@ -1285,6 +1312,7 @@ task automatic test_overrun_skew();
   expect_counter(EVENT_OVERRUN, 1);
   expect_counter(EVENT_FRAME_SHORT, 1);
   expect_counter(EVENT_LINE_LONG, 1);
+  expect_counter(EVENT_NO_SOF_LINE, lines_after(frame, overrun_edge));
   expect_counter(EVENT_SLICE_SENT, 1);
   expect_counter(EVENT_FRAME_DONE, 1);
   expect_counter(EVENT_ROW_LATE, 0);
@@ -1297,6 +1325,200 @@ task automatic test_overrun_skew();
   expect_counter(EVENT_SLICE_SENT, 5);
   expect_counter(EVENT_FRAME_DONE, 2);
   if (slices_checked != 5) report_error($sformatf("%0d slices checked, expected 5", slices_checked));
+endtask
+
+// COMMIT AND SHADOW WRITES ON THE LAST EDGE OF A FRAME
+// The last edge is the one that takes the tlast beat completing the frame's last row. Each frame
+// here is 64 x 32 with no gaps, so that beat is the last luma beat and its edge is known ahead.
+function automatic bly_tb_frame bank_frame(string name, int depth, bit chroma_420, int bpp16,
+                                           int base_qp, int extra_offset, int x0);
+  bly_tb_frame frame = make_frame(name, "gradient_256x64_10", 64, 32, depth, x0, 0);
+  frame.chroma_420 = chroma_420;
+  frame.bpp16 = bpp16;
+  frame.base_qp = base_qp;
+  frame.slot_offset = offset_min(64) + extra_offset;
+  return frame;
+endfunction
+
+function automatic longint unsigned last_edge(bly_tb_frame frame);
+  return frame.sof_at + frame.line_start(frame.height - 1) + longint'(frame.width / 2 - 1);
+endfunction
+
+task automatic check_last_edge(bly_tb_frame frame, longint unsigned planned_edge);
+  longint unsigned ready = frame.row_ready(frame.ctu_rows() - 1);
+  if (ready != planned_edge)
+    report_error($sformatf(
+                 "stimulus: last row of %s ready at edge %0d, planned %0d",
+                 frame.name,
+                 ready,
+                 planned_edge
+                 ));
+endtask
+
+task automatic test_commit_last_cycle();
+  bly_tb_frame bank_a = bank_frame("bank-a", 8, 1, 24, 30, 0, 0);
+  bly_tb_frame bank_b = bank_frame("bank-b", 8, 0, 40, 36, 200, 16);
+  bly_tb_frame reuse_b = bank_frame("reuse-b", 8, 0, 40, 36, 200, 32);
+  bly_tb_frame bank_d = bank_frame("bank-d", 10, 1, 32, 40, 96, 48);
+  bly_tb_frame reuse_d = bank_frame("reuse-d", 10, 1, 32, 40, 96, 64);
+  bly_tb_frame bank_e = bank_frame("bank-d-rate-e", 10, 1, 20, 44, 96, 80);
+  bly_tb_frame bank_g = bank_frame("bank-g", 8, 1, 36, 28, 300, 96);
+  bly_tb_frame reuse_g = bank_frame("reuse-g", 8, 1, 36, 28, 300, 112);
+  logic [31:0] rate_c = {17'b0, 7'd20, 2'b0, 6'd48};  // written, never committed
+  logic [31:0] rate_h = {17'b0, 7'd10, 2'b0, 6'd16};  // written, never committed
+  longint unsigned last;
+  logic [31:0] value;
+  int payload = 0;
+  int budget = 0;
+  int fallbacks_expected = 0;
+  bly_tb_frame coded[$];
+
+  // A SHADOW WRITE ON THE LAST EDGE WITH A COMMIT PENDING
+  // Bank B is committed while A runs. The write on A's last edge changes neither A nor the
+  // pending bank, so B's frame is coded without it.
+  configure(bank_a);
+  bank_a.sof_at = cycle + 40;
+  last = last_edge(bank_a);
+  fork
+    launch(bank_a);
+    begin
+      at_cycle(bank_a.sof_at + 4 * bank_a.line_period);
+      write_config(bank_b);
+      commit();
+      apb.check(REG_STATUS, STATUS_LEGAL | 32'h2, STATUS_LEGAL | 32'h2);
+      write_at(last, REG_CFG_RATE, rate_c, 0, "shadow write on the last edge");
+      read_at(last + 2, REG_CFG_RATE, rate_c, '1, "shadow register after the last edge");
+      read_at(last + 4, REG_STATUS, STATUS_LEGAL | 32'h2, STATUS_LEGAL | 32'h2,
+              "bank still pending after the last edge");
+      read_at(last + 6, REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, '1, "CTRL with a bank pending");
+    end
+  join
+  wait_sent(bank_a);
+  check_last_edge(bank_a, last);
+  coded.push_back(bank_a);
+  bank_b.sof_at = cycle + 40;
+  run(bank_b);
+  apb.check(REG_STATUS, STATUS_LEGAL, STATUS_LEGAL | 32'h2);
+  drain(4 * longint'(bank_b.slot_offset) + 4 * row_period(64));
+  coded.push_back(bank_b);
+
+  // A COMMIT ON THE LAST EDGE
+  // B is reused. D is written and committed on the last edge, and the rate written at the next
+  // access stays in the shadow registers. The next start of frame, exactly COMMIT_SETTLE edges
+  // after the commit, takes D.
+  reuse_b.sof_at = cycle + 40;
+  last = last_edge(reuse_b);
+  fork
+    begin
+      launch(reuse_b);
+      wait_sent(reuse_b);
+      bank_d.sof_at = last + COMMIT_SETTLE;
+      launch(bank_d);
+    end
+    begin
+      at_cycle(reuse_b.sof_at + 4 * reuse_b.line_period);
+      write_config(bank_d);
+      write_at(last, REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, 0, "commit on the last edge");
+      write_at(last + 2, REG_CFG_RATE, bank_e.cfg_rate(), 0, "shadow write after the commit");
+    end
+  join
+  check_last_edge(reuse_b, last);
+  if (bank_d.sof_cycle != last + COMMIT_SETTLE)
+    report_error($sformatf(
+                 "stimulus: start of frame of %s at edge %0d, planned %0d",
+                 bank_d.name,
+                 bank_d.sof_cycle,
+                 last + COMMIT_SETTLE
+                 ));
+  wait_sent(bank_d);
+  apb.check(REG_STATUS, STATUS_LEGAL, STATUS_LEGAL | 32'h2);
+  drain(4 * longint'(bank_d.slot_offset) + 4 * row_period(64));
+  coded.push_back(reuse_b);
+  coded.push_back(bank_d);
+
+  // A COMMIT ONE EDGE AFTER THE LAST EDGE
+  // D is reused. The commit on the edge after its last edge takes the shadow registers, D with
+  // rate E, for the start of frame COMMIT_SETTLE edges after it.
+  reuse_d.sof_at = cycle + 40;
+  last = last_edge(reuse_d);
+  fork
+    begin
+      launch(reuse_d);
+      wait_sent(reuse_d);
+      bank_e.sof_at = last + 1 + COMMIT_SETTLE;
+      launch(bank_e);
+    end
+    write_at(last + 1, REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, 0, "commit after the last edge");
+  join
+  check_last_edge(reuse_d, last);
+  wait_sent(reuse_d);
+  coded.push_back(reuse_d);
+
+  // A SHADOW WRITE ONE EDGE AFTER THE LAST EDGE WITH A COMMIT PENDING
+  // G is committed while D with rate E runs. The write on the edge after its last edge leaves the
+  // pending bank alone, so G's frame and the one that reuses G are coded without it.
+  last = last_edge(bank_e);
+  at_cycle(bank_e.sof_at + 4 * bank_e.line_period);
+  write_config(bank_g);
+  commit();
+  write_at(last + 1, REG_CFG_RATE, rate_h, 0, "shadow write after the last edge");
+  wait_sent(bank_e);
+  check_last_edge(bank_e, last);
+  coded.push_back(bank_e);
+  bank_g.sof_at = cycle + 40;
+  run(bank_g);
+  drain(4 * longint'(bank_g.slot_offset) + 4 * row_period(64));
+  coded.push_back(bank_g);
+  run_and_drain(reuse_g);
+  coded.push_back(reuse_g);
+  apb.check(REG_CFG_RATE, rate_h);
+  apb.check(REG_STATUS, STATUS_LEGAL, STATUS_LEGAL | 32'h1F);
+
+  // COUNTERS AFTER EIGHT FRAMES
+  foreach (coded[i]) begin
+    for (int row = 0; row < coded[i].ctu_rows(); row++) begin
+      payload += model_payload(coded[i], row);
+      budget += coded[i].bpp16 * ctu_count(coded[i].width) * CTU_SIZE / 8;
+    end
+    fallbacks_expected += model_ctus(coded[i], MODEL_CTU_FALLBACK);
+  end
+  if (slices_checked != 16) report_error($sformatf("%0d slices checked, expected 16", slices_checked));
+  expect_counter(EVENT_SLICE_SENT, 16);
+  expect_counter(EVENT_FRAME_DONE, 8);
+  for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++)
+    if (!(i inside {EVENT_ROW_LATE, EVENT_FALLBACK, EVENT_SLICE_SENT, EVENT_FRAME_DONE}))
+      expect_counter(bly_tb_event_e'(i), 0);
+  expect_counter(EVENT_ROW_LATE, rows_late);
+  expect_counter(EVENT_FALLBACK, fallbacks_expected);
+  apb.check(REG_FRAME_NUMBER, 8);
+  apb.check(REG_CNT_PAYLOAD_BYTES, payload);
+  apb.check(REG_CNT_BUDGET_BYTES, budget);
+  apb.check(REG_LAST_SLICE, (1 << 16) | model_payload(reuse_g, 1));
+  print_counters("after eight frames");
+
+  // FILL COUNTERS WITHOUT STROBES
+  apb.write(REG_CNT_PAYLOAD_BYTES, '1, 0, 4'b0000);
+  apb.write(REG_CNT_BUDGET_BYTES, '1, 0, 4'b0000);
+  apb.check(REG_CNT_PAYLOAD_BYTES, payload);
+  apb.check(REG_CNT_BUDGET_BYTES, budget);
+
+  // REGISTER RESET ALONE AFTER TRAFFIC
+  // Every counter, the fill counters, LAST_SLICE, FRAME_NUMBER, IRQ_STATUS, IRQ_ENABLE, CTRL and
+  // the shadow registers hold values other than their reset values, and a bank is pending.
+  apb.write(REG_IRQ_ENABLE, EVENT_FIELDS);
+  apb.write(REG_CFG_SIZE, bank_g.cfg_size() ^ 32'h0010_0000);
+  apb.write(REG_CFG_FORMAT, bank_d.cfg_format());
+  apb.write(REG_CFG_OFFSET, bank_g.cfg_offset());
+  commit();
+  apb.read(REG_IRQ_STATUS, value);
+  if ((value & 32'h4400) != 32'h4400)
+    report_error($sformatf("IRQ_STATUS 0x%08h before the register reset lacks sent and done", value));
+  @(negedge clk);
+  if (irq !== 1'b1) report_error("irq low before the register reset");
+  apb.check(REG_STATUS, STATUS_LEGAL | 32'h2, STATUS_LEGAL | 32'h2);
+  pulse_apb_reset();
+  repeat (8) @(negedge clk);
+  check_reset_values("preset_n alone after eight frames");
 endtask
 
 // TEST SELECTION
@@ -1328,6 +1550,14 @@ initial begin
   wait (test_started);
   if (test_name == "overrun_skew") begin
     test_overrun_skew();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "commit_last_cycle") begin
+    test_commit_last_cycle();
     finish_test();
   end
 end
