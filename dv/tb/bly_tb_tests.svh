@@ -117,6 +117,19 @@ task automatic expect_counter(bly_tb_event_e event_bit, int expected);
                  ));
 endtask
 
+// IRQ_STATUS bits that must be set, and among the others those that must be clear
+task automatic expect_flagged(logic [31:0] set_bits, logic [31:0] clear_bits = 0);
+  logic [31:0] value;
+  apb.read(REG_IRQ_STATUS, value);
+  if ((value & set_bits) != set_bits || (value & clear_bits) != 0)
+    report_error($sformatf(
+                 "IRQ_STATUS 0x%08h, expected bits 0x%08h set and 0x%08h clear",
+                 value,
+                 set_bits,
+                 clear_bits
+                 ));
+endtask
+
 task automatic clear_counters();
   for (int i = 0; i <= int'(EVENT_FRAME_DONE); i++)
     apb.write(counter_address(bly_tb_event_e'(i)), 0);
@@ -310,6 +323,7 @@ task automatic test_corners();
   run_and_drain(frame);
   apb.read(counter_address(EVENT_FALLBACK), fallbacks);
   if (fallbacks == 0) report_error("no CTU fell back on 12-bit noise at 1 bpp");
+  expect_flagged(1 << EVENT_FALLBACK);
 endtask
 
 // The same frames at input row periods of P, P + 160 and two others give identical slices.
@@ -343,6 +357,7 @@ task automatic test_short_frames();
   if (frames_dropped == 0) report_error("no start of frame found both contexts in use");
   expect_counter(EVENT_FRAME_SHORT, frames_short);
   expect_counter(EVENT_FRAME_DROP, frames_dropped);
+  expect_flagged(1 << EVENT_FRAME_SHORT | 1 << EVENT_FRAME_DROP);
 endtask
 
 // Two frames cut in their first row, hours apart, then normal frames.
@@ -618,6 +633,7 @@ task automatic test_stall_last_beat();
   expect_counter(EVENT_LAST_BEAT_STALL, 1);
   expect_counter(EVENT_SLICE_DROP, 0);
   if (slices_cut != 2) report_error($sformatf("%0d slices cut, expected 2", slices_cut));
+  expect_flagged(1 << EVENT_SLICE_CUT | 1 << EVENT_LAST_BEAT_STALL, 1 << EVENT_SLICE_DROP);
 endtask
 
 // A stall that lasts into the next slot drops that slot whole.
@@ -632,6 +648,7 @@ task automatic test_slot_drop();
   expect_counter(EVENT_SLICE_CUT, 1);
   expect_counter(EVENT_SLICE_DROP, 1);
   if (slices_dropped != 1) report_error($sformatf("%0d slots dropped, expected 1", slices_dropped));
+  expect_flagged(1 << EVENT_SLICE_CUT | 1 << EVENT_SLICE_DROP, 1 << EVENT_LAST_BEAT_STALL);
 endtask
 
 // A wide frame followed one line later by a narrow one at its smallest offset.
@@ -686,6 +703,9 @@ task automatic test_input_errors();
   // The refused frame opens nothing, so its 40 luma and 20 chroma lines have no frame.
   expect_counter(EVENT_NO_SOF_LINE, 60);
   expect_counter(EVENT_CONFIG_ERROR, 1);
+  expect_flagged(1 << EVENT_LINE_SHORT | 1 << EVENT_LINE_LONG | 1 << EVENT_NO_SOF_LINE |
+                 1 << EVENT_EXTRA_LINE | 1 << EVENT_CONFIG_ERROR,
+                 1 << EVENT_OVERRUN | 1 << EVENT_FRAME_DROP);
 endtask
 
 // Register map, access errors, counters and the interrupt.
