@@ -1021,14 +1021,15 @@ task automatic test_registers_edges();
   apb.write(counter_address(EVENT_NO_SOF_LINE), 0);
   expect_counter(EVENT_NO_SOF_LINE, 0);
 
-  // A W1C or a clear completing at K - 1 or K leaves the event, and at K + 1 removes it.
+  // A W1C or a clear completing at K - 1 or K leaves the event, and at K + 1 removes it. The edge
+  // is summed as a signed number, because an unsigned sum zero-extends an offset of -1 to 2^32 - 1.
   for (int offset = -1; offset <= 1; offset++) begin
     apb.write(REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE);
     line = stray_line($sformatf("w1c-%0d", offset + 1), cycle + 20);
     event_edge = line.sof_at + 31 + 3;
     fork
       run(line);
-      write_at(event_edge + offset, REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE, 0,
+      write_at(longint'(event_edge) + offset, REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE, 0,
                "W1C near the event");
     join
     check_line_timing(line);
@@ -1040,7 +1041,7 @@ task automatic test_registers_edges();
     event_edge = line.sof_at + 31 + 3;
     fork
       run(line);
-      write_at(event_edge + offset, counter_address(EVENT_NO_SOF_LINE), 0, 0,
+      write_at(longint'(event_edge) + offset, counter_address(EVENT_NO_SOF_LINE), 0, 0,
                "counter clear near the event");
     join
     check_line_timing(line);

@@ -1542,6 +1542,7 @@ initial begin
       "apb_reset",
       "apb_reset_sof",
       "shadow_commit",
+      "commit_last_cycle",
       "chroma_short",
       "stall_last_beat",
       "slot_drop",
