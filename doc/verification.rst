@@ -40,9 +40,13 @@ All checks are run by three make targets, which CI calls in this order:
 
 The register header check (``dv/tools/bly_regs_check.py``) reads the register, ``STATUS``, event and
 timing tables of the Interface specification and the definitions of ``sw/bly_venc_regs.h``. It
-compares every offset, field position and mask, reset value, event bit and counter address, and it
-compiles the header's slot arithmetic against the worked 4K example and the reset offset. A table
-row or definition that it cannot parse, or a definition that matches nothing, fails the check.
+compares every offset, access type, field position and mask, reset value, field default, event
+bit and counter address. It also checks that no reset value sets a bit outside the register's
+fields and that no field lies outside 32 bits or overlaps another, and it compiles the header's
+slot arithmetic against the worked 4K example, the reset offset and ``W`` of three widths. A table
+row, an access type or a bit range of a register that it cannot parse fails the check, and so do a
+header line that is not a guard, include, definition, the event enum or one of the slot functions,
+and a definition or function that matches nothing.
 
 The checkers (``bly_*_checker.sv``) are only in the simulation list, because Yosys cannot read
 concurrent assertions and they are never synthesized. They are compiled in every simulation.
@@ -266,8 +270,8 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
    * - ``corners``
      - text-like content at QP' 20 and 3 bpp with no row above, so the left CTU has no neighbors,
        then 12-bit noise at 1 bpp and QP' 0, which uses up the reserve
-     - at least one normal CTU in the first frame and at least one fallback in the second, every
-       slice equal to the model and within its budget. The test does not check that the left CTU
+     - at least one normal CTU in the first frame and at least one fallback in the second with
+       ``IRQ_STATUS.FALLBACK`` set, every slice equal to the model and within its budget. The test does not check that the left CTU
        was fully split
    * - ``row_period``
      - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
@@ -275,7 +279,7 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
    * - ``short_frames``
      - short frames back to back with changed sizes, depths and rates
      - a start of frame finds both contexts in use, every slice carries its own frame's number,
-       time and settings, frame short and drop counters
+       time and settings, frame short and drop counters and their ``IRQ_STATUS`` bits
    * - ``first_row_cut``
      - two frames cut in their first row, the time base jumped by two hours between them, then two
        normal frames
@@ -319,6 +323,17 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        later commit in the start-of-frame cycle
      - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle is
        taken by the frame after it
+   * - ``commit_last_cycle``
+     - eight 64 x 32 frames on five banks. A shadow write on the last edge of a frame and one on
+       the edge after it, each with a commit pending. A commit on the last edge followed by a
+       shadow write, and a commit on the edge after the last edge, each with the next start of
+       frame exactly ``COMMIT_SETTLE`` edges after the commit. Then ``preset_n`` alone with a bank
+       pending and every counter, fill counter and status bit in use
+     - every frame coded with the bank the commit rules give it, the written shadow values read
+       back and never in a frame, ``COMMIT_PENDING`` through the last edge and clear after the
+       start of frame that takes the bank, counters, fallbacks, fill counters and ``LAST_SLICE``
+       from the model's slices, fill counters kept by a write without strobes, every register at
+       its reset value after ``preset_n``
    * - ``chroma_short``
      - a frame cut after 40 lines whose last chroma line stops after 30 of 96 beats, then two frames
      - the next frames' chroma is not displaced (model and rebuilt reconstruction compare)
@@ -326,10 +341,11 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - ``tready`` low for 5 cycles on the beat with ``tlast``, then on the beat before it and in the
        middle of a slot
      - no closing beat after a stalled last beat, one after each other stall, cut and last-beat
-       counters
+       counters, their ``IRQ_STATUS`` bits set and ``SLICE_DROP`` clear
    * - ``slot_drop``
      - a stall that lasts past the next slot start
-     - the next slot dropped whole, cut and drop counters
+     - the next slot dropped whole, cut and drop counters, their ``IRQ_STATUS`` bits set and
+       ``LAST_BEAT_STALL`` clear
    * - ``width_change``
      - a 1024 x 16 frame at 3 bpp followed by a 64 x 64 frame at its smallest offset
      - the narrow frame's first row starts late, and slots never overlap
@@ -337,7 +353,7 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - a short line, a long line, a long frame followed by lines without a marker, a frame refused
        for an offset one below the smallest
      - the short line coded as replicated, line, extra-line, no-frame-line and configuration error
-       counters, the refused frame coded nothing
+       counters and their ``IRQ_STATUS`` bits, the refused frame coded nothing
    * - ``registers``
      - reset values, byte strobes, read-only and unmapped addresses, MIP window rules, interrupt
        enable through both resets
@@ -378,13 +394,15 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
        row in 4:0:0, each followed by a frame at the normal pace
      - the rows ready before the overrun coded, late and equal to the model, the frame closed short,
-       overrun, frame short and late row counters and the interrupt, the next frames equal to the
-       model
+       overrun, frame short and late row counters and the interrupt, ``NO_SOF_LINE`` for every luma
+       and chroma line whose ``tlast`` follows the overrun (48 and then 16), the next frames equal
+       to the model
    * - ``overrun_skew``
      - a 64 x 64 frame in 4:2:0 whose luma line 20 is 3,900 beats too long, so luma line 31 is still
        open when the first beat of chroma line 24 is accepted, then a frame at the normal pace
      - row 0 coded and the frame closed there, overrun, frame short, long line and late row
-       counters, the interrupt, the next frame equal to the model
+       counters, ``NO_SOF_LINE`` for every line whose ``tlast`` follows the overrun, the interrupt,
+       the next frame equal to the model
    * - ``corners_tools``
      - with every tool on: 12-bit full-scale detail at QP' 75, text at QP' 30 with no row above,
        12-bit noise at 1 bpp and QP' 65
@@ -428,7 +446,8 @@ Registers and resets
 ~~~~~~~~~~~~~~~~~~~~
 
 Every register and field of the Interface specification is reached from the top through the APB
-host. The table lists what each one is checked for and by which test.
+host. The table lists what each one is checked for and by which test. ``registers_edges`` is in
+the known issues, so what only it checks is not yet shown by a passing run.
 
 .. list-table::
    :header-rows: 1
@@ -437,25 +456,32 @@ host. The table lists what each one is checked for and by which test.
      - checked
      - test
    * - ``ID``
-     - reset value, write refused with ``pslverr``
+     - reset value after both resets and after ``preset_n`` alone, kept by ``rst_n`` alone, write
+       refused with ``pslverr``, also without strobes
      - ``registers``, ``registers_full``
    * - ``CTRL.ENABLE``
-     - read and write, strobes, cleared by ``preset_n`` alone, kept by ``rst_n`` alone, cleared
-       and set on a start-of-frame edge
-     - ``registers_full``, ``registers_edges``
+     - read and write, each strobe, reserved bits 31:2 read zero, cleared by ``preset_n`` alone
+       while set, kept by ``rst_n`` alone, a start of frame refused without a number while clear,
+       cleared and set on a start-of-frame edge
+     - ``registers_full``, ``apb_reset``, ``registers_edges``
    * - ``CTRL.COMMIT``
-     - reads as ``COMMIT_PENDING``, ignored without ``pstrb[0]``, commit in the start-of-frame
-       cycle, within ``COMMIT_SETTLE``, in the last input cycle and on the last slice beat of a
-       frame
-     - ``shadow_commit``, ``registers_full``
-   * - ``STATUS.BUSY``, ``CTX0_USED``, ``CTX1_USED``
-     - with one and two frames in flight, unchanged at ``t + 1`` and set at ``t + 3`` of a start
-       of frame, clear after a start of frame lost in a core reset
-     - ``registers_full``, ``registers_edges``, ``mip_refused``
+     - reads as ``COMMIT_PENDING``, ignored without ``pstrb[0]``, a commit in the start-of-frame
+       cycle and within ``COMMIT_SETTLE``, on the last edge of a frame and on the edge after it
+       with the next start of frame exactly ``COMMIT_SETTLE`` edges later, on the last slice beat
+     - ``shadow_commit``, ``registers_full``, ``commit_last_cycle``
+   * - ``STATUS.BUSY``
+     - set with a frame in flight, clear once every entry is released, unchanged at ``t + 1`` and
+       set at ``t + 3``, clear after a start of frame lost in a core reset
+     - ``registers_full``, ``mip_refused``, ``commit_last_cycle``, ``registers_edges``
    * - ``STATUS.COMMIT_PENDING``
-     - set by a commit, cleared by the start of frame that takes the bank (still set at ``t``
-       and ``t + 1``, clear at ``t + 3``), kept by ``rst_n`` alone, cleared by ``preset_n`` alone
-     - ``registers_full``, ``registers_edges``
+     - set by a commit, kept through shadow writes on and after the last edge of a frame, cleared
+       by the start of frame that takes the bank (still set at ``t`` and ``t + 1``, clear at
+       ``t + 3``), kept by ``rst_n`` alone, cleared by ``preset_n`` alone
+     - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
+   * - ``STATUS.CTX0_USED``, ``CTX1_USED``
+     - 0x5 with one frame and 0xD with two frames in flight, clear once released, ``CTX0_USED`` at
+       ``t + 3``
+     - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``STATUS.CORE_RESET``
      - clear at the second edge after ``rst_n`` falls and set from the third, set at the third edge
        after ``rst_n`` rises and clear from the fourth
@@ -464,37 +490,84 @@ host. The table lists what each one is checked for and by which test.
      - each range rule on both sides of its bound, a read at ``w + 6`` returns the new value and
        one at ``w + 5`` the old, after ``preset_n`` set from the ninth edge after release
      - ``registers_full``, ``registers_edges``
+   * - ``STATUS`` bits 31:6
+     - read zero in every read of the whole register
+     - ``registers_full``, ``commit_last_cycle``
    * - ``FRAME_NUMBER``
      - counts starts of frame taken or refused for their configuration, not those refused while
        disabled, numbered on the first two edges of a core reset, the old number at ``t + 1`` and
-       the next at ``t + 3``, kept by ``rst_n``, cleared by ``preset_n``. The wrap from
-       0xFFFF_FFFF is not reached
-     - ``registers_full``, ``core_reset``, ``apb_reset``, ``registers_edges``
-   * - ``CFG_SIZE``, ``CFG_FORMAT``, ``CFG_RATE``, ``CFG_OFFSET``
-     - reset values, each byte strobe, reserved bits, ``pprot`` ignored, a frame gets one whole
-       bank, the pending bank kept by ``rst_n``, the active bank back at its reset values after
-       ``preset_n``
-     - ``registers_full``, ``shadow_commit``, ``registers_edges``
+       the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
+       The wrap from 0xFFFF_FFFF is not reached
+     - ``registers_full``, ``core_reset``, ``apb_reset``, ``commit_last_cycle``,
+       ``registers_edges``
+   * - ``CFG_SIZE.WIDTH``, ``CFG_SIZE.HEIGHT``
+     - reset value, each strobe, reserved bits 15:12 and 31:28, ``pprot`` ignored, range rules on
+       both sides, frames of many sizes compared with the model, whose header carries both fields
+     - ``registers_full``, ``images``, ``random-<seed>``, ``commit_last_cycle``
+   * - ``CFG_FORMAT.BIT_DEPTH``
+     - reset value, strobes, codes 0 to 3 through ``SHADOW_VALID``, frames at 8, 10 and 12 bits
+     - ``registers_full``, ``images``, ``commit_last_cycle``
+   * - ``CFG_FORMAT.CHROMA_420``
+     - reset value, strobes, 4:0:0 frames between 4:2:0 frames
+     - ``registers_full``, ``commit_last_cycle``, ``dq_depths``
+   * - ``CFG_FORMAT.INTER_ROW_EN``
+     - reset value, strobes, frames without the row above
+     - ``registers_full``, ``corners``
+   * - ``CFG_FORMAT.DQ_EN``
+     - strobes, frames with dependent quantization, set and cleared between frames
+     - ``registers_full``, ``dq_depths``, ``dq_switch``
+   * - ``CFG_FORMAT.MIP_EN``
+     - strobes, the header's tool flag in frames with MIP on
+     - ``registers_full``, ``reset_mip_table``, and the known issues ``mip`` and ``tools``
+   * - ``CFG_FORMAT.MTS_EN``
+     - strobes. Frames with MTS on run only in tests of the known issues
+     - ``registers_full``, and the known issues ``tools``, ``mip`` and ``mts_pairs_12``
+   * - ``CFG_FORMAT`` bits 3:2, 7:5, 31:12
+     - read zero after writes of all ones
+     - ``registers_full``
+   * - ``CFG_RATE.BPP16``
+     - reset value, strobes, 15, 16, 48, 49 and 63 through ``SHADOW_VALID``, a refused frame at 49,
+       frames from 16 to 48 whose slot length follows it
+     - ``registers_full``, ``corners``, ``commit_last_cycle``
+   * - ``CFG_RATE.BASE_QP``
+     - reset value, strobes, the limit of each bit depth on both sides, the header's base QP
+     - ``registers_full``, ``commit_last_cycle``
+   * - ``CFG_RATE`` bits 7:6, 31:15
+     - read zero after writes of all ones
+     - ``registers_full``
+   * - ``CFG_OFFSET.SLOT_OFFSET``
+     - reset value, strobes, reserved bits 31:20, 0, one below the smallest, the largest, one above
+       it and all ones, a frame refused one below the smallest, frames at larger offsets placed to
+       the cycle
+     - ``registers_full``, ``input_errors``, ``short_frames``, ``commit_last_cycle``
    * - ``IRQ_STATUS``
-     - set by events at ``K`` (read at ``K + 1`` and ``K + 2``), W1C by byte strobe and of one
-       bit alone, kept by a W1C at ``K - 1`` and ``K``, cleared by one at ``K + 1``
-     - ``registers_full``, ``registers_edges``
+     - each bit set by its event: 2, 7, 10 and 14 in ``registers_full``, 3, 5 and 6 in
+       ``overrun``, 0, 1, 2, 4 and 7 in ``input_errors``, 3 and 8 in ``short_frames``, 9 in
+       ``corners``, 11, 12 and 13 in ``stall_last_beat`` and ``slot_drop``. W1C of one bit and by
+       byte strobe, bits 31:15 read zero, kept by ``rst_n`` alone, cleared by ``preset_n`` alone
+       after traffic, kept by a W1C at ``K - 1`` and ``K`` and cleared by one at ``K + 1``
+     - as listed, ``commit_last_cycle``, ``registers_edges``
    * - ``IRQ_ENABLE`` and ``irq``
-     - strobes, reserved bits, ``irq`` one cycle after an enable, a mask or a clear, through each
-       enable bit alone, first sampled high at ``K + 2`` of an event, kept by ``rst_n``, cleared by
-       ``preset_n`` with ``irq`` low
-     - ``registers``, ``registers_full``, ``registers_edges``
+     - strobes, bits 31:15, ``irq`` one cycle after an enable, a mask or a clear, through each
+       enable bit alone, low for a masked event, kept by ``rst_n`` alone, cleared by ``preset_n``
+       with ``irq`` low, first sampled high at ``K + 2`` of an event
+     - ``registers``, ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``LAST_SLICE``
-     - length and row of the model's last slice, a cut slice counted, a dropped slot not
-     - ``registers_full``, ``registers_edges``
+     - length and row of the model's last slice, a dropped slot left out, kept by ``rst_n``
+       alone, cleared by ``preset_n`` alone after traffic, write refused
+     - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``CNT_*``
      - every counter against the expected events (below), cleared by a write with any strobe and
-       kept without one, counted at ``K`` (read at ``K + 1`` and ``K + 2``), 1 after a clear at
-       ``K - 1`` or ``K`` and 0 after one at ``K + 1``. Saturation is not reached
-     - ``registers_full``, ``registers_edges``
+       kept without one, kept by ``rst_n`` alone, cleared by ``preset_n`` alone after traffic,
+       counted at ``K`` (read at ``K + 1`` and ``K + 2``), 1 after a clear at ``K - 1`` or ``K``
+       and 0 after one at ``K + 1``. Saturation is checked only in ``unit-ctrl``, which forces a
+       counter to 0xFFFF_FFFE
+     - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``CNT_PAYLOAD_BYTES``, ``CNT_BUDGET_BYTES``
-     - sums of the model's slices, a dropped slot left out
-     - ``registers_full``, ``registers_edges``
+     - sums of the model's slices, cleared by a write with one strobe, kept by a write without
+       strobes, cleared by ``preset_n`` alone after traffic, a dropped slot left out. Saturation is
+       not reached
+     - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``MIP_TABLE``
      - wait state, ``pstrb``, refusal while enabled, busy or in core reset, read refused, kept
        through both resets
@@ -506,11 +579,12 @@ host. The table lists what each one is checked for and by which test.
 
 The counters are compared with the events each test causes: ``LINE_SHORT`` in ``input_errors``
 and ``registers_edges``, ``LINE_LONG`` in ``input_errors`` and ``overrun_skew``, ``NO_SOF_LINE``
-in ``input_errors``, ``registers_full`` and ``chroma_lead``, ``FRAME_SHORT`` and ``OVERRUN`` in
-``overrun`` and ``overrun_skew``, ``EXTRA_LINE`` and ``CONFIG_ERROR`` in ``input_errors``,
-``ROW_LATE`` in ``overrun``, ``FRAME_DROP`` in ``short_frames``, ``FALLBACK`` in
-``registers_edges``, the slice counters in ``stall_last_beat``, ``slot_drop`` and
-``registers_edges``, and ``SLICE_SENT`` and ``FRAME_DONE`` in most tests.
+in ``input_errors``, ``registers_full``, ``chroma_lead``, ``overrun`` and ``overrun_skew``,
+``FRAME_SHORT`` and ``OVERRUN`` in ``overrun`` and ``overrun_skew``, ``EXTRA_LINE`` and
+``CONFIG_ERROR`` in ``input_errors``, ``ROW_LATE`` in ``overrun``, ``FRAME_DROP`` in
+``short_frames``, ``FALLBACK`` in ``commit_last_cycle`` and ``registers_edges``, the slice counters
+in ``stall_last_beat``, ``slot_drop`` and ``registers_edges``, and ``SLICE_SENT`` and
+``FRAME_DONE`` in most tests.
 
 The port timing of both resets is checked by a monitor in every test, edge by edge from each
 change of the reset input, once the first reset has been released. With ``rst_n`` low,
@@ -638,14 +712,20 @@ Known limits
   because the specification does not say at which edge the warning cycle refuses it.
 - ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
   ``SHADOW_VALID`` rises and every check reads it later.
-- The present ``registers``, ``registers_full`` and ``dq_depths`` pass. They were run from a
-  testbench build whose larger C++ group was compiled at ``-O0``, because two builds at the
-  Makefile's ``-Os`` were killed out of memory on the shared machine. The present
-  ``registers_edges`` has not yet been run to its end.
+- The register and reset tests were last run from a testbench build whose larger C++ group was
+  compiled at ``-O1`` (``OPT_FAST=-O1``), because builds at the Makefile's ``-Os`` have been
+  killed out of memory on the shared machine. ``registers``, ``registers_full``,
+  ``shadow_commit``, ``apb_reset``, ``apb_reset_sof``, ``core_reset-1``, ``overrun``,
+  ``overrun_skew``, ``input_errors``, ``mip_refused``, ``short_frames``, ``corners``,
+  ``stall_last_beat`` and ``slot_drop`` passed on it. That build predates the fix of
+  ``registers_edges`` and the entry of ``commit_last_cycle`` in the list of known tests, so
+  neither has been run to its end.
 - Counter saturation at 0xFFFF_FFFF, the same saturation of the fill counters and the wrap of
-  ``FRAME_NUMBER`` from 0xFFFF_FFFF to 0 are not tested. No port can preset a counter or the frame
-  number, and that many events or frames do not fit in a simulation. ``CNT_BUDGET_BYTES`` comes
-  closest, at up to 23,040 bytes a slice, which still needs about 186,000 slices of 3840 pixels.
+  ``FRAME_NUMBER`` from 0xFFFF_FFFF to 0 are not tested at the top. No port can preset a counter
+  or the frame number, and that many events or frames do not fit in a simulation.
+  ``CNT_BUDGET_BYTES`` comes closest, at up to 23,040 bytes a slice, which still needs about
+  186,000 slices of 3840 pixels. ``unit-ctrl`` forces one event counter to 0xFFFF_FFFE and checks
+  that it stops at 0xFFFF_FFFF. The fill counters and the frame number wrap are tested nowhere.
 - Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
   dependent quantizer use every tool and fail until the stages run them. The ``dq_*`` tests use
   the stages' DC and DCT-II with the dependent quantizer (tool set 8), which is what decide and
