@@ -118,49 +118,6 @@ package bly_decide_pkg;
   localparam int CAND_READ_COUNT = NBR_READY_COUNT - 1;
   localparam int BEAT_READ_COUNT = 32;
 
-  // REFERENCE RUNS
-  // Inside the CTU every reference run lies on row or column 3, 7 or 11, so run k covers
-  // coordinate 4 k + 3 and the six runs are read once per CTU.
-  localparam int REF_RUNS = 3;
-
-  typedef bly_sample_t [REF_RUNS-1:0][CTU_SIZE-1:0] bly_ref_runs_t;
-
-  function automatic logic [PLANE_ROW_W-1:0] run_coordinate(input int run);
-    return PLANE_ROW_W'(4 * run + 3);
-  endfunction
-
-  // Only the luma part of the row above is read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bly_sample_t run_sample(
-      input bly_ref_source_t source, input logic from_column, input bly_ref_runs_t rows,
-      input bly_ref_runs_t columns, input bly_sample_t [CTU_SIZE-1:0] left,
-      input bly_above_t above);
-    case (source.kind)
-      SOURCE_ABOVE: return above.luma[source.index[5:0]];
-      SOURCE_LEFT:  return left[source.index[3:0]];
-      SOURCE_CTU: begin
-        if (from_column) return columns[source.index[3:2]][source.index[7:4]];
-        return rows[source.index[7:6]][source.index[3:0]];
-      end
-      default:      return '0;
-    endcase
-  endfunction
-
-  function automatic bly_ref_t run_reference(
-      input logic [BLOCK_ID_W-1:0] block, input bly_ref_runs_t rows, input bly_ref_runs_t columns,
-      input bly_sample_t [CTU_SIZE-1:0] left, input bly_above_t above);
-    bly_ref_t reference;
-    reference.corner = run_sample(REF_SOURCE[block][0], 1'b0, rows, columns, left, above);
-    for (int index = 0; index < REF_SIDE; index++) begin
-      reference.above[index] =
-          run_sample(REF_SOURCE[block][1+index], 1'b0, rows, columns, left, above);
-      reference.left[index] =
-          run_sample(REF_SOURCE[block][1+REF_SIDE+index], 1'b1, rows, columns, left, above);
-    end
-    return reference;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // BEAT READS
   // Plane read of the original samples of each beat, in the lane order of the beat.
   typedef bly_plane_addr_t [CTU_BEATS-1:0] bly_beat_addr_table_t;
