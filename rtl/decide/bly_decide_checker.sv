@@ -10,7 +10,10 @@ module bly_decide_checker
     input logic                                busy,
     input logic             [SLOT_COUNT_W-1:0] count,
     input logic                                request_pending,
+    // Only the MIP flag of the requested mode is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
     input bly_luma_mode_t                      request_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                beats_pending,
     input logic             [  BLOCK_ID_W:0]   tus_rated,
     input logic             [  BLOCK_ID_W:0]   tus_measured,
@@ -54,9 +57,9 @@ module bly_decide_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_write && busy && count != '0 |-> cand_write_half != cand_read_half);
 
-  // The stage implements the DC subset, so every first candidate must be DC.
-  a_request_dc :
-  assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> request_mode == LUMA_DC);
+  // Search runs no MIP lane yet, so every first candidate must be a regular mode.
+  a_request_regular :
+  assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> !request_mode.mip);
 
   // COEFFICIENT ERROR
   // A nonzero dequantized coefficient has the sign of its forward coefficient, so every error

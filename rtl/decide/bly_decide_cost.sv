@@ -267,7 +267,9 @@ module bly_decide_cost
     end
     if (cost_valid[0]) begin
       cost_pipe_order[1] <= cost_pipe_order[0];
-      c1_bits <= TU_BITS_W'(stored_rate) + TU_BITS_W'(16 * MODE_BITS_DC);
+      c1_bits <= TU_BITS_W'(stored_rate) + TU_BITS_W'(block_mode_bits(
+          predict_block_mode[order_block(cost_pipe_order[0])],
+          block_geometry(order_block(cost_pipe_order[0])).log2_size_m2) << 4);
       c1_distortion <= BLOCK_COST_W'(stored_distortion) << distortion_shift(
           frame_depth, block_geometry(order_block(cost_pipe_order[0])).log2_size_m2);
     end

@@ -164,7 +164,7 @@ module bly_decide_tb;
     if (block >= 0 && block < NUM_BLOCKS) begin
       cand_write = 1'b1;
       cand_write_block = BLOCK_ID_W'(block);
-      cand_write_list[0].mode = bly_search_pkg::LUMA_DC;
+      cand_write_list[0].mode = '{mip: 1'b0, transpose: 1'b0, index: MODE_DC};
       cand_write_list[0].cost = COST_W'(word(ctu, WORD_CAND_COST + block));
       for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
         cand_write_list[rank].mode = '0;
