@@ -7,23 +7,26 @@ module bly_search_checker
     input logic                              busy,
     input logic           [SLOT_COUNT_W-1:0] count,
     input logic           [  BLOCK_ID_W-1:0] cand_block,
-    input logic           [    BLOCK_ID_W:0] blocks_predicted,
-    input logic                              gather_active,
-    input logic           [             3:0] gather_valid_pipe,
-    input logic                              pred_request,
-    input logic                              pred_ready,
-    input logic                              job_read,
+    input logic                              lane_valid,
+    input logic                              complexity_valid,
     input logic                              satd_valid,
-    input logic                              norm_valid,
+    input logic           [             3:0] ref_valid,
+    input logic           [             3:0] ref_chroma,
     input logic                              search_decide_cand_valid,
     input bly_cand_list_t                    search_decide_cand_list,
     input logic                              search_rc_complexity_valid
 );
 
-  localparam int SATD_READ_COUNT = 198;
-  localparam int SATD_DONE_COUNT = 220;
+  localparam int COMPLEXITY_FIRST = 3;
+  localparam int COMPLEXITY_JOBS = 4;
+  localparam int LUMA_REF_COUNT = 17;  // last left luma sample registered at 16
+  localparam int CHROMA_REF_COUNT = 25;  // last chroma left sample registered at 24
+  localparam int SATD_DONE_COUNT = 254;  // last result at 253, in the lists at 255
 
   // WRITE COUNTS
+  a_slot_length :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> count < SLOT_COUNT_W'(SLOT_CYCLES));
+
   a_cand_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       search_decide_cand_valid |->
@@ -39,23 +42,24 @@ module bly_search_checker
       search_rc_complexity_valid |-> busy && count == SLOT_COUNT_W'(SEARCH_COMPLEXITY_COUNT));
 
   // SCHEDULE
-  // The copy has one read port, so the gather must be over before the jobs read it again.
-  a_request_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_request |-> pred_ready);
-
-  a_gather_apart_from_jobs :
+  // The complexity words and the lane's jobs share the Hadamard unit at disjoint counts.
+  a_complexity_jobs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_read |-> !gather_active && gather_valid_pipe[0] == 1'b0);
+      complexity_valid |-> busy && count >= SLOT_COUNT_W'(COMPLEXITY_FIRST) &&
+      count < SLOT_COUNT_W'(COMPLEXITY_FIRST + COMPLEXITY_JOBS) && !lane_valid);
 
-  a_predictions_done :
+  a_references_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && count == SLOT_COUNT_W'(SATD_READ_COUNT) |->
-      blocks_predicted == (BLOCK_ID_W + 1)'(NUM_BLOCKS) && !gather_active &&
-      gather_valid_pipe == '0);
+      ref_valid != '0 |-> busy && count >= SLOT_COUNT_W'(NBR_READY_COUNT) &&
+      count >= SLOT_COUNT_W'(LUMA_REF_COUNT));
+
+  a_chroma_references_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_valid & ref_chroma) != '0 |-> count >= SLOT_COUNT_W'(CHROMA_REF_COUNT));
 
   a_satd_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && count >= SLOT_COUNT_W'(SATD_DONE_COUNT) |-> !satd_valid && !norm_valid);
+      busy && count >= SLOT_COUNT_W'(SATD_DONE_COUNT) |-> !satd_valid);
 
   // CANDIDATE LISTS
   function automatic logic list_sorted(input bly_cand_list_t list);
@@ -70,6 +74,12 @@ module bly_search_checker
       search_decide_cand_list
   ));
 
+  // The MIP lane is not instanced, so every listed mode is a regular one.
+  a_list_regular :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_decide_cand_valid |-> !search_decide_cand_list[0].mode.mip &&
+      !search_decide_cand_list[1].mode.mip && !search_decide_cand_list[2].mode.mip);
+
 endmodule
 
 bind bly_search_stage bly_search_checker u_search_checker (
@@ -78,14 +88,11 @@ bind bly_search_stage bly_search_checker u_search_checker (
     .busy                      (seq_search_slot.busy),
     .count                     (seq_search_slot.count),
     .cand_block                (search_decide_cand_block),
-    .blocks_predicted          (blocks_predicted),
-    .gather_active             (gather_active),
-    .gather_valid_pipe         (gather_valid_pipe),
-    .pred_request              (pred_request),
-    .pred_ready                (pred_ready),
-    .job_read                  (job_read),
+    .lane_valid                (lane_valid),
+    .complexity_valid          (complexity_valid),
     .satd_valid                (satd_valid),
-    .norm_valid                (norm_valid),
+    .ref_valid                 (ref_valid),
+    .ref_chroma                (ref_chroma),
     .search_decide_cand_valid  (search_decide_cand_valid),
     .search_decide_cand_list   (search_decide_cand_list),
     .search_rc_complexity_valid(search_rc_complexity_valid)

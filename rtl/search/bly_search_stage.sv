@@ -3,6 +3,7 @@ module bly_search_stage
   import bly_pkg::*;
   import bly_xform_pkg::*;
   import bly_search_pkg::*;
+  import bly_tools_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -32,28 +33,17 @@ module bly_search_stage
 );
 
   localparam int SEARCH_LANES = 4 * PLANE_LANES;
-  localparam int COMPLEXITY_JOBS = 4;
-  localparam int SATD_JOBS = 12;
-  localparam int SATD_ISSUE_COUNT = 200;
-  localparam int JOB_READ_COUNT = SATD_ISSUE_COUNT - PLANE_READ_LATENCY;
-  localparam int JOB_W = 4;
-  localparam int SAMPLE_DIFF_W = RESID_W;
-  localparam int SEARCH_SAMPLES_PER_CYCLE = LANES;
-  localparam int REQUEST_DELAY = 4;  // above row read to prediction request
-  localparam int GATHER_COUNT = NBR_READY_COUNT - REQUEST_DELAY - 1;  // first issue one later
-  localparam int CAND_READ_COUNT = CAND_WRITE_COUNT - 3;
-  localparam int WAIT_W = 4;
-
-  typedef enum logic [1:0] {
-    LEVEL_16 = 2'd0,
-    LEVEL_8  = 2'd1,
-    LEVEL_4  = 2'd2
-  } level_e;
+  localparam int ORIGINAL_WORDS = 6;  // four luma 8x8 regions, then Cb and Cr
+  localparam int LUMA_WORDS = 4;
+  localparam int RUN_READ_FIRST = ORIGINAL_WORDS;  // rows at 6 to 8, columns at 9 to 11
+  localparam int RUN_LAND_FIRST = RUN_READ_FIRST + PLANE_READ_LATENCY;
+  localparam int LEFT_ROWS = PLANE_ROWS;
+  localparam int JOB_TAG_W = $bits(bly_search_job_t) + 1;
 
   /* verilator lint_off UNUSEDSIGNAL */
   bly_frame_ctx_t frame_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   bly_token_t token;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_COUNT_W-1:0] count;
   logic slot_active;
 
@@ -67,28 +57,7 @@ module bly_search_stage
   function automatic logic at_count(input int value);
     return slot_active && count == SLOT_COUNT_W'(value);
   endfunction
-
-  function automatic logic in_counts(input int first, input int number);
-    return slot_active && count >= SLOT_COUNT_W'(first) && count < SLOT_COUNT_W'(first + number);
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // SEARCH WEIGHT OF THE DC MODE
-  logic [SEARCH_LAMBDA_W-1:0] frame_search_lambda;
-  logic [SEARCH_LAMBDA_W-1:0] search_lambda_s0;
-  logic [COST_W-1:0] dc_bits_cost;
-
-  assign frame_search_lambda = search_lambda(frame_ctx.base_qp);
-
-  always_ff @(posedge clk) begin
-    if (at_count(0)) begin
-      search_lambda_s0 <= frame_search_lambda;
-    end
-    if (at_count(1)) begin
-      dc_bits_cost <= COST_W'((search_lambda_s0 * SEARCH_LAMBDA_W'(MODE_BITS_DC)) >>
-          SEARCH_LAMBDA_SHIFT);
-    end
-  end
 
   // CTU COPY
   logic copy_read;
@@ -96,9 +65,7 @@ module bly_search_stage
   bly_sample_t [SEARCH_LANES-1:0] copy_samples;
   logic left_read;
   logic [PLANE_ROW_W-1:0] left_row;
-  /* verilator lint_off UNUSEDSIGNAL */
   bly_sample_t [1:0] left_word;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bly_search_copy u_copy (
       .clk                   (clk),
@@ -115,13 +82,64 @@ module bly_search_stage
       .copy_search_left      (left_word)
   );
 
-  // LEFT COLUMN
-  // The luma column left of the CTU is loaded once, one row per cycle from count 0.
-  bly_sample_t [CTU_SIZE-1:0] left_column;
-  logic left_valid_q;
-  logic [3:0] left_row_q;
+  // COPY READS
+  // Counts 0 to 5 read the originals as 8x8 regions, and 6 to 11 the reference runs on rows and
+  // columns 3, 7 and 11. Each run is the last of the four rows or columns of its read.
+  logic [1:0] row_run;
+  logic [1:0] column_run;
 
-  assign left_read = slot_active && count < SLOT_COUNT_W'(CTU_SIZE);
+  assign copy_read = slot_active && count < SLOT_COUNT_W'(RUN_READ_FIRST + 2 * REF_RUNS);
+  assign row_run = 2'(count - SLOT_COUNT_W'(RUN_READ_FIRST));
+  assign column_run = 2'(count - SLOT_COUNT_W'(RUN_READ_FIRST + REF_RUNS));
+
+  always_comb begin
+    copy_read_addr = '{shape: PLANE_BEAT8, y: '0, x: '0};
+    if (count < SLOT_COUNT_W'(LUMA_WORDS)) begin
+      copy_read_addr.y = {1'b0, count[1], 3'd0};
+      copy_read_addr.x = {count[0], 3'd0};
+    end else if (count < SLOT_COUNT_W'(ORIGINAL_WORDS)) begin
+      copy_read_addr.y = PLANE_ROW_W'(PLANE_CHROMA_ROW);
+      copy_read_addr.x = {count[0], 3'd0};
+    end else if (count < SLOT_COUNT_W'(RUN_READ_FIRST + REF_RUNS)) begin
+      copy_read_addr.shape = PLANE_ROW;
+      copy_read_addr.y = {1'b0, row_run, 2'b00};
+    end else begin
+      copy_read_addr.shape = PLANE_COLUMN;
+      copy_read_addr.x = {column_run, 2'b00};
+    end
+  end
+
+  // ORIGINALS
+  logic original_valid;
+  logic [SEARCH_WORD_W-1:0] original_word;
+  logic [SLOT_COUNT_W-1:0] land_step;
+
+  assign land_step = count - SLOT_COUNT_W'(PLANE_READ_LATENCY);
+  assign original_valid = slot_active && count >= SLOT_COUNT_W'(PLANE_READ_LATENCY) &&
+      land_step < SLOT_COUNT_W'(ORIGINAL_WORDS);
+  assign original_word = SEARCH_WORD_W'(land_step);
+
+  // REFERENCE RUNS AND LEFT COLUMNS
+  bly_ref_runs_t run_rows;
+  bly_ref_runs_t run_columns;
+  bly_sample_t [CTU_SIZE-1:0] left_column;
+  bly_sample_t [CTU_CHROMA_SIZE-1:0] left_cb;
+  bly_sample_t [CTU_CHROMA_SIZE-1:0] left_cr;
+  logic left_valid_q;
+  logic [PLANE_ROW_W-1:0] left_row_q;
+
+  always_ff @(posedge clk) begin
+    for (int run = 0; run < REF_RUNS; run++) begin
+      if (at_count(RUN_LAND_FIRST + run)) begin
+        run_rows[run] <= copy_samples[3*CTU_SIZE+:CTU_SIZE];
+      end
+      if (at_count(RUN_LAND_FIRST + REF_RUNS + run)) begin
+        run_columns[run] <= copy_samples[3*CTU_SIZE+:CTU_SIZE];
+      end
+    end
+  end
+
+  assign left_read = slot_active && count < SLOT_COUNT_W'(LEFT_ROWS);
   assign left_row  = PLANE_ROW_W'(count);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,465 +151,189 @@ module bly_search_stage
   end
 
   always_ff @(posedge clk) begin
-    if (left_read) left_row_q <= left_row[3:0];
-    if (left_valid_q) left_column[left_row_q] <= left_word[0];
-  end
-
-  // REFERENCE GATHER
-  // Each block reads the row above it and the column left of it from the copy, in two cycles, so
-  // requests are at least two cycles apart. Block geometry picks the samples at the request.
-  logic gather_active;
-  logic [WORK_ORDER_W-1:0] gather_order;
-  logic [WAIT_W-1:0] gather_wait;
-  logic gather_issue;
-  logic [3:0] gather_valid_pipe;  // row read, column read, row data, column data
-  logic [3:0][BLOCK_ID_W-1:0] gather_block_pipe;
-  logic [3:0] issue_y0;
-  logic [1:0] issue_size;
-  logic [3:0] column_x0;
-
-  assign gather_issue = gather_active && gather_wait == '0;
-  assign issue_y0 = block_geometry(order_block(gather_order)).y0;
-  assign issue_size = block_geometry(order_block(gather_order)).log2_size_m2;
-  assign column_x0 = block_geometry(gather_block_pipe[0]).x0;
-
-  // Cycles between a block's issue and the next one, less one.
-  function automatic logic [WAIT_W-1:0] request_wait(input logic [1:0] log2_size_m2);
-    case (log2_size_m2)
-      SIZE_4:  return WAIT_W'(1);
-      SIZE_8:  return WAIT_W'(3);
-      default: return WAIT_W'(CTU_SIZE - 1);
-    endcase
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gather_active <= 1'b0;
-      gather_order  <= '0;
-      gather_wait   <= '0;
-    end else if (at_count(GATHER_COUNT)) begin
-      gather_active <= 1'b1;
-      gather_order  <= '0;
-      gather_wait   <= '0;
-    end else if (gather_issue) begin
-      gather_active <= gather_order != WORK_ORDER_W'(NUM_BLOCKS - 1);
-      gather_order  <= gather_order + 1'b1;
-      gather_wait   <= request_wait(issue_size);
-    end else if (gather_wait != '0) begin
-      gather_wait <= gather_wait - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gather_valid_pipe <= '0;
-    end else begin
-      gather_valid_pipe <= {gather_valid_pipe[2:0], gather_issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gather_issue) gather_block_pipe[0] <= order_block(gather_order);
-    for (int stage = 1; stage < 4; stage++) begin
-      if (gather_valid_pipe[stage-1]) gather_block_pipe[stage] <= gather_block_pipe[stage-1];
-    end
-  end
-
-  // The row above a block is row 3 of the strip above it, and the column left of it is the last of
-  // the four columns read.
-  bly_sample_t [CTU_SIZE-1:0] row_above;
-  bly_sample_t [CTU_SIZE-1:0] column_left;
-
-  always_ff @(posedge clk) begin
-    if (gather_valid_pipe[1]) row_above <= copy_samples[3*CTU_SIZE+:CTU_SIZE];
-    if (gather_valid_pipe[2]) column_left <= copy_samples[3*CTU_SIZE+:CTU_SIZE];
-  end
-
-  function automatic bly_ref_t block_reference(
-      input logic [BLOCK_ID_W-1:0] block, input bly_sample_t [CTU_SIZE-1:0] row,
-      input bly_sample_t [CTU_SIZE-1:0] column, input bly_sample_t [CTU_SIZE-1:0] left,
-      input bly_sample_t [3*CTU_SIZE-1:0] above);
-    bly_ref_t reference;
-    bly_block_geom_t geometry;
-    logic [1:0] unit_x;
-    logic [1:0] unit_y;
-    int size;
-    geometry = block_geometry(block);
-    unit_x = geometry.x0[3:2];
-    unit_y = geometry.y0[3:2];
-    size = 4 << geometry.log2_size_m2;
-    reference = '0;
-    for (int x = 0; x < 4; x++) begin
-      for (int y = 0; y < 4; y++) begin
-        if (unit_x == 2'(x) && unit_y == 2'(y)) begin
-          if (y == 0) reference.corner = above[CTU_SIZE+4*x-1];
-          else if (x == 0) reference.corner = left[4*y-1];
-          else reference.corner = row[4*x-1];
-          for (int index = 0; index < REF_SIDE; index++) begin
-            if (index < 2 * size) begin
-              if (y == 0) begin
-                if (4 * x + index < 2 * CTU_SIZE)
-                  reference.above[index] = above[CTU_SIZE+4*x+index];
-              end else if (4 * x + index < CTU_SIZE) begin
-                reference.above[index] = row[4*x+index];
-              end
-              if (4 * y + index < CTU_SIZE) begin
-                reference.left[index] = (x == 0) ? left[4*y+index] : column[4*y+index];
-              end
-            end
-          end
-        end
+    if (left_read) left_row_q <= left_row;
+    if (left_valid_q) begin
+      if (left_row_q < PLANE_ROW_W'(PLANE_CHROMA_ROW)) begin
+        left_column[left_row_q[3:0]] <= left_word[0];
+      end else begin
+        left_cb[left_row_q[2:0]] <= left_word[0];
+        left_cr[left_row_q[2:0]] <= left_word[1];
       end
+    end
+  end
+
+  // Chroma blocks take the CTU's own 8x8 block, so only the row above and the left column count.
+  function automatic bly_ref_t chroma_reference(input logic cr);
+    bly_ref_t reference;
+    reference = '0;
+    reference.corner = cr ? nbr_search_above.cr[CTU_CHROMA_SIZE-1] :
+        nbr_search_above.cb[CTU_CHROMA_SIZE-1];
+    for (int index = 0; index < 2 * CTU_CHROMA_SIZE; index++) begin
+      reference.above[index] = cr ? nbr_search_above.cr[CTU_CHROMA_SIZE+index] :
+          nbr_search_above.cb[CTU_CHROMA_SIZE+index];
+    end
+    for (int index = 0; index < CTU_CHROMA_SIZE; index++) begin
+      reference.left[index] = cr ? left_cr[index] : left_cb[index];
     end
     return reference;
   endfunction
 
-  // Copy reads: originals for the jobs, otherwise the gather's row and column.
-  logic job_read;
-  logic job_read_complexity;
-  logic [JOB_W-1:0] job_read_index;
-
-  always_comb begin
-    job_read = 1'b0;
-    job_read_complexity = 1'b0;
-    job_read_index = '0;
-    if (slot_active && count < SLOT_COUNT_W'(COMPLEXITY_JOBS)) begin
-      job_read = 1'b1;
-      job_read_complexity = 1'b1;
-      job_read_index = JOB_W'(count);
-    end else if (in_counts(JOB_READ_COUNT, SATD_JOBS)) begin
-      job_read = 1'b1;
-      job_read_index = JOB_W'(count - SLOT_COUNT_W'(JOB_READ_COUNT));
-    end
-  end
-
-  always_comb begin
-    copy_read = 1'b0;
-    copy_read_addr = '{
-        shape: PLANE_BEAT8,
-        y: {1'b0, job_read_index[1], 3'd0},
-        x: {job_read_index[0], 3'd0}
-    };
-    if (job_read) begin
-      copy_read = 1'b1;
-    end else if (gather_issue) begin
-      copy_read = issue_y0 != '0;
-      copy_read_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(issue_y0 - 4'd4), x: 4'd0};
-    end else if (gather_valid_pipe[0]) begin
-      copy_read = column_x0 != '0;
-      copy_read_addr = '{shape: PLANE_COLUMN, y: '0, x: column_x0 - 4'd4};
-    end
-  end
-
-  // PREDICTOR
-  logic pred_request;
-  logic [BLOCK_ID_W-1:0] pred_block;
-  logic pred_valid;
-  logic pred_last;
-  bly_sample_t [SEARCH_SAMPLES_PER_CYCLE-1:0] pred_samples;
-  // The schedule spaces requests by their beat count, so ready is only checked. The search runs
-  // DC only, so the predictor gets no MIP table copy yet.
+  // PREDICTOR LANE
+  logic [3:0] angle_read;
+  logic [3:0][BLOCK_ID_W-1:0] angle_block;
+  logic [3:0][SEARCH_ANGLE_W-1:0] angle;
+  // The lane selects references on every request, so the valid flags are read only by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic pred_ready;
-  logic [MIP_ROW_ADDR_W-1:0] pred_table_row;
-  logic pred_table_read;
-  logic pred_first;
+  logic [3:0] ref_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] ref_chroma;
+  logic [3:0][BLOCK_ID_W-1:0] ref_block;
+  bly_ref_t [3:0] references;
+  logic lane_valid;
+  logic lane_size8;
+  bly_search_job_t lane_job;
+  logic signed [3:0][15:0][RESID_W-1:0] lane_residual;
 
-  assign pred_request = gather_valid_pipe[3];
-  assign pred_block   = gather_block_pipe[3];
-
-  bly_block_pred #(
-      .SAMPLES_PER_CYCLE(SEARCH_SAMPLES_PER_CYCLE)
-  ) u_block_pred (
-      .clk(clk),
-      .rst_n(rst_n),
-      .stage_pred_valid(pred_request),
-      .stage_pred_block(pred_block),
-      .stage_pred_mode(LUMA_DC),
-      .stage_pred_depth(frame_ctx.depth),
-      .stage_pred_token(token),
-      .stage_pred_ref(block_reference(
-          pred_block, row_above, column_left, left_column, nbr_search_above.luma
-      )),
-      .pred_stage_ready(pred_ready),
-      .pred_table_read(pred_table_read),
-      .pred_table_row(pred_table_row),
-      .table_pred_weights('0),
-      .pred_stage_valid(pred_valid),
-      .pred_stage_first(pred_first),
-      .pred_stage_last(pred_last),
-      .pred_stage_samples(pred_samples)
-  );
-
-  // PREDICTION STORE
-  // Beats come back in the work order and are written into the plane of their level at their
-  // place in the CTU, so a job reads an 8x8 block of one level in one access.
-  logic [BEAT_INDEX_W-1:0] pred_beat;
-  logic [BLOCK_ID_W:0] blocks_predicted;
-  level_e pred_level;
-  bly_plane_addr_t pred_write_addr;
-  bly_sample_t [SEARCH_LANES-1:0] store_samples;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pred_beat        <= '0;
-      blocks_predicted <= '0;
-    end else if (at_count(0)) begin
-      pred_beat        <= '0;
-      blocks_predicted <= '0;
-    end else if (pred_valid) begin
-      pred_beat <= pred_beat + 1'b1;
-      if (pred_last) blocks_predicted <= blocks_predicted + 1'b1;
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      references[i] = ref_chroma[i] ? chroma_reference(ref_block[i][0]) :
+          run_reference(ref_block[i], run_rows, run_columns, left_column, nbr_search_above);
     end
   end
 
-  always_comb begin
-    logic [3:0] beat;
-    beat = pred_beat[3:0];
-    case (pred_beat[5:4])
-      2'd0: begin
-        pred_level = LEVEL_16;
-        pred_write_addr = '{shape: PLANE_ROW, y: PLANE_ROW_W'(beat), x: 4'd0};
-      end
-      2'd1: begin
-        pred_level = LEVEL_8;
-        pred_write_addr = '{
-            shape: PLANE_BEAT8,
-            y: {1'b0, beat[3], beat[1:0], 1'b0},
-            x: {beat[2], 3'd0}
-        };
-      end
-      default: begin
-        pred_level = LEVEL_4;
-        pred_write_addr = '{
-            shape: PLANE_BLOCK4,
-            y: {1'b0, beat[3], beat[1], 2'd0},
-            x: {beat[2], beat[0], 2'd0}
-        };
-      end
-    endcase
-  end
-
-  bly_wide_plane_ram #(
-      .WIDTH (SAMPLE_W),
-      .PLANES(3),
-      .ROWS  (CTU_SIZE)
-  ) u_pred_store (
-      .clk         (clk),
-      .rst_warn    (rst_warn),
-      .write_enable(pred_valid),
-      .write_plane (2'(pred_level)),
-      .write_addr  (pred_write_addr),
-      .write_data  (pred_samples),
-      .read_enable (job_read && !job_read_complexity),
-      .read_plane  (job_read_index[3:2]),
-      .read_addr   (copy_read_addr),
-      .read_data   (store_samples)
+  bly_search_lane u_lane (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rst_warn                 (rst_warn),
+      .stage_lane_slot          (seq_search_slot),
+      .stage_lane_depth         (frame_ctx.depth),
+      .stage_lane_original_valid(original_valid),
+      .stage_lane_original_word (original_word),
+      .stage_lane_original      (copy_samples),
+      .lane_lists_angle_read    (angle_read),
+      .lane_lists_angle_block   (angle_block),
+      .lists_lane_angle         (angle),
+      .lane_stage_ref_valid     (ref_valid),
+      .lane_stage_ref_chroma    (ref_chroma),
+      .lane_stage_ref_block     (ref_block),
+      .stage_lane_ref           (references),
+      .lane_satd_valid          (lane_valid),
+      .lane_satd_size8          (lane_size8),
+      .lane_satd_job            (lane_job),
+      .lane_satd_residual       (lane_residual)
   );
 
-  // HADAMARD JOBS
-  // Counts 0..3 read the originals for the complexity, then twelve jobs from JOB_READ_COUNT cover
-  // the quadrants of the 16x16, 8x8 and 4x4 levels. Both reads land two cycles later.
-  logic [1:0] job_valid_pipe;
-  logic [1:0] job_complexity_pipe;
-  logic [1:0][JOB_W-1:0] job_index_pipe;
-  logic job_valid;
-  logic job_complexity;
-  logic [JOB_W-1:0] job_index;
-  level_e job_level;
-  logic signed [3:0][15:0][SAMPLE_DIFF_W-1:0] job_residual;
+  // COMPLEXITY JOBS
+  // The four luma words pass through the Hadamard unit as they land, with a zero prediction. The
+  // lane's first job reaches the unit long after them.
+  logic complexity_valid;
+  logic signed [3:0][15:0][RESID_W-1:0] complexity_residual;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_valid_pipe <= '0;
+      complexity_valid <= 1'b0;
     end else begin
-      job_valid_pipe <= {job_valid_pipe[0], job_read};
+      complexity_valid <= original_valid && original_word < SEARCH_WORD_W'(LUMA_WORDS);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_read) begin
-      job_complexity_pipe[0] <= job_read_complexity;
-      job_index_pipe[0]      <= job_read_index;
-    end
-    if (job_valid_pipe[0]) begin
-      job_complexity_pipe[1] <= job_complexity_pipe[0];
-      job_index_pipe[1]      <= job_index_pipe[0];
-    end
-  end
-
-  assign job_valid = job_valid_pipe[1];
-  assign job_complexity = job_complexity_pipe[1];
-  assign job_index = job_index_pipe[1];
-  assign job_level = level_e'(job_index[3:2]);
-
-  always_comb begin
-    for (int part = 0; part < 4; part++) begin
-      for (int index = 0; index < 16; index++) begin
-        bly_sample_t original;
-        bly_sample_t prediction;
-        original = copy_samples[16*part+index];
-        prediction = job_complexity ? '0 : store_samples[16*part+index];
-        job_residual[part][index] = $signed({1'b0, original}) - $signed({1'b0, prediction});
+    if (original_valid && original_word < SEARCH_WORD_W'(LUMA_WORDS)) begin
+      for (int part = 0; part < 4; part++) begin
+        for (int index = 0; index < 16; index++) begin
+          complexity_residual[part][index] <= RESID_W'(copy_samples[16*part+index]);
+        end
       end
     end
   end
 
+  // HADAMARD UNIT
+  logic satd_in_valid;
+  logic [JOB_TAG_W-1:0] satd_in_tag;
   logic satd_valid;
-  logic [JOB_W:0] satd_tag;
+  logic [JOB_TAG_W-1:0] satd_tag;
   logic [3:0][SATD_W-1:0] satd_sum;
   logic [3:0][SATD_W-1:0] satd_dc;
+  logic satd_complexity;
+  bly_search_job_t satd_job;
+
+  assign satd_in_valid = lane_valid || complexity_valid;
+  assign satd_in_tag = {complexity_valid, lane_job};
 
   bly_satd #(
-      .TAG_W(JOB_W + 1),
-      .RESIDUAL_W(SAMPLE_DIFF_W),
+      .TAG_W(JOB_TAG_W),
+      .RESIDUAL_W(RESID_W),
       .SUM_W(SATD_W)
   ) u_satd (
       .clk                (clk),
       .rst_n              (rst_n),
-      .stage_satd_valid   (job_valid),
-      .stage_satd_size8   (!job_complexity && job_level != LEVEL_4),
-      .stage_satd_tag     ({job_complexity, job_index}),
-      .stage_satd_residual(job_residual),
+      .stage_satd_valid   (satd_in_valid),
+      .stage_satd_size8   (!complexity_valid && lane_size8),
+      .stage_satd_tag     (satd_in_tag),
+      .stage_satd_residual(complexity_valid ? complexity_residual : lane_residual),
       .satd_stage_valid   (satd_valid),
       .satd_stage_tag     (satd_tag),
       .satd_stage_sum     (satd_sum),
       .satd_stage_dc      (satd_dc)
   );
 
-  // SATD NORMALIZATION
-  // The four quadrant sums are added in their own stage because the total is 26 bits wide.
-  localparam int TOTAL_W = SATD_W + 2;
+  assign satd_complexity = satd_tag[JOB_TAG_W-1];
+  assign satd_job = satd_tag[JOB_TAG_W-2:0];
 
+  // COMPLEXITY
+  // The AC sums of the four quadrants of a word are normalized and added in one stage, and the
+  // word total into the CTU total in the next.
   logic norm_valid;
-  logic [JOB_W:0] norm_tag;
-  logic [TOTAL_W-1:0] norm_satd8;
-  logic [3:0][SATD_W-1:0] norm_satd4;
   logic [COMPLEXITY_W-1:0] norm_ac;
+  logic [COMPLEXITY_W-1:0] complexity_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid <= 1'b0;
     end else begin
-      norm_valid <= satd_valid;
+      norm_valid <= satd_valid && satd_complexity;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (satd_valid) begin
+    if (satd_valid && satd_complexity) begin
       logic [COMPLEXITY_W-1:0] ac_total;
-      norm_tag <= satd_tag;
-      norm_satd8 <= (TOTAL_W'(satd_sum[0]) + TOTAL_W'(satd_sum[1]) + TOTAL_W'(satd_sum[2]) +
-          TOTAL_W'(satd_sum[3]) + TOTAL_W'(2)) >> 2;
       ac_total = '0;
       for (int part = 0; part < 4; part++) begin
-        norm_satd4[part] <= (satd_sum[part] + SATD_W'(1)) >> 1;
         ac_total = ac_total + ((satd_sum[part] - satd_dc[part] + SATD_W'(1)) >> 1);
       end
       norm_ac <= ac_total;
     end
-  end
-
-  // COMPLEXITY AND 16X16 SUM
-  logic norm_complexity;
-  level_e norm_level;
-  logic [1:0] norm_quadrant;
-  logic [COMPLEXITY_W-1:0] complexity_total;
-  logic [TOTAL_W-1:0] satd_16x16;
-
-  assign norm_complexity = norm_tag[JOB_W];
-  assign norm_level = level_e'(norm_tag[3:2]);
-  assign norm_quadrant = norm_tag[1:0];
-
-  always_ff @(posedge clk) begin
     if (at_count(0)) begin
       complexity_total <= '0;
-      satd_16x16 <= '0;
-    end else if (norm_valid && norm_complexity) begin
+    end else if (norm_valid) begin
       complexity_total <= complexity_total + norm_ac;
-    end else if (norm_valid && norm_level == LEVEL_16) begin
-      satd_16x16 <= satd_16x16 + norm_satd8;
     end
   end
 
-  // BLOCK COSTS
-  // Bank p holds the 4x4 block 4q + p at word q and the 8x8 block 16 + p at word 4, so a 4x4 job
-  // writes one word of every bank. The 16x16 sum stays in its register.
-  localparam int COST_WORDS = QUADRANTS + 1;
-  localparam int COST_ADDR_W = $clog2(COST_WORDS);
-
-  logic cand_read;
-  logic [BLOCK_ID_W-1:0] cand_read_block;
-  logic [COST_ADDR_W-1:0] cand_read_word;
-  logic [3:0][TOTAL_W-1:0] cost_bank_data;
-
-  assign cand_read = in_counts(CAND_READ_COUNT, NUM_BLOCKS);
-  assign cand_read_block = BLOCK_ID_W'(count - SLOT_COUNT_W'(CAND_READ_COUNT));
-  assign cand_read_word = cand_read_block < BLOCK_ID_W'(BLOCK_8X8_BASE) ?
-      COST_ADDR_W'(cand_read_block[3:2]) : COST_ADDR_W'(QUADRANTS);
-
-  for (genvar bank = 0; bank < 4; bank++) begin : g_cost_bank
-    logic bank_write;
-
-    assign bank_write = norm_valid && !norm_complexity && (norm_level == LEVEL_4 ||
-        (norm_level == LEVEL_8 && norm_quadrant == 2'(bank)));
-
-    bly_sram_1r1w #(
-        .DEPTH(COST_WORDS),
-        .WIDTH(TOTAL_W)
-    ) u_cost (
-        .clk(clk),
-        .rst_warn(rst_warn),
-        .read_enable(cand_read),
-        .read_address(cand_read_word),
-        .read_data(cost_bank_data[bank]),
-        .write_enable(bank_write),
-        .write_address(norm_level == LEVEL_4 ? COST_ADDR_W'(norm_quadrant) : COST_ADDR_W'(QUADRANTS)),
-        .write_data(norm_level == LEVEL_4 ? TOTAL_W'(norm_satd4[bank]) : norm_satd8)
-    );
-  end
-
-  // CANDIDATE LISTS
-  // Block b is read at CAND_READ_COUNT + b, its SATD picked in the next cycle and its cost added in
-  // the one after, so the list leaves at CAND_WRITE_COUNT + b.
-  logic [1:0] cand_valid_pipe;
-  logic [1:0][BLOCK_ID_W-1:0] cand_block_pipe;
-  logic [TOTAL_W-1:0] cand_satd;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid_pipe          <= '0;
-      search_decide_cand_valid <= 1'b0;
-    end else begin
-      cand_valid_pipe          <= {cand_valid_pipe[0], cand_read};
-      search_decide_cand_valid <= cand_valid_pipe[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cand_read) cand_block_pipe[0] <= cand_read_block;
-    if (cand_valid_pipe[0]) begin
-      cand_block_pipe[1] <= cand_block_pipe[0];
-      cand_satd <= cand_block_pipe[0] == BLOCK_ID_W'(BLOCK_16X16) ? satd_16x16 :
-          cost_bank_data[cand_block_pipe[0][1:0]];
-    end
-    if (cand_valid_pipe[1]) begin
-      search_decide_cand_block <= cand_block_pipe[1];
-      search_decide_cand_list[0].mode <= LUMA_DC;
-      search_decide_cand_list[0].cost <= COST_W'(cand_satd) + dc_bits_cost;
-      for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
-        search_decide_cand_list[rank].mode <= '0;
-        search_decide_cand_list[rank].cost <= EMPTY_COST;
-      end
-    end
-  end
-
-  assign search_decide_cand_chroma = {CANDS_PER_BLOCK{CHROMA_DC}};
-
-  // COMPLEXITY TO RATE CONTROL
   assign search_rc_complexity_valid = at_count(SEARCH_COMPLEXITY_COUNT);
   assign search_rc_complexity = complexity_total;
+
+  // CANDIDATE LISTS
+  // The MIP lane is not instanced, so its list stays empty and the merge passes the regular list.
+  bly_search_lists u_lists (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rst_warn              (rst_warn),
+      .stage_lists_slot      (seq_search_slot),
+      .stage_lists_base_qp   (frame_ctx.base_qp),
+      .stage_lists_chroma_420(frame_ctx.chroma_420),
+      .satd_lists_valid      ({1'b0, satd_valid && !satd_complexity}),
+      .satd_lists_job        ({bly_search_job_t'('0), satd_job}),
+      .satd_lists_sum        ({{4{SATD_W'(0)}}, satd_sum}),
+      .lane_lists_angle_read (angle_read),
+      .lane_lists_angle_block(angle_block),
+      .lists_lane_angle      (angle),
+      .lists_stage_valid     (search_decide_cand_valid),
+      .lists_stage_block     (search_decide_cand_block),
+      .lists_stage_list      (search_decide_cand_list),
+      .lists_stage_chroma    (search_decide_cand_chroma)
+  );
 
   // MIP TABLE COPY
   // The MIP lane is its only reader and is not instanced yet, so the copy is loaded but not read.

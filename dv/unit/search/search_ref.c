@@ -51,7 +51,7 @@ int search_ref_setup(int columns, int rows, int bit_depth, int base_qp, int seed
   frame.depth_code = (bit_depth - 8) / 2;
   frame.chroma_420 = 1;
   frame.base_qp = base_qp;
-  frame.tools = BLY_MODEL_TOOLS_FIRST_RELEASE;
+  frame.tools = BLY_MODEL_TOOLS_SECOND_RELEASE;
   for (int c = 0; c < 3; c++) {
     int width = c ? frame.width / 2 : frame.width;
     int height = c ? frame.height / 2 : frame.height;
@@ -70,7 +70,10 @@ int search_ref_original(int component, int x, int y) {
   return frame.original[component][y * width + x];
 }
 
-int search_ref_recon(int x, int y) { return frame.recon[0][y * frame.width + x]; }
+int search_ref_recon(int component, int x, int y) {
+  int width = component ? frame.width / 2 : frame.width;
+  return frame.recon[component][y * width + x];
+}
 
 void search_ref_run(int row, int column, int above_available, int left_available) {
   bly_ctu_pos_t pos;

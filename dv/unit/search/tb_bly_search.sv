@@ -15,6 +15,7 @@ module tb_bly_search;
     input int y
   );
   import "DPI-C" function int search_ref_recon(
+    input int component,
     input int x,
     input int y
   );
@@ -110,7 +111,12 @@ module tb_bly_search;
         value.samples[x] = SAMPLE_W'(search_ref_original(1, x0 / 2 + x, y0 / 2 + plane_row - 16));
         value.samples[8+x] = SAMPLE_W'(search_ref_original(2, x0 / 2 + x, y0 / 2 + plane_row - 16));
       end
-      value.left = {SAMPLE_W'($urandom), SAMPLE_W'($urandom)};
+      value.left[0] = ctu.column > 0 ?
+          SAMPLE_W'(search_ref_original(1, x0 / 2 - 1, y0 / 2 + plane_row - 16)) :
+          SAMPLE_W'($urandom);
+      value.left[1] = ctu.column > 0 ?
+          SAMPLE_W'(search_ref_original(2, x0 / 2 - 1, y0 / 2 + plane_row - 16)) :
+          SAMPLE_W'($urandom);
     end
     row_valid <= 1'b1;
     row <= value;
@@ -134,7 +140,17 @@ module tb_bly_search;
       for (int i = 0; i < 3 * CTU_SIZE; i++) begin
         int x = searched.column * CTU_SIZE - CTU_SIZE + i;
         row_above.luma[i] = searched.row > 0 && x >= 0 && x < COLUMNS * CTU_SIZE ?
-            SAMPLE_W'(search_ref_recon(x, searched.row * CTU_SIZE - 1)) : SAMPLE_W'($urandom);
+            SAMPLE_W'(search_ref_recon(0, x, searched.row * CTU_SIZE - 1)) : SAMPLE_W'($urandom);
+      end
+      for (int i = 0; i < 3 * CTU_CHROMA_SIZE; i++) begin
+        int x = searched.column * CTU_CHROMA_SIZE - CTU_CHROMA_SIZE + i;
+        bit known = searched.row > 0 && x >= 0 && x < COLUMNS * CTU_CHROMA_SIZE;
+        row_above.cb[i] = known ?
+            SAMPLE_W'(search_ref_recon(1, x, searched.row * CTU_CHROMA_SIZE - 1)) :
+            SAMPLE_W'($urandom);
+        row_above.cr[i] = known ?
+            SAMPLE_W'(search_ref_recon(2, x, searched.row * CTU_CHROMA_SIZE - 1)) :
+            SAMPLE_W'($urandom);
       end
       above = row_above;
       blocks_seen = 0;
@@ -172,6 +188,14 @@ module tb_bly_search;
   endtask
 
   // CHECKS
+  int last_satd_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && slot.busy && dut.satd_valid && int'(slot.count) > last_satd_count) begin
+      last_satd_count = int'(slot.count);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && cand_valid) begin
       for (int rank = 0; rank < CANDS_PER_BLOCK; rank++) begin
@@ -240,6 +264,7 @@ module tb_bly_search;
 
     $display("seed %0d depth %0d qp %0d: %0d CTUs, %0d lists, %0d errors", seed, depth, base_qp,
              ctus_checked, lists_checked, errors);
+    $display("last Hadamard result at count %0d", last_satd_count);
     if (errors == 0 && ctus_checked == COLUMNS * ROWS) $display("PASS");
     else $display("FAIL");
     $finish;

@@ -2,11 +2,14 @@
 SEARCH_UNIT_DIR   := $(BUILD)/unit/search
 SEARCH_UNIT_SEEDS := 1 2 3 4
 SEARCH_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/mem/bly_mem_pkg.sv \
-                     rtl/search/bly_search_pkg.sv $(wildcard rtl/mem/bly_sram*.sv) \
-                     $(wildcard rtl/mem/model/*.sv) rtl/mem/bly_plane_ram.sv \
-                     rtl/mem/bly_wide_plane_ram.sv rtl/pred/bly_ref_gather.sv rtl/pred/bly_mip.sv rtl/pred/bly_mip_table.sv \
-                     rtl/pred/bly_pred.sv rtl/pred/bly_pred_checker.sv rtl/search/bly_block_pred.sv \
-                     rtl/search/bly_satd.sv rtl/search/bly_search_copy.sv rtl/search/bly_search_stage.sv \
+                     rtl/xform/bly_tools_pkg.sv rtl/search/bly_search_pkg.sv \
+                     $(wildcard rtl/mem/bly_sram*.sv) $(wildcard rtl/mem/model/*.sv) \
+                     rtl/mem/bly_plane_ram.sv rtl/mem/bly_wide_plane_ram.sv \
+                     rtl/pred/bly_ref_gather.sv rtl/pred/bly_mip.sv rtl/pred/bly_mip_table.sv \
+                     rtl/pred/bly_pred.sv rtl/pred/bly_pred_checker.sv rtl/search/bly_satd.sv \
+                     rtl/search/bly_search_lane.sv rtl/search/bly_search_lane_checker.sv \
+                     rtl/search/bly_search_lists.sv rtl/search/bly_search_lists_checker.sv \
+                     rtl/search/bly_search_copy.sv rtl/search/bly_search_stage.sv \
                      rtl/search/bly_search_checker.sv
 SEARCH_UNIT_C     := $(filter-out %_main.c,$(wildcard dv/model/*.c)) dv/unit/search/search_ref.c
 SEARCH_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --x-assign unique \
