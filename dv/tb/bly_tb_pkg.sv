@@ -19,7 +19,7 @@ package bly_tb_pkg;
 
   // encoder tool sets of the C model
   localparam int MODEL_TOOL_DQ = 8;  // dependent quantization with the stages' DC and DCT-II
-  localparam int MODEL_TOOLS_STAGES = MODEL_TOOL_DQ;  // decisions of the tools the stages run
+  localparam int MODEL_TOOLS_STAGES = 'h19;  // regular search, DQ, decide on the first candidate
   localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
 
   // facts of a CTU decision that the model reports
