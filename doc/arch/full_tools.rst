@@ -11,8 +11,9 @@ with the four-position step.
 
 Every count below belongs to the worst case: 4:2:0, MIP, MTS and dependent quantization on, three
 candidates for every block and for chroma, 12-bit samples. No count depends on a sample value, a
-QP or a candidate's mode. The Search and decide stages chapter keeps the schedules of the
-first-release tool set until the stages take these up.
+QP or a candidate's mode. The search stage runs the predictor lane and the lists of this chapter,
+and the Search and decide stages chapter gives its schedule as built. Decide keeps the schedule of
+the first release, on the first candidate of each block.
 
 Search predictor lane
 """""""""""""""""""""
@@ -70,7 +71,7 @@ At counts 0 to 5 search reads the four luma quadrants and the Cb and Cr blocks f
 ``PLANE_BEAT8`` shape into an original store (one ``bly_sram_1r1w`` of 4 words of 768 bits for
 luma and one of 2 words for chroma, both flops). Every Hadamard job reads its 64 originals from
 there, so the copy's port is free after count 11. The complexity for rate control comes from the
-four luma words through the lane's Hadamard unit at counts 4 to 7.
+four luma words through the lane's Hadamard unit at counts 3 to 6, as they land.
 
 Inside the CTU every reference run lies on row or column 3, 7 or 11. Search reads these six runs
 at counts 6 to 11 (``PLANE_ROW`` at ``y`` 0, 4, 8 and ``PLANE_COLUMN`` at ``x`` 0, 4, 8) and holds
@@ -122,9 +123,9 @@ update). The order of the windows below keeps every step behind the result it ne
    * - 220 and 222
      - I0, I1
      - step 3 at 16x16, ``a2`` known at 218
-   * - 254
+   * - 255
      -
-     - last regular result in the lists
+     - last regular result in the lists (block 20, step 3)
 
 Within a window the lane's constant table places the requests as follows. At 4x4, mode ``m`` of
 quadrant ``q`` is requested at ``24 + 4m + q`` in step 1 and step ``s`` sends its two modes ``k``
@@ -153,11 +154,11 @@ checker asserts both counts.
 The lane does 188 jobs, exactly the 12,032 samples of 15 modes at three levels and four chroma
 modes on two components, divided by 64.
 
-Against today's search, the lane adds three ``bly_pred`` instances, the gathers (about 13 kbit of
-flops) and the second list set, and the MIP lane adds its ``bly_search_mip_cost`` and a second
-``bly_satd``. The whole search stage measured 206,862 cells with one predictor and one Hadamard
-unit (``make run-synth-bly_search_stage``), but ``bly_pred`` alone has not been synthesized, so
-the cost of the lane is not yet known.
+Against the first-release search, the lane adds three ``bly_pred`` instances, the gathers (about
+13 kbit of flops) and the list set, and the MIP lane will add its ``bly_search_mip_cost``, a second
+``bly_satd`` and the second list set. The first-release stage measured 206,862 cells with one
+predictor and one Hadamard unit (``make run-synth-bly_search_stage``). The stage with the lane has
+not been synthesized.
 
 Search MIP lane
 """""""""""""""

@@ -93,63 +93,60 @@ slot without a token, so a gap in the token stream leaves the last record in pla
 Search schedule
 """""""""""""""
 
-The search has two lanes that share only the candidate lists. The predictor lane runs planar, DC
-and the angles through the predictor and the Hadamard unit at 64 samples per cycle, which is four
-4x4 blocks, one 8x8 block or four rows of the 16x16 block. The MIP lane runs the MIP engine at 128
-MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enabled.
+The search runs planar, DC, the 33 angles and the four chroma modes through the predictor lane
+(``bly_search_lane``), one Hadamard unit (``bly_satd``) and the lists (``bly_search_lists``), as
+section Search and decide with every tool describes them. The MIP lane is not instanced in this
+release, so its list stays empty and the merge at ``421 + b`` passes the regular list. Every count
+below is fixed and does not depend on the tool switches.
 
 .. list-table::
    :header-rows: 1
 
    * - counts
-     - predictor lane
-     - MIP lane
-     - other
+     - work
+   * - 0 to 5
+     - originals read from the copy as ``PLANE_BEAT8`` words (luma regions 0 to 3, Cb, Cr), written
+       into the lane's original store at 2 to 7
    * - 0 to 23
-     - idle, row above not yet valid
-     - idle
-     - complexity from the original samples
-   * - 24 to 155
-     - step 1 (planar, DC, nine coarse angles) at 4x4, then 8x8, then 16x16
-     - MIP reads of the 16x16 matrices at 24 to 71, the 8x8 matrices at 72 to 135, then the 4x4
-       matrices from 136
-     -
-   * - 156 to 179
-     - step 2 (two angles) at each level
-     -
-     -
-   * - 180 to 203
-     - step 3 (two angles) at each level
-     -
-     -
-   * - 204 to 211
-     - chroma modes on Cb and Cr
-     -
-     -
-   * - 391
-     -
-     - last cycle of the MIP pass (80 table reads, 47,104 MACs from count 24)
-     -
-   * - 396
-     -
-     - last reduced sample, the Hadamard cost of the last 32 4x4 predictions by 410
-     -
-   * - 420
-     - every candidate list final
-     -
-     -
+     - left-column words read (luma rows 0 to 15, then Cb and Cr rows 0 to 7), registered at 1 to
+       24
+   * - 3 to 6
+     - the four luma words through the Hadamard unit with a zero prediction, for the complexity
+   * - 6 to 11
+     - reference runs read (rows 3, 7, 11, then columns 3, 7, 11), registered at 8 to 13
+   * - 24 to 222
+     - the lane's requests: step 1 at 4x4, 8x8 and 16x16, then steps 2 and 3 and the chroma modes
+   * - 240
+     - the four chroma costs sorted into the chroma list
+   * - 253
+     - last Hadamard result
+   * - 255
+     - last regular result in the lists
+   * - 421 to 441
+     - list of block ``b`` read at ``421 + b`` and merged
    * - 424 to 444
-     -
-     -
      - candidate lists to the candidate buffer, one block per cycle
    * - 436
-     -
-     -
      - complexity to rate control
 
-Steps 2 and 3 of a level depend on the previous step of the same level. Because the levels run in
-the order 4x4, 8x8, 16x16 within each step, every result that a step needs is at least 20 cycles old
-when it is issued, more than the lane's pipeline depth.
+The lane's requests, its job order and the list update counts are those of sections Search
+predictor lane and Search lists. The lane reads the best angle of a block two counts before the
+request, so step 2 of block 20 at 183 sees ``a1``, written at 181, and step 3 at 220 sees ``a2``,
+written at 218. The lists checker asserts both counts.
+
+The first request is at 24, when the row above from the line store becomes valid. A luma reference
+is selected from the six runs, the left column and the row above by the constant map of
+``run_reference``, the same map that decide uses. A chroma reference is the Cb or Cr row above
+and the original chroma left column. Neither costs a copy read after count 23.
+
+Decide in the second release
+""""""""""""""""""""""""""""
+
+Decide predicts the first candidate of every block, which can be any regular mode, and prices it
+with DCT-II and the scalar quantizer or, with ``dq_en`` set, the trellis. The rate of the block is
+``16 x b(m) + Rr``, with ``b(m)`` of the candidate's mode and block size (2 for planar, 3 for DC and
+6 for an angle). The decision's chroma mode is the first chroma candidate, which decide does not
+price. Reconstruct and the coder take every mode, so the decision needs nothing else.
 
 Decide schedule
 """""""""""""""
@@ -721,7 +718,7 @@ shapes below are one access with a latency of two cycles.
    * - ``PLANE_ROW``, ``y`` a multiple of 4
      - rows ``y`` to ``y + 3``
      - ``((x + l) mod 16, y + l div 16)``
-     - the row above a block, row 3 of the strip above it
+     - reference rows 3, 7 and 11, the last row of each strip
    * - ``PLANE_BLOCK4``, ``y`` a multiple of 4
      - the same strip as four 4x4 blocks side by side
      - ``((x + 4 (l div 16) + l mod 4) mod 16, y + (l mod 16) div 4)``
@@ -729,41 +726,33 @@ shapes below are one access with a latency of two cycles.
    * - ``PLANE_COLUMN``, ``y`` = 0, ``x`` a multiple of 4
      - columns ``x`` to ``x + 3`` of the 16 luma rows
      - ``(x + l div 16, l mod 16)``
-     - the column left of a block, column 3 of the four
+     - reference columns 3, 7 and 11, the last of each four
    * - ``PLANE_BEAT8``, ``x`` and ``y`` multiples of 8
      - the 8x8 block as four 4x4 blocks in z-order, each in raster order
      - sample ``l mod 16`` of 4x4 block ``l div 16``
-     - originals and predictions of a Hadamard job
+     - originals of the Hadamard jobs and of the complexity
 
 A write takes the 16-lane shapes of ``bly_plane_ram`` (a row, an aligned 4x4 block or an 8x8 beat)
 and becomes a masked row write in every map it touches. Every bank holds 12 words of 12 bits, so
 the wrappers build it in flops. The left-column words of the copy hold one plane row each, as in
 the other copies. The rest of the search data is kept as follows:
 
-- the luma column left of the CTU, 16 samples in registers, read from the left-column words at
-  counts 0 to 15,
-- the predictions, in a second ``bly_wide_plane_ram`` with one 16x16 plane per level, written beat
-  by beat in the predictor's shapes,
-- the SATD of every block, in four ``bly_sram_1r1w`` banks of five words, where bank ``p`` holds
-  4x4 block ``4q + p`` at word ``q`` and 8x8 block ``16 + p`` at word 4, so a 4x4 job writes one
-  word in every bank. The 16x16 sum is a register.
+- the luma column left of the CTU (16 samples) and the Cb and Cr columns (8 samples each), in
+  registers,
+- the six reference runs of 16 samples, in registers,
+- the originals of the Hadamard jobs, in the lane's original store (one ``bly_sram_1r1w`` of 4
+  words of 768 bits for luma and one of 2 words for chroma, flops),
+- the predictions, in the lane's gathers (four of 64 samples per predictor, flops),
+- the lists, in the banks, angle stores and block 20 registers of ``bly_search_lists``.
 
-The references of a block inside the CTU are the row above it and the column left of it. Search
-reads the row at issue count ``t`` and the column at ``t + 1``, registers each when it lands and
-requests the prediction at ``t + 4`` with the left column register and the row above from the line
-store. The first issue is at count 20, so the first request is at 24. The next block is issued
-after the beat count of the current one, or after two cycles for a 4x4 block, which needs two
-reads. Requests are therefore at 24 (16x16), 40 to 52 (8x8) and 56 to 86 in steps of two (4x4).
+The copy's single read port serves the original reads at counts 0 to 5 and the run reads at 6 to
+11, and is idle for the rest of the slot.
 
-The copy's single read port serves the complexity reads, the reference reads and the Hadamard reads
-at disjoint counts. The Hadamard jobs take the 16x16 quadrants, the 8x8 blocks and then the 4x4
-quadrants. The SATD of block ``b`` is read at count 421 + ``b``, selected in the next cycle and
-added to the DC weight in the one after, so its list leaves at 424 + ``b``. A list holds DC at rank
-0 and two empty entries (mode 0, cost all ones), and the chroma candidates are DC three times.
-
-The unit test (``make unit-search``) runs the stage over a picture of 5 x 3 CTUs at each bit depth,
-with slots without a token and without a fetch, and compares every list and the complexity with the
-C model. It also checks every read and write shape of ``bly_wide_plane_ram`` against a plain array.
+The unit test (``make unit-search``) runs the stage over a picture of 5 x 3 CTUs at the bit depth
+that the seed selects, with slots without a token and without a fetch, and compares every luma
+list, the chroma list and the complexity with the C model in its second release. It also checks
+every read and write shape of ``bly_wide_plane_ram`` against a plain array. ``make
+unit-search_lane`` runs the lane, the Hadamard unit and the lists alone with resets in mid-slot.
 
 Checkers
 """"""""
@@ -772,13 +761,18 @@ The checkers are bound to the stages and assert:
 
 - the list of block ``b`` is written at search count 424 + ``b`` of a slot with a token, every
   block's list is written, and the complexity is presented only at count 436,
-- every prediction request finds the predictor ready, the reference reads are over and every
-  prediction has returned by search count 198 (the first Hadamard read), and every Hadamard result
-  by count 220,
-- every luma candidate list is sorted by cost, so empty entries come last,
+- the slot count stays below 448 while the stage is busy,
+- the complexity words reach the Hadamard unit only at counts 3 to 6 and never with a lane job,
+- every reference is requested after its runs, left columns and row above are loaded (count 24
+  for luma, 25 for chroma), and the last Hadamard result leaves before count 254,
+- every luma candidate list is sorted by cost, so empty entries come last, and holds no MIP mode,
+- the lane and lists checkers (``bly_search_lane_checker``, ``bly_search_lists_checker``) add the
+  predictor and gather rules and the list update spacing of section Search and decide with every
+  tool,
 - candidate blocks are written in order, one per cycle, and never into the half that decide reads,
-- every first candidate that decide predicts is DC, the only luma mode the stage implements,
-- the reference reads and the beat reads never meet on the CTU copy's port,
+- every first candidate that decide predicts is a regular mode, because search has no MIP lane
+  yet,
+- decide's reference reads and beat reads never meet on the CTU copy's port,
 - every TU of decide is rated and measured and every beat has left the residual reader by
   ``COST_COUNT`` (354),
 - every lane's coefficient error ``C - C'`` lies between ``-2^15`` and ``2^15``,
