@@ -867,7 +867,8 @@ yet.
      - The lane reads the angle two counts ahead and the block 20 register directly in the count
        before the request. ``a1`` is written at 181 and seen at 182 for the request at 183, and
        ``a2`` is written at 218 and seen at 219 for 220.
-     - ``unit-search_lane``, with the lists checker's assertions at 182 and 219 on every CTU
+     - ``unit-search_lane`` and ``unit-search``, with the lists checker's assertions at 182 and
+       219 on every CTU
    * - H1-3
      - The text did not say in which cycle a job takes its gather, and a 4x4 job that waits two
        cycles meets the instance's next 4x4 beat into the same gather.
