@@ -18,7 +18,6 @@ package bly_tb_pkg;
   localparam int CHROMA_LEAD = 4;  // chroma marker ahead of the luma marker that it pairs with
 
   // encoder tool sets of the C model
-  localparam int MODEL_TOOL_DQ = 8;  // dependent quantization with the stages' DC and DCT-II
   localparam int MODEL_TOOLS_STAGES = 'h19;  // regular search, DQ, decide on the first candidate
   localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
 

@@ -1024,7 +1024,7 @@ endfunction
 
 function automatic void dq_frame(bly_tb_frame frame, int bpp16, int base_qp);
   frame.dq_en   = 1;
-  frame.tools   = MODEL_TOOL_DQ;
+  frame.tools   = MODEL_TOOLS_STAGES;
   frame.bpp16   = bpp16;
   frame.base_qp = base_qp;
 endfunction
