@@ -33,12 +33,15 @@ The register header for software is `sw/bly_venc_regs.h`.
 
 ## What works
 
-The RTL runs end to end with the first-release tool set, which the C model follows in its
+The RTL runs end to end with the second-release tool set, which the C model follows in its
 hardware mode (Encoder algorithm, Tools and releases):
 
 - both input streams with line and frame checks, the ping-pong row buffer, and fetch with edge
   replication into a banked copy of the CTU buffer in each of search, decide and reconstruct,
-- DC prediction in search and decide with the partition choice of 16x16, 8x8 and 4x4 CUs,
+- the regular search at 64 samples per cycle: planar, DC, the 33 angles with the coarse-then-refine
+  angle search and the four chroma modes, three candidates per block,
+- decide's price of the first luma candidate of every block in its own mode, with the partition
+  choice of 16x16, 8x8 and 4x4 CUs, and the first chroma candidate taken unpriced,
 - decide's price of every TU from the squared error of its dequantized coefficients, with no
   inverse transform, and the scalar quantizer or, with dependent quantization on, two trellis
   engines,
@@ -97,14 +100,12 @@ on one machine.
 The checks that fail are listed in `dv/tests/known_issues.txt`, which keeps them from failing CI
 while they are still counted as failed.
 
-- Planar, angular, MIP, MTS and the full rough search are not in search and decide, so frames with
+- MIP, MTS and decide's pricing of three candidates are not in search and decide, so frames with
   those tools, or dependent quantization with the model's every-tool decisions, do not match the
   model: `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`, `corners_tools`,
-  `mip_corner`, `mip_sizes`, `angular_edges`, `mts_pairs_12`. Search runs its predictor at 16
-  samples per cycle, not 64. Reconstruct builds every tool and matches the model in
-  `make unit-recon_modes`.
-- Modules built for the every-tool search and decide and not instanced yet: `bly_search_lane`,
-  `bly_search_lists`, `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
+  `mip_corner`, `mip_sizes`, `angular_edges`, `mts_pairs_12`. Reconstruct builds every tool and
+  matches the model in `make unit-recon_modes`.
+- Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
 - `measure-slot-fill` misses 95%. A rate control whose search lambda follows the CTU's QP was tried
