@@ -1,4 +1,4 @@
-// Luma predictor of one block of the work order, shared by search and decide.
+// Luma predictor of one block of the work order, as decide requests it.
 module bly_block_pred
   import bly_pkg::*;
   import bly_xform_pkg::*;
