@@ -99,7 +99,7 @@ yet.
      - Decide's 63 MIP candidates need 6,144 weight reads, 512 cycles at 12 per cycle.
      - high
      - Decide's table copy reads 64 weights per cycle.
-     - unit-pred runs ``bly_mip`` on a ``bly_mip_table``. Decide has its copy but predicts DC only.
+     - unit-pred runs ``bly_mip`` on a ``bly_mip_table``. Decide has its copy but predicts regular modes only.
    * - A10
      - A start of frame between two APB writes runs the frame at the new width with the old offset.
      - medium
@@ -485,7 +485,7 @@ yet.
      - high
      - The lane reads 16x16 at counts 24 to 71, 8x8 at 72 to 135 and 4x4 from 136 to 391.
      - unit-pred checks the order, the 80 reads, the 368 output cycles and the latency of the
-       lane. The search checker does not yet assert it, because the lane is not in search.
+       lane. The search checker does not yet assert it, because the MIP lane is not in search.
    * - W3
      - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
        16x16 predictions end at 95 and the trellis runs pass the cost deadline.
@@ -493,7 +493,7 @@ yet.
      - Stated in the decide schedule. With every tool decide has two predictors, each with its
        own rows of the table, and every request sits at the count of a MIP request, so the hold is
        in the schedule.
-     - not yet: decide predicts DC only
+     - not yet: decide predicts regular modes only
    * - W4
      - The write path ran from the APB pins through decode to six macros in three stages in one
        cycle, with no timing budget.
