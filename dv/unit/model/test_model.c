@@ -593,6 +593,124 @@ static void test_exhaustive(void) {
   check(close, "transform-domain price within 25% of the sample-domain price of each decision");
 }
 
+/* FIRST-CANDIDATE LIMIT OF DECIDE */
+static int cu_block(const bly_cu_t *cu) {
+  return cu->size == 16 ? 20 : cu->size == 8 ? 16 + cu->index / 4 : cu->index;
+}
+
+/* Directional and flat content around the CTU at column 1 of row 1, so that the search ranks
+   planar, DC and angles first in different blocks. */
+static void candidate_content(bly_frame_t *frame, int trial) {
+  int maximum = (1 << frame->bit_depth) - 1;
+  double angle = 3.14159265358979 * (trial % 8) / 8.0;
+  for (int c = 0; c < 3; c++) {
+    int width = c ? frame->padded_width / 2 : frame->padded_width;
+    int height = c ? frame->padded_height / 2 : frame->padded_height;
+    int scale = c ? 2 : 1;
+    for (int y = 0; y < height; y++)
+      for (int x = 0; x < width; x++) {
+        double px = x * scale;
+        double py = y * scale;
+        double value;
+        if ((x * scale) / 8 % 2 == (y * scale) / 8 % 2 && trial % 3 == 0)
+          value = maximum / 2 + (int)(next_random() % 7) - 3;
+        else if (trial % 3 == 1)
+          value = maximum / 2 + maximum * 0.35 * cos(sqrt((px - 20) * (px - 20) + (py - 20) * (py - 20)) / 1.3);
+        else
+          value = maximum / 2 + maximum * 0.35 * cos((px * cos(angle) + py * sin(angle)) / 1.5);
+        if (value < 0) value = 0;
+        if (value > maximum) value = maximum;
+        frame->original[c][(size_t)y * width + x] = (uint16_t)value;
+        frame->recon[c][(size_t)y * width + x] = (uint16_t)value;
+      }
+  }
+}
+
+static void test_first_candidate(void) {
+  int first_taken = 1;
+  int first_follows_order = 1;
+  int all_in_lists = 1;
+  int slots_chosen = 0; /* bit i: some CU took slot i */
+  int chroma_slots_chosen = 0;
+  for (int trial = 0; trial < 24; trial++) {
+    bly_frame_t frame;
+    memset(&frame, 0, sizeof(frame));
+    frame.columns = 3;
+    frame.rows = 2;
+    frame.padded_width = 48;
+    frame.padded_height = 32;
+    frame.bit_depth = 8 + 2 * (trial % 3);
+    frame.chroma_420 = 1;
+    frame.base_qp = 26 + 4 * (trial % 4) + 12 * (trial % 3);
+    frame.dq_en = trial % 2;
+    for (int c = 0; c < 3; c++) {
+      frame.original[c] = calloc(48 * 32, sizeof(uint16_t));
+      frame.recon[c] = calloc(48 * 32, sizeof(uint16_t));
+    }
+    candidate_content(&frame, trial);
+    bly_ctu_pos_t pos = {&frame, 1, 1, trial % 4 != 0, 1, frame.base_qp, 0};
+    bly_states_t snapshot;
+    bly_states_init(&snapshot);
+
+    /* Search lists of the whole regular search, and the same lists turned by one place */
+    frame.tools = BLY_MODEL_TOOLS_SECOND_RELEASE;
+    bly_candidates_t candidates;
+    bly_search(&pos, &candidates);
+    bly_candidates_t turned = candidates;
+    for (int b = 0; b < 21; b++)
+      if (candidates.cost[b][2] != EMPTY_COST)
+        for (int i = 0; i < 3; i++) {
+          turned.mode[b][i] = candidates.mode[b][(i + 1) % 3];
+          turned.cost[b][i] = candidates.cost[b][(i + 1) % 3];
+        }
+    for (int i = 0; i < 3; i++) turned.chroma_mode[i] = candidates.chroma_mode[(i + 1) % 3];
+
+    /* With the limit, decide takes slot 0 of every block and of the chroma list */
+    bly_decision_t limited, limited_turned;
+    int64_t sample_cost = 0;
+    bly_decide(&pos, &candidates, &snapshot, &limited, &sample_cost);
+    bly_decide(&pos, &turned, &snapshot, &limited_turned, &sample_cost);
+    bly_cu_t cus[16];
+    int count = bly_cu_list(&limited, cus);
+    for (int i = 0; i < count; i++)
+      first_taken &= limited.luma_mode[cus[i].index] == candidates.mode[cu_block(&cus[i])][0];
+    first_taken &= limited.chroma_mode == candidates.chroma_mode[0];
+    count = bly_cu_list(&limited_turned, cus);
+    for (int i = 0; i < count; i++)
+      first_follows_order &= limited_turned.luma_mode[cus[i].index] == turned.mode[cu_block(&cus[i])][0];
+    first_follows_order &= limited_turned.chroma_mode == turned.chroma_mode[0];
+
+    /* Without it, every candidate is priced, so every slot wins somewhere. Ties go to the lower
+       slot, so the order of a list may change a choice and is not checked. */
+    frame.tools = BLY_MODEL_TOOL_SEARCH | BLY_MODEL_TOOL_DQ;
+    bly_decision_t full;
+    bly_decide(&pos, &candidates, &snapshot, &full, &sample_cost);
+    count = bly_cu_list(&full, cus);
+    for (int i = 0; i < count; i++) {
+      int block = cu_block(&cus[i]);
+      int mode = full.luma_mode[cus[i].index];
+      int slot = 0;
+      while (slot < 3 && candidates.mode[block][slot] != mode) slot++;
+      all_in_lists &= slot < 3;
+      if (slot < 3) slots_chosen |= 1 << slot;
+    }
+    for (int i = 0; i < 3; i++)
+      if (full.chroma_mode == candidates.chroma_mode[i]) {
+        chroma_slots_chosen |= 1 << i;
+        break;
+      }
+    for (int c = 0; c < 3; c++) {
+      free(frame.original[c]);
+      free(frame.recon[c]);
+    }
+  }
+  check(first_taken, "with the first-candidate limit every CU and the chroma take slot 0");
+  check(first_follows_order, "with the limit a turned list gives its own slot 0");
+  check(all_in_lists, "without the limit every CU mode is one of its block's three candidates");
+  check(slots_chosen == 7, "without the limit CUs take each of the three slots");
+  check((chroma_slots_chosen & 6) != 0, "without the limit some chroma choice takes a later slot");
+}
+
 /* TRELLIS AGAINST EXHAUSTIVE ENUMERATION */
 typedef struct {
   const bly_states_t *states;
@@ -695,6 +813,7 @@ int main(void) {
   test_prediction();
   test_trellis();
   test_exhaustive();
+  test_first_candidate();
   frame_case("8-bit noise 4:2:0 at 1 bpp", 64, 32, 8, 1, 16, 32, 0, 0);
   frame_case("12-bit noise 4:2:0 at 3 bpp", 96, 32, 12, 1, 48, 40, 0, 0);
   frame_case("10-bit gradient 4:0:0 at 2 bpp", 200, 48, 10, 0, 32, 44, 1, 0);
