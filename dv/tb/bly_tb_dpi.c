@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -249,6 +250,57 @@ int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
   return id;
 }
 
+/* Directional content for the mode search. Each CTU column takes one of five zones by its index
+   and the seed: rings around a centre in the picture, whose local direction turns through every
+   angle, straight waves at an angle that changes with the CTU row, a plane ramp, a flat level with
+   mild noise, and rings of twice the period. Chroma follows luma at half the resolution. */
+int bly_tb_image_angles(int width, int height, int depth, int seed) {
+  static const double pi = 3.14159265358979;
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  double top = (double)((1 << depth) - 1);
+  double middle = top / 2;
+  double amplitude = top * 0.35;
+  uint32_t state = 0x27d4eb2fu ^ (uint32_t)seed;
+  double centre_x = width * 0.25 + (seed * 13) % 32;
+  double centre_y = height * 0.5 + (seed * 5) % 8;
+  for (int component = 0; component < 3; component++) {
+    int plane_w = plane_width(&images[id], component);
+    int scale = component ? 2 : 1;
+    for (int y = 0; y < plane_height(&images[id], component); y++)
+      for (int x = 0; x < plane_w; x++) {
+        double px = x * scale + (scale - 1) * 0.5;
+        double py = y * scale + (scale - 1) * 0.5;
+        int column = (int)px / 16;
+        int row = (int)py / 16;
+        int zone = (column + seed) % 5;
+        double value;
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        if (zone == 0 || zone == 4) {
+          double period = zone == 0 ? 7.0 : 14.0;
+          double radius = sqrt((px - centre_x) * (px - centre_x) + (py - centre_y) * (py - centre_y));
+          value = middle + amplitude * cos(2 * pi * radius / period);
+        } else if (zone == 1) {
+          double angle = pi * ((row * 5 + column * 3 + seed) % 16) / 16.0;
+          double along = px * cos(angle) + py * sin(angle);
+          value = middle + amplitude * cos(2 * pi * along / 9.0);
+        } else if (zone == 2) {
+          double slope_x = ((column + seed) % 3 - 1) * top / 48.0;
+          double slope_y = ((row + column) % 3 - 1) * top / 64.0;
+          value = middle + slope_x * ((int)px % 32 - 16) + slope_y * ((int)py % 32 - 16);
+        } else {
+          value = middle + (double)((int)(state % 9) - 4) * top / 256.0;
+        }
+        if (value < 0) value = 0;
+        if (value > top) value = top;
+        images[id].plane[component][(size_t)y * plane_w + x] = (uint16_t)(value + 0.5);
+      }
+  }
+  return id;
+}
+
 /* MODEL AND DECODER */
 static void encoding_free(encoding_t *encoding) {
   free(encoding->ctus);
@@ -393,6 +445,14 @@ int bly_tb_model_slice_byte(int id, int row, int index) {
   return encoding->slices[encoding->slot_bytes * row + index];
 }
 
+/* Class of a luma mode code: planar 0, DC 1, the angles in five groups around modes 2, 10, 18,
+   26 and 34 as 2 to 6, and MIP 7. */
+static int mode_class(int mode) {
+  if (mode & 0x80) return 7;
+  if (mode < 2) return mode;
+  return 2 + (mode + 2) / 8;
+}
+
 /* Sizes, modes and MTS pairs of the CUs of a normally coded CTU, as masks. Sizes are bit 0 for
    4x4, bit 1 for 8x8 and bit 2 for 16x16. Angular modes are grouped by the search step that first
    reaches them: bit 0 the coarse angles, bit 1 the first refinement, bit 2 the second. */
@@ -419,6 +479,9 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
       case 8:
         if (coded) facts |= 1 << ctu->mts_index[block];
         break;
+      case 9:
+        facts |= 1 << (8 * (size_bit >> 1) + mode_class(mode));
+        break;
       default: return -1;
     }
   }
@@ -429,7 +492,9 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
    2 a whole 16x16 CU with DST-VII in either direction, 3 its QP', 4 its partition with split16
    in bit 0 and split8 of quadrant i in bit i + 1, 5 the sizes of its MIP CUs, 6 the sizes of its
    angular CUs, 7 the search steps of its angles, 8 the MTS pairs of its luma CUs with a nonzero
-   level. Fields 5 to 8 are 0 for a fallback CTU. */
+   level, 9 the classes of its luma modes at each size, in bit 8 s + class with s 0 for 4x4, 1 for
+   8x8 and 2 for 16x16, and 10 its chroma mode. Fields 5 to 9 are 0 and field 10 is -1 for a
+   fallback CTU. */
 int bly_tb_model_ctu(int id, int row, int column, int field) {
   encoding_t *encoding = encoding_get(id);
   if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
@@ -451,7 +516,9 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
     case 5:
     case 6:
     case 7:
-    case 8: return ctu->fallback ? 0 : cu_facts(ctu, field);
+    case 8:
+    case 9: return ctu->fallback ? 0 : cu_facts(ctu, field);
+    case 10: return ctu->fallback ? -1 : ctu->chroma_mode;
     default: return -1;
   }
 }

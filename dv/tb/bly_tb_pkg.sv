@@ -32,6 +32,8 @@ package bly_tb_pkg;
   localparam int MODEL_CTU_ANGULAR_SIZES = 6;
   localparam int MODEL_CTU_ANGLE_STEPS = 7;  // bit 0 coarse, bit 1 first and bit 2 second refinement
   localparam int MODEL_CTU_MTS_PAIRS = 8;  // bit p: pair p on a luma CU with a nonzero level
+  localparam int MODEL_CTU_MODE_CLASSES = 9;  // bit 8 size + class, size 0 for 4x4 and 2 for 16x16
+  localparam int MODEL_CTU_CHROMA_MODE = 10;
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;
@@ -138,6 +140,12 @@ package bly_tb_pkg;
     input int height,
     input int depth,
     input int kind,
+    input int seed
+  );
+  import "DPI-C" function int bly_tb_image_angles(
+    input int width,
+    input int height,
+    input int depth,
     input int seed
   );
   import "DPI-C" function void bly_tb_image_cut_chroma_line(

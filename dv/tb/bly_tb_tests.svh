@@ -132,6 +132,7 @@ endtask
 task automatic run_and_drain(bly_tb_frame frame);
   run(frame);
   drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+  cover_modes(frame);
 endtask
 
 // END OF TEST
@@ -993,6 +994,116 @@ task automatic test_mts_pairs_12();
   end
 endtask
 
+// SECOND-RELEASE SEARCH
+// Directional frames compared with the model's decisions of the stages' own tool set. Once the
+// stages run the whole search, the model's trace must show planar, DC and the angle groups around
+// modes 2, 18 and 34 at every CU size, angular CUs in the first row of slices and a chroma mode
+// other than DC, so that a search or decide that keeps to DC fails either here or on the slices.
+
+localparam int MODE_CLASS_PLANAR = 0;
+localparam int MODE_CLASS_DC = 1;
+localparam int MODE_CLASS_ANGLE_2 = 2;  // groups of five around modes 2, 10, 18, 26 and 34
+localparam int MODE_CLASS_ANGLE_18 = 4;
+localparam int MODE_CLASS_ANGLE_34 = 6;
+localparam int MODE_CLASS_ANGULAR = 24'h7C7C7C;  // every angle group at every size
+
+function automatic string mode_class_name(int mode_class);
+  case (mode_class)
+    MODE_CLASS_PLANAR: return "planar";
+    MODE_CLASS_DC: return "DC";
+    7: return "MIP";
+    default: return $sformatf("angle group %0d", 8 * (mode_class - 2) + 2);
+  endcase
+endfunction
+
+function automatic string chroma_mode_name(int mode);
+  string names[] = '{"planar", "DC", "horizontal", "vertical", "DM"};
+  return mode >= 0 && mode < 5 ? names[mode] : "none";
+endfunction
+
+// Luma mode classes of the model's normally coded CTUs in rows first_row to last_row, as
+// MODEL_CTU_MODE_CLASSES encodes them.
+function automatic int model_mode_classes(bly_tb_frame frame, int first_row, int last_row);
+  int mask = 0;
+  if (frame.encoding < 0) return 0;
+  for (int row = first_row; row <= last_row && row < frame.rows_expected; row++)
+    for (int col = 0; col < frame.ctu_columns(); col++) begin
+      int classes = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_MODE_CLASSES);
+      if (classes > 0) mask |= classes;
+    end
+  return mask;
+endfunction
+
+function automatic int model_chroma_modes(bly_tb_frame frame);
+  int mask = 0;
+  if (frame.encoding < 0 || !frame.chroma_420) return 0;
+  for (int row = 0; row < frame.rows_expected; row++)
+    for (int col = 0; col < frame.ctu_columns(); col++) begin
+      int mode = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_CHROMA_MODE);
+      if (mode >= 0 && mode < 5) mask |= 1 << mode;
+    end
+  return mask;
+endfunction
+
+// The cover points of the test plan read these lines from the logs of passing tests.
+function automatic void cover_modes(bly_tb_frame frame);
+  int classes = model_mode_classes(frame, 0, frame.rows_expected - 1);
+  int chroma = model_chroma_modes(frame);
+  string sizes[] = '{"4x4", "8x8", "16x16"};
+  foreach (sizes[size])
+    for (int mode_class = 0; mode_class < 8; mode_class++)
+      if (classes[8*size+mode_class])
+        $display("BLY_TB cover luma %s %s", sizes[size], mode_class_name(mode_class));
+  for (int mode = 0; mode < 5; mode++)
+    if (chroma[mode]) $display("BLY_TB cover chroma %s", chroma_mode_name(mode));
+  if ((model_mode_classes(frame, 0, frame.inter_row_en ? 0 : frame.rows_expected - 1) &
+       MODE_CLASS_ANGULAR) != 0)
+    $display("BLY_TB cover angular CU with no row above");
+endfunction
+
+// Two frames at the depth of +depth, one 4:2:0 and one 4:0:0, with widths that are not
+// multiples of 16, the row above and dependent quantization each on in one of them.
+task automatic test_search_modes();
+  int depth = 8;
+  int classes = 0;
+  int first_row = 0;
+  int chroma = 0;
+  int widths[] = '{200, 232, 168};
+  int index;
+  void'($value$plusargs("depth=%d", depth));
+  index = (depth - 8) / 2;
+  for (int format = 0; format < 2; format++) begin
+    int width = widths[(index+format)%3];
+    int height = format ? 40 : 48;
+    bly_tb_frame frame = new($sformatf("search-modes-%0d-%s", depth, format ? "400" : "420"),
+                             bly_tb_image_angles(width, height, depth, seed), width, height);
+    frame.depth = depth;
+    frame.chroma_420 = format == 0;
+    frame.inter_row_en = (index + format) % 2 == 0;
+    frame.dq_en = !frame.inter_row_en;
+    frame.bpp16 = depth == 12 && format == 0 ? 40 : 32;
+    frame.base_qp = 32 + 12 * index;
+    configure(frame);
+    run_and_drain(frame);
+    classes |= model_mode_classes(frame, 0, frame.rows_expected - 1);
+    first_row |= model_mode_classes(frame, 0, frame.inter_row_en ? 0 : frame.rows_expected - 1);
+    chroma |= model_chroma_modes(frame);
+  end
+
+  for (int size = 0; size < 3; size++) begin
+    int wanted[] = '{MODE_CLASS_PLANAR, MODE_CLASS_DC, MODE_CLASS_ANGLE_2, MODE_CLASS_ANGLE_18,
+                     MODE_CLASS_ANGLE_34};
+    foreach (wanted[i])
+      if (!classes[8*size+wanted[i]])
+        report_error($sformatf("modes: no %0dx%0d CU of class %s in the model's decisions",
+                               4 << size, 4 << size, mode_class_name(wanted[i])));
+  end
+  if ((first_row & MODE_CLASS_ANGULAR) == 0)
+    report_error("modes: no angular CU in a row with no row above in the model's decisions");
+  if ((chroma & ~(1 << 1)) == 0)
+    report_error($sformatf("modes: chroma modes %b in the model's decisions, none but DC", chroma));
+endtask
+
 // DEPENDENT QUANTIZATION IN THE STAGES
 // These frames are compared with the model's decisions of the stages' own DC and DCT-II with
 // the dependent quantizer, whatever the stages' default tool set is.
@@ -1506,6 +1617,14 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "search_modes") begin
+    test_search_modes();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -1550,7 +1669,8 @@ initial begin
       "mip_corner",
       "mip_sizes",
       "angular_edges",
-      "mts_pairs_12"
+      "mts_pairs_12",
+      "search_modes"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
