@@ -14,6 +14,14 @@ decide unit test on twelve seeds and its two worst-case draws (104 CTUs, with an
 dependent quantization) and checks the model's complexity, DC candidate costs and partition of
 every CTU against it.
 
+``make unit-model`` also holds the model's first-candidate limit of the second release to the
+Encoder algorithm (Tools and releases). On 24 CTUs of directional and flat content it runs the
+whole regular search and decide twice. With the limit set, every CU and the chroma take slot 0 of
+their lists, also when the lists are turned by one place. With it clear, every CU mode is one of
+its block's three candidates and, over the 24 CTUs, CUs take each of the three slots and some
+chroma choice takes a later slot. The order of a list is not checked with the limit clear,
+because ties go to the lower candidate number.
+
 All checks are run by three make targets, which CI calls in this order:
 
 .. list-table::
@@ -409,6 +417,16 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        quantizer and once 64 x 32 with dependent quantization
      - from the model's decisions, each of the five MTS pairs on a luma CU with a nonzero level in
        each frame
+   * - ``search_modes-8``, ``-10``, ``-12``
+     - with the stages' tool set and MIP and MTS off, two directional frames at the test's depth
+       (``bly_tb_image_angles``: rings, straight waves at a different angle in every CTU row, plane
+       ramps and flat areas), one in 4:2:0 and 48 lines high, one in 4:0:0 and 40 lines high, at
+       widths of 168, 200 or 232. The row above and dependent quantization are each on in one
+       frame. QP' is 32, 44 or 56 by depth, at 32 sixteenths (40 for the 12-bit 4:2:0 frame)
+     - from the model's decisions over both frames, planar and DC CUs and angular CUs of the
+       groups around modes 2, 18 and 34 at each of 4x4, 8x8 and 16x16, an angular CU in a row with
+       no row above, and a chroma mode other than DC. The slices and the reconstruction must
+       equal the model's, so a search or decide that keeps to DC fails
    * - ``chroma_lead``
      - a chroma marker with no luma marker after it, whose first line of two beats ends inside the
        ``CHROMA_LEAD`` window, after a 4:2:0 frame and after a 4:0:0 frame
@@ -569,6 +587,9 @@ the points hit and missed.
 - both resets alone, each in mid-slot and with an access or a beat in the first cycle after
 - widths and heights that are not multiples of 16, 4:0:0, every bit depth
 - a CTU committed as fallback
+- planar, DC and the angles of each of the five groups around modes 2, 10, 18, 26 and 34 as luma
+  CUs of 4x4, 8x8 and 16x16, chroma planar, DC, horizontal and vertical, and an angular CU in a
+  row with no row above
 
 The testbench records them as follows:
 
@@ -581,6 +602,10 @@ The testbench records them as follows:
   a last beat that did not cut the slice.
 - The reset tasks count resets placed while a stage holds a token, and ``registers_full`` reports
   its accesses in the first cycle after each reset once they have passed their checks.
+- After every frame that ``run_and_drain`` sends, the testbench reads the model's decision record
+  of each normally coded CTU and prints a ``BLY_TB cover`` line for every luma mode class at each
+  CU size and every chroma mode that it finds. The lines come from the model, so they count only
+  in a passing test, whose slices equal the model's.
 
 Sign-off checks
 ---------------
@@ -661,6 +686,10 @@ Known limits
   directions, which breaks pairs 2 and 3. Every fault changed the slices or the reconstruction
   of every one of the four tests, and in at least one frame of each test the C decoder then
   disagreed with the faulty copy's own reconstruction. The unchanged copy reproduced the model's slices byte for byte.
+- ``search_modes-8``, ``-10`` and ``-12`` fail until the stages run the second release and
+  ``MODEL_TOOLS_STAGES`` selects it, because the model's decisions with the first release hold
+  DC CUs only. With ``+model_tools=25`` they run against the second release's decisions whatever
+  the stages run.
 - Every test loads the fitted test weights of ``dv/tests/cases`` over APB before its first frame.
   No stage reads its MIP table copy yet, so the MIP table tests check the copies through the
   write monitors and not through MIP predictions.
