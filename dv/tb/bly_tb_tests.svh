@@ -1101,7 +1101,7 @@ task automatic test_search_modes();
   if ((first_row & MODE_CLASS_ANGULAR) == 0)
     report_error("modes: no angular CU in a row with no row above in the model's decisions");
   if ((chroma & ~(1 << 1)) == 0)
-    report_error($sformatf("modes: chroma modes %b in the model's decisions, none but DC", chroma));
+    report_error($sformatf("modes: chroma modes %05b in the model's decisions, none but DC", chroma));
 endtask
 
 // DEPENDENT QUANTIZATION IN THE STAGES
