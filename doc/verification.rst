@@ -686,10 +686,11 @@ Known limits
   directions, which breaks pairs 2 and 3. Every fault changed the slices or the reconstruction
   of every one of the four tests, and in at least one frame of each test the C decoder then
   disagreed with the faulty copy's own reconstruction. The unchanged copy reproduced the model's slices byte for byte.
-- ``search_modes-8``, ``-10`` and ``-12`` fail until the stages run the second release and
-  ``MODEL_TOOLS_STAGES`` selects it, because the model's decisions with the first release hold
-  DC CUs only. With ``+model_tools=25`` they run against the second release's decisions whatever
-  the stages run.
+- ``search_modes-8``, ``-10`` and ``-12`` were run on the first-release stages, where the model's
+  decisions hold DC CUs only. Each failed on exactly its 14 mode checks, with every slice and
+  every CTU equal to the model's. With ``+model_tools=25`` the same stages fail ``search_modes-8``
+  on the slices, from the second CTU of the first row, as a search or decide that keeps to DC
+  must. The tests have not yet been run on the stages with the second-release search.
 - Every test loads the fitted test weights of ``dv/tests/cases`` over APB before its first frame.
   No stage reads its MIP table copy yet, so the MIP table tests check the copies through the
   write monitors and not through MIP predictions.
