@@ -529,6 +529,11 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 6,035
      - +530 ps
      - this version
+   * - ``bly_recon_trellis_tu``, without the generic abc pass
+     - not finished
+     -
+     -
+     - this version, stopped in its technology mapping
    * - ``bly_recon_stage``, without transforms
      - 479,204
      - 66,417
@@ -579,3 +584,9 @@ path is the square of one lane's coefficient error, and in ``bly_decide_cost`` i
 lambda and a split flag cost. Neither module has a path from an input port to an output port, and
 the distortion's output comes straight from its TU sum register. The stage that holds them was not
 synthesized.
+
+``make run-synth-bly_recon_trellis_tu BLY_GENERIC_ABC=0`` was started once on this version, with
+the rate table registered. Its generic optimization worked on about 1.12 million cells and reached
+4.2 GB. It was stopped 12 minutes in, 3 minutes into the technology mapping, because the shared
+machine was down to 2 GB of free memory and the run could not finish in the time left. No cell
+count or slack is known, so the TU trellis and ``bly_recon_pred4`` remain untimed on this RTL.

@@ -1508,7 +1508,9 @@ The TU trellis has not been measured in synthesis. ``make run-synth-bly_recon_tr
 started twice on the current RTL. The first run was still in its technology mapping after 40
 minutes. The second, with ``BLY_GENERIC_ABC=0``, was stopped after 23 minutes in the generic
 optimization at 3.9 GB, because free memory on the shared machine had fallen below 3 GB. Neither
-its cell count nor its worst path is known, and ``bly_recon_trellis_tu`` has not been run. The
+its cell count nor its worst path is known. ``bly_recon_trellis_tu`` was started once, with its
+rate table registered, and stopped in its technology mapping after 12 minutes at 4.2 GB
+(Architecture, Area and timing). The
 group stage repeats the loop's cycles 6 to 9 with one more bit in the error multiply, so its branch
 stages carry the same timing risk as the loop's. The values that every lane shares carry a large
 fan-out in the group: the scale fields of the TU and the rate table, which ``bly_recon_trellis_tu``
