@@ -45,8 +45,9 @@ numbering of the Decoding process. For ``mip = 1`` the index is the MIP matrix a
 selects the transposed use of it. Wherever two modes tie on a cost, the lower code wins. Chroma
 modes are numbered as in the decision record: planar 0, DC 1, horizontal 2, vertical 3 and DM 4.
 
-``bd`` is the bit depth, ``QP`` is the QP' of the CTU's token (the bit-depth offset included) and
-``QPb`` is the base QP' of the frame context. ``>>`` is an arithmetic shift that rounds towards
+``bd`` is the bit depth and ``QP`` is the QP' at which the CTU is coded (the bit-depth offset
+included). Rate control sets it before search ranks any mode of the CTU (Rate control, section
+Timing), and decide receives it in its token. ``>>`` is an arithmetic shift that rounds towards
 minus infinity. ``N`` is a block width and ``n = log2 N``.
 
 Reference samples
@@ -130,13 +131,15 @@ whole bits.
      -
 
 The weight of one bit is the search lambda ``LS``, an approximation of the square root of the
-Decoding process's lambda at the frame's base QP. Search never sees the CTU's own QP, which rate
-control sets only at the search-to-decide handoff.
+Decoding process's lambda at the CTU's own ``QP``. Search and decide use the same ``LS`` for a CTU,
+so search ranks its modes and decide its MTS pairs with the lambda at which the CTU is priced and
+coded.
 
-``LS = SQ[QPb mod 6] << (QPb div 6)``, with ``SQ = {193, 217, 244, 273, 307, 344}``
+``LS = SQ[QP mod 6] << (QP div 6)``, with ``SQ = {193, 217, 244, 273, 307, 344}``
 
 ``SQ[i]`` is ``sqrt(0.57) x 2^(i/6) x 256`` rounded to the nearest integer, so ``LS / 1024``
-approximates ``sqrt(0.57 x 2^((QPb - 12) / 3))``. The cost of a luma mode ``m`` for a block is
+approximates ``sqrt(0.57 x 2^((QP - 12) / 3))``. ``LS`` lies between 193 at ``QP`` 0 and
+``273 << 12`` at 75, so it needs 21 bits. The cost of a luma mode ``m`` for a block is
 
 ``JS = SATD + ((LS x b(m)) >> 10)``
 

@@ -2,12 +2,20 @@ Rate control
 ============
 
 Rate control sets the QP' of every CTU from an estimate based on the CTU's own complexity, corrected
-by a buffer model of its slice and by the number of CTUs of the slice that fell back. The QP never
-falls more than 6 below ``QP_BASE``. Rate control runs in the slot in which search holds CTU ``k``
-and writes ``QP(k)`` into the token at the search-to-decide handoff. Every input is named by CTU
+by a buffer model of its slice and by the number of CTUs of the slice that fell back. It uses the
+whole QP' range of the bit depth. Rate control runs in the first counts of the slot in which search
+holds CTU ``k`` and settles ``QP(k)`` before search ranks any mode, so search and decide rank every
+candidate of the CTU with the lambda of the QP at which it is coded. Every input is named by CTU
 index within the slice, so the result does not depend on input timing and the C model follows it
-exactly. The budget itself is guarded by the commit check, so rate
-control only steers the fill and never has to be exact about it.
+exactly. The budget itself is guarded by the commit check, so rate control only steers the fill
+and never has to be exact about it.
+
+We settle the QP before search instead of letting search rank with a predicted QP and decide with
+the final one. The complexity of a CTU is known at search count 16, long before search forms its
+first mode cost, so the only price is one more CTU of lag in the buffer term. That lag is made up
+by counting the two CTUs that are in flight at the bits expected at their own QP. A predicted QP
+would miss the final one most where the content changes, which is where the QP moves furthest, and
+search would then rank with a lambda that decide does not use.
 
 Inputs
 ------
@@ -22,10 +30,10 @@ and count restarts at the first CTU of each slice.
      - meaning
      - source
    * - ``bpp16``
-     - target bits per pixel in sixteenths, so one CTU has a target of ``16 x bpp16`` bits
+     - target bits per pixel in sixteenths, so one CTU has a target of ``T = 16 x bpp16`` bits
      - frame context
    * - ``QP_BASE``
-     - ``CFG_RATE.BASE_QP``
+     - ``CFG_RATE.BASE_QP``, the QP' from which the first CTU of a slice starts
      - frame context
    * - ``QP_MAX``
      - ``51 + 12 x c``, the largest QP' of the bit depth
@@ -44,10 +52,12 @@ and count restarts at the first CTU of each slice.
      - commit, at reconstruct count 432
    * - ``X(j)``
      - complexity of CTU ``j``, below ``2^24``, as defined in Encoder algorithm, "CTU complexity"
-     - search, at search count 436
+     - search, at search count 16
 
-When search holds CTU ``k``, reconstruct holds CTU ``k - 2`` and code holds CTU ``k - 3``. The rule
-therefore uses ``E`` up to CTU ``k - 3``, ``U`` and ``F`` up to CTU ``k - 2`` and ``X`` of CTU ``k``.
+When search starts CTU ``k``, reconstruct has committed CTU ``k - 3`` in the slot before and code
+has coded CTU ``k - 4``. The rule therefore uses ``E`` up to CTU ``k - 4``, ``U`` and ``F`` up to CTU
+``k - 3`` and ``X`` of CTU ``k``, and ``X`` and ``QP`` of CTUs ``k - 2`` and ``k - 1``, which rate control set
+itself in the two slots before.
 
 Rule
 ----
@@ -58,31 +68,55 @@ as ``8 x floor(log2(v))`` plus the three bits below the leading one of ``v`` (ze
 ::
 
    delta(k) = L(X(k) + 1) - L(bpp16) - 16 x c
-   QE(k)    = clamp(floor(7 x delta(k) / 8) - 34 + 12 x c, 0, QP_MAX)
+   QEu(k)   = floor(7 x delta(k) / 8) - 34 + 12 x c
+   QE(k)    = clamp(QEu(k), 0, QP_MAX)
 
-``X`` doubles with every bit of depth, so ``16 x c`` takes the depth out of ``delta``, and
+``QEu(k)`` is the same estimate before the clamp. ``X`` doubles with every bit of depth, so ``16 x c`` takes the depth out of ``delta``, and
 ``12 x c`` puts the depth offset of QP' back. The estimate rises by 7 QP steps for every doubling of
-complexity and falls by 7 for every doubling of the target. It does not depend on ``QP_BASE``. The
-slope and the constant -34 were chosen with ``make measure-slot-fill`` on the team's synthetic
-images, where ``QP_BASE`` is 32 plus the depth offset.
+complexity and falls by 7 for every doubling of the target. It does not depend on the base QP'.
+The slope and the constant -34 were chosen with ``make measure-slot-fill`` on the team's synthetic
+images under an earlier rule, which held the QP at most 6 below ``QP_BASE``, and are kept.
+
+Expected bits. The estimate is read the other way round to give the bits that CTU ``j`` is
+expected to spend at the QP it was given. A CTU coded at ``QEu(j)`` is expected to spend ``T``, and
+the bits double for every 7 QP steps below it, which is 8/7 of an eighth of an octave per step.
+
+::
+
+   m(j) = QEu(j) - QP(j)
+   e(j) = clamp(m(j) + floor(m(j) / 8), -64, 16)
+   G(j) = floor(T x P[e(j) mod 8] x 2^floor(e(j) / 8) / 256)
+   P    = {256, 279, 304, 332, 362, 395, 431, 470}
+
+``P[i]`` is ``2^(i / 8)`` in 256ths, rounded to the nearest integer, and ``e mod 8`` lies in 0 to
+7 for negative ``e`` as well. ``G`` lies between ``T / 256`` and ``4 x T``.
 
 Buffer term. With ``SE(m) = E(0) + ... + E(m)``, and ``SE(m) = 0`` for ``m < 0``:
 
 ::
 
-   D(k)   = 0                                              for k < 2
-   D(k)   = SE(k - 3) + U(k - 2) - (k - 1) x 15 x bpp16    for k >= 2
-   s      = 3 + floor(log2(bpp16))                         (7 for bpp16 up to 31, 8 above)
+   K(k)   = 0                                 for k < 3
+   K(k)   = SE(k - 4) + U(k - 3)              for k >= 3
+   H(k)   = G(0) + ... + G(k - 1)             for k < 3
+   H(k)   = G(k - 2) + G(k - 1)               for k >= 3
+   D(k)   = K(k) + H(k) - k x 15 x bpp16
+   s      = 3 + floor(log2(bpp16))            (7 for bpp16 up to 31, 8 above)
    dqb(k) = clamp(floor(D(k) / 2^s), -12, 24)
 
-``D`` is the spend of the slice so far, counting the last committed CTU at its bound, less the plan
-for the CTUs it covers. We plan each CTU at 15/16 of its target because a bound is about 10% above
-the exact bits, and a slice that runs at its full target reaches its end with no room to commit
-the last CTUs in the normal mode. ``2^s`` lies between a quarter and half of a CTU's target, so
-``dqb`` takes two to four QP steps for every CTU's worth of target that the slice is ahead.
+``D`` is the spend of CTUs 0 to ``k - 1`` of the slice less the plan for them. CTUs up to
+``k - 3`` are counted at what code and the commit reported, with the last committed CTU at its
+bound, and the two CTUs still in decide and reconstruct at their expected bits. We plan each CTU
+at 15/16 of its target because a bound is about 10% above the exact bits, and a slice that runs at
+its full target reaches its end with no room to commit the last CTUs in the normal mode. ``2^s``
+lies between a quarter and half of a CTU's target, so ``dqb`` takes two to four QP steps for every
+CTU's worth of target that the slice is ahead.
 
-Fallback term. ``N(k)`` is the number of fallback CTUs among CTUs 0 to ``k - 2`` of the slice, and
-``N(k) = 0`` for ``k < 2``.
+Without ``H`` the first three CTUs of a slice would see no buffer at all, and every later CTU would
+react to a CTU that spends far from its estimate only three CTUs later. On a picture of 4 CTUs
+that is most of the slice.
+
+Fallback term. ``N(k)`` is the number of fallback CTUs among CTUs 0 to ``k - 3`` of the slice, and
+``N(k) = 0`` for ``k < 3``.
 
 ::
 
@@ -97,39 +131,68 @@ Result:
 
 ::
 
-   QP(k) = clamp(QE(k) + dqb(k) + dqf(k), max(QP_BASE - 6, 0), QP_MAX)
+   Q(k)  = QE(k) + dqb(k) + dqf(k)
+   QP(k) = clamp(Q(k), 0, QP_MAX)                                  for k >= 3
+   QP(k) = clamp(Q(k), R(k) - 12, R(k) + 12), then into 0 to QP_MAX  for k < 3
+   R(k)  = QP_BASE for k = 0, QP(k - 1) otherwise
 
-Search ranks its candidates with the lambda of ``QP_BASE``, and its decisions move away from the
-exhaustive search quickly as the QP falls below that. With ``make measure-rd-cost`` the synthetic
-gradient came out 10% to 13% above the exhaustive search with the floor at ``QP_BASE - 12``, and 4% to
-5% with the floor at ``QP_BASE - 6``, where the mean over all images is 2.47%. The QP is therefore
-held at most 6 below ``QP_BASE``.
+Opening steps. Until the first commit report of the slice arrives, the buffer term rests on
+estimates only, and a CTU of very low or very high complexity could take the QP to either end of
+the range. The first three CTUs therefore start from ``QP_BASE`` and move at most 12 QP steps per
+CTU, so the first CTU of a slice is coded within 12 of ``QP_BASE`` and the third within 36. From
+``k = 3`` on, the QP follows the rule alone.
 
-``floor`` rounds toward minus infinity, so negative values of ``D(k)`` and ``delta(k)`` shift
-arithmetically. Until the handoff, tokens carry ``QP_BASE``, and only decide, reconstruct and code
-use the QP. ``N(k)`` can be held at 15, because ``QE + dqb + 6 x 15`` is at least 78 and so
-already above every ``QP_MAX``.
+There is no floor below ``QP_BASE``. Search derives its lambda
+from ``QP(k)`` (Encoder algorithm, section Mode bits and search lambda), and decide, reconstruct
+and code use it as the QP of the CTU, so a low QP on flat content does not move search's ranking
+away from decide's. ``floor`` rounds toward minus infinity, so negative values of ``D(k)`` and
+``delta(k)`` shift arithmetically. ``N(k)`` can be held at 15, because ``QE + dqb + 6 x 15`` is at
+least 78 and so already above every ``QP_MAX``.
+
+The bit and bin reserves, the commit check and the fallback of the Bitstream specification are
+unchanged, so no slice exceeds its budget at any QP. A CTU whose normal bound at a low QP does not
+fit falls back, and ``dqf`` raises the QP of the CTUs after it.
 
 Timing
 ------
 
-The inputs of CTU ``k`` arrive in the same slot, because search of ``k``, reconstruct of ``k - 2``
-and code of ``k - 3`` run in lockstep. Code must report ``E`` at code count 444 at the latest.
-Rate control forms the spend, the plan, ``delta`` and ``N`` at search count 445 from the reports it
-has registered, the deviation and ``QE`` at 446, and drives ``QP(k)`` at 447, when the sequencer
-copies it into the token that decide receives. For ``k < 3`` the ``E`` reports it sees belong to
-the previous row and are ignored, and likewise ``U`` and ``F`` for ``k < 2``.
+Search presents ``X(k)`` at search count 16. Code reports ``E`` of its CTU once, by code count 444,
+at a count that depends on the CTU's bins, so rate control takes the running sum of ``E`` as it
+stands at code count 447 and uses that copy in the next slot. Rate control forms the spend, the
+plan, ``delta``, ``N`` and ``H(k)`` at search count 18, the deviation and ``QE`` at 19, and
+registers ``QP(k)`` at 20. The QP is held from count 21 to the end of the slot. ``G(k)`` is formed
+from ``QEu(k)`` and ``QP(k)`` at counts 21 to 23 of the same slot, so ``H`` of the next CTU needs
+no cycle of its own. Search takes its lambda at
+count 21, and at count 447 the sequencer copies the QP into the token that decide receives. For
+``k < 4`` the ``E`` copy that rate control holds belongs to the previous row and is ignored, and
+likewise ``U`` and ``F`` for ``k < 3``.
 
 Rows of consecutive slices overlap in the pipeline, so every input is matched to its slice by the
 token of the reporting stage. The checker asserts that the ``E`` and ``U`` it uses are those of CTUs
-``k - 3`` and ``k - 2`` of the same row and frame context.
+``k - 4`` and ``k - 3`` of the same row and frame context.
+
+Slots that cannot be filled
+---------------------------
+
+Some content codes far below its budget even at QP' 0. The third row of the text image holds 8
+white lines and 8 lines of padding, and it codes 100 to 220 bits against 6,656 at any QP. Its
+prediction is already exact, so every TU codes as zero residual, and the format has no syntax that
+would spend bits there usefully. The fallback costs more bits but reconstructs no better, so
+choosing it, or a worse prediction mode, would only move padding into the payload. Rate control
+therefore does not try to fill such a slot, and padding fills it.
+
+The fill target is a mean over slots and stays at 95%. The blank row is 3 of the 57 slots of
+``make measure-slot-fill`` (one per bit depth), so the mean is at most about 94.9% on these
+images even if every other slot were full, and the target cannot be met on them.
 
 Measured fill
 -------------
 
 ``make measure-slot-fill`` codes each synthetic image at 8, 10 and 12 bits at 2 bits per pixel
-with ``QP_BASE`` at 32 plus the depth offset, once with every tool and once with the first-release
+with the base QP' at 32 plus the depth offset, once with every tool and once with the first-release
 tools that the stages run today. The fill is the payload over the budget, averaged over slots.
+
+The figures below were measured on the C model with the rule of this document.
 
 .. list-table::
    :header-rows: 1
@@ -138,38 +201,80 @@ tools that the stages run today. The fill is the payload over the budget, averag
      - every tool
      - first release
    * - flat (2 rows)
-     - 30% to 31%
-     - 53%
+     - 49.4% to 52.9%
+     - 61.9% to 64.5%
    * - gradient (4 rows)
-     - 7%
-     - 9%
+     - 85.9% to 97.4%
+     - 93.4% to 98.1%
    * - edges (4 rows)
-     - 96% to 97%
-     - 97% to 98%
+     - 96.5% to 97.6%
+     - 94.6% to 98.2%
    * - texture (4 rows)
-     - 96%
-     - 96% to 97%
+     - 99.0% to 99.3%
+     - 98.7% to 99.3%
    * - text (3 rows)
-     - 65%
-     - 66%
+     - 64.9% to 65.1%
+     - 71.8% to 81.2%
    * - noise (2 rows)
-     - 86% to 93%
-     - 95% to 96%
+     - 90.6% to 91.4%
+     - 94.2% to 94.7%
    * - mean over 57 slots
-     - 65.1%
-     - 68.8%
+     - 85.9%
+     - 90.1%
    * - largest slice against its budget
-     - 99.6%
-     - 99.3%
+     - 99.7%
+     - 99.7%
 
-No slice is over its budget. The target of 95% is missed for these reasons:
+No slice is over its budget, and the target of 95% is missed for two reasons:
 
-- The flat and gradient images would need a QP far below ``QP_BASE - 6`` to reach their budget.
-  Without the floor the same rule measured 87.1% with every tool and 90.4% with the first-release
-  tools, but ``make measure-rd-cost`` then gave a mean RD cost 5.1% above the exhaustive search,
-  against the 4% target.
-- The third row of the text image holds 8 white lines and 8 lines of padding. It codes 100 to 220
-  bits against 6,656 at any QP, so even with every other slot full the mean could not reach 95%.
+- The blank text row codes about 100 bits at QP' 0, as described above.
+- Two of the four CTUs of the first row of the flat image have a complexity of 0 and code 11 to
+  150 bits at QP' 0. The other flat CTUs spend far less than their complexity estimate expects,
+  the opening steps keep the first three CTUs of each slice within reach of ``QP_BASE``, and the
+  commit reports reach only the last CTU of each 4-CTU slice.
 
-A search lambda that follows the QP of the previous CTU would remove the first limit. It is a change
-to search and to the schedule of rate control, and it has not been made.
+With the same rule ``make measure-rd-cost`` gives a mean RD cost 2.82% above the exhaustive
+search, against the 4% target. The gradient pictures are the furthest above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - image
+     - 8 bits
+     - 10 bits
+     - 12 bits
+   * - flat
+     - 2.37%
+     - 2.56%
+     - 2.52%
+   * - gradient
+     - 7.78%
+     - 4.50%
+     - 2.75%
+   * - edges
+     - 1.40%
+     - 1.42%
+     - 1.44%
+   * - texture
+     - 4.55%
+     - 3.57%
+     - 2.32%
+   * - text
+     - 2.49%
+     - 2.43%
+     - 2.09%
+   * - noise
+     - 2.08%
+     - 2.35%
+     - 2.13%
+   * - mean
+     - 3.45%
+     - 2.81%
+     - 2.21%
+
+At a low QP the loss comes from the three candidates that search keeps, which are often three
+neighbouring angles, and not from the coarse angle steps or the search lambda. On the gradient
+image under the rule without expected bits and opening steps, a search that evaluated all 35
+regular modes, or weighted the mode bits 2 to 16 times more, left the RD cost within a point of
+where it was, while a decide that priced every regular mode brought it to 0.1%. Search is
+therefore left as it is.

@@ -141,24 +141,49 @@ Rate control
 
 Rate control keeps the last bit report of code, with a running sum that restarts at ``first_col``,
 the last bound of the commit with a count of fallback CTUs that also restarts at ``first_col``, and
-the last complexity of search, each with the token of its stage. The fallback count saturates at
-15, which already lifts every QP to ``QP_MAX``.
+the complexity of search, each with the token of its stage. Code reports at a count that depends on
+its CTU's bins, so the running sum and its token are copied at code count 447 and the rule reads
+the copy. The fallback count saturates at 15, which already lifts every QP to ``QP_MAX``.
+
+Two registers hold the expected bits ``G`` of the two CTUs searched last. They are cleared at the
+search slot of ``first_col``, so their sum is ``H(k)`` for every ``k``, including the first three
+CTUs. ``G(k)`` needs one product of ``T`` (10 bits) and an entry of ``P`` (9 bits), which has a
+stage of its own at count 22.
 
 .. list-table::
    :header-rows: 1
 
    * - search count
      - action
-   * - 436
+   * - 16
      - complexity ``X(k)`` arrives
-   * - 437
+   * - 17
      - ``L(X(k) + 1)`` and ``L(bpp16)`` registered
-   * - 445
-     - spend ``SE(k - 3) + U(k - 2)``, plan ``(k - 1) x bpp16``, ``delta(k)`` and ``N(k)`` registered
-   * - 446
-     - deviation ``D(k)`` and estimate ``QE(k)`` registered
-   * - 447
-     - ``dqb(k)`` and ``QP(k)`` combinational on ``rc_seq_qp``
+   * - 18
+     - known spend ``K(k)``, plan ``k x 15 x bpp16``, ``H(k)``, ``delta(k)`` and ``N(k)`` registered
+   * - 19
+     - deviation ``D(k)``, ``dqb(k)``, ``QEu(k)`` and the sum of ``QE(k)`` and ``dqf(k)``
+       registered
+   * - 20
+     - ``QP(k)`` registered in ``rc_qp_q``, which drives ``rc_search_qp`` and ``rc_seq_qp``. For
+       ``k < 3`` the clamp to ``R(k) - 12`` to ``R(k) + 12`` reads ``QP_BASE`` or ``rc_qp_q``
+       before it loads
+   * - 21
+     - margin ``m(k)`` and exponent ``e(k)`` registered
+   * - 22
+     - product ``T x P[e(k) mod 8]`` registered
+   * - 23
+     - ``G(k)`` shifted into the first expected-bits register, its old value into the second
+   * - 21 to 447
+     - ``QP(k)`` held, search lambda taken at 21, token loaded at 447
+
+The QP register loads only at search count 20, so it keeps ``QP(k - 1)`` until then. The
+sequencer reads it only at count 447 and search only from count 21, so neither sees the change.
+The counts are ``SEARCH_COMPLEXITY_COUNT``, ``RC_SAMPLE_COUNT``, ``RC_DEVIATION_COUNT``,
+``RC_QP_COUNT`` and ``SEARCH_LAMBDA_COUNT`` in ``bly_pkg``. The checker asserts that the spend
+copy belongs to CTU ``k - 4`` and the bound to CTU ``k - 3`` of the same row and entry, that the QP
+lies in 0 to ``QP_MAX``, that ``rc_qp_q`` changes only at count 20 of a search slot, and that the
+QP of a CTU with ``k < 3`` lies within 12 of ``R(k)``.
 
 Slot scheduler and slice buffer
 """""""""""""""""""""""""""""""
@@ -244,8 +269,9 @@ Timing that other units must meet
 - ``input_seq_row_ready`` is sampled at the second edge after the edge at which the completing beat
   is accepted, and ``input_seq_frame_close`` comes no earlier than the pulse of the frame's last
   row.
-- Search reports the complexity at search count 436, the commit reports the bound at reconstruct
-  count 432, and code reports the bits of its CTU once, by code count 444.
+- Search reports the complexity at search count 16 and reads the QP from count 21, the commit
+  reports the bound at reconstruct count 432, and code reports the bits of its CTU once, by code
+  count 444.
 - Code writes payload words from address 0 of its half and raises ``code_slot_done`` with the
   payload length no later than ``T_FLUSH - 2`` cycles after its last slot of the row ends.
 
@@ -271,7 +297,9 @@ Two unit tests run under ``make test``.
        across the register reset
    * - ``unit-sched``
      - ``bly_sched_ref.py``, written from the Interface specification and Rate control
-     - every transferred beat and its edge, the QP of every CTU, late rows, cut slices, a stalled
+     - every transferred beat and its edge, the QP of every CTU in its decide token and in every
+       count of search from 21, QP 0 and ``QP_MAX`` in every run (the reference refuses a
+       scenario without both), bit reports at counts 1 to 444 of code, late rows, cut slices, a stalled
        last beat, a dropped slot, a closing beat taken one edge before a slot and at its first edge, a narrow frame behind a wide one (third and fourth terms), a
        frame cut in its first row and released, a core reset in mid-slot, and three random runs
        on fixed seeds

@@ -779,7 +779,8 @@ read per cycle on the pair store and one group per cycle on each level path.
      - request per instance and references in, ``bly_search_job_t`` and 64 residual samples out
    * - ``bly_search_lists``
      - list banks of both lanes, update and readout
-     - Hadamard results of both lanes in, ``bly_cand_list_t`` at ``421 + b`` out
+     - Hadamard results of both lanes and the CTU's QP (``stage_lists_qp``, read for the search
+       lambda at count 21) in, ``bly_cand_list_t`` at ``421 + b`` out
    * - ``bly_search_mip_cost``
      - reduced sample buffer, upsampling and job issue of the MIP lane
      - ``mip_search_*`` of ``bly_search_mip``, the block boundaries and the original words in, a
