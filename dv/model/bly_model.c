@@ -122,10 +122,8 @@ static int frame_setup(bly_frame_t *frame, const bly_model_cfg_t *cfg, const uin
 #define RATE_SLOPE 7        /* QP steps per octave of complexity */
 #define RATE_FALLBACK_STEP 6
 #define RATE_PLAN_SIXTEENTHS 15 /* plan per CTU in sixteenths of T, below T for the bound margin */
-
-/* Search ranks its candidates with the lambda of QP_BASE, and the decisions drift away from the
-   exhaustive search's as the QP falls further below it, so the QP is held at most this far below. */
-#define RATE_BELOW_BASE 6
+#define RATE_OPENING_CTUS 3     /* CTUs of a slice before the first commit report */
+#define RATE_OPENING_STEP 12
 
 typedef struct {
   int shift;          /* s */
@@ -133,6 +131,7 @@ typedef struct {
   uint32_t *bound;
   uint32_t *complexity;
   uint8_t *fallback;
+  int *qp;
 } rate_t;
 
 static long floor_shift(long value, int shift) {
@@ -159,24 +158,46 @@ static long clamp_long(long value, long low, long high) {
   return value < low ? low : value > high ? high : value;
 }
 
+/* 2^(i/8) in 256ths */
+static const int rate_exp2[8] = {256, 279, 304, 332, 362, 395, 431, 470};
+
+/* QE(j) before its clamp */
+static long rate_estimate(const bly_frame_t *frame, uint32_t complexity) {
+  long delta = log2_eighths((unsigned long)complexity + 1) -
+               log2_eighths((unsigned long)frame->bpp16) - 16L * frame->depth_code;
+  return RATE_ANCHOR + 12L * frame->depth_code + floor_shift(RATE_SLOPE * delta, 3);
+}
+
+/* G(j), the bits that CTU j is expected to spend at its QP */
+static long rate_expected(const bly_frame_t *frame, const rate_t *rate, int j) {
+  long margin = rate_estimate(frame, rate->complexity[j]) - rate->qp[j];
+  long eighths = clamp_long(margin + floor_shift(margin, 3), -64, 16);
+  long scaled = 16L * frame->bpp16 * rate_exp2[eighths & 7];
+  long whole = floor_shift(eighths, 3);
+  return whole >= 0 ? (scaled << whole) >> 8 : scaled >> (8 - whole);
+}
+
+/* QP(k) is settled before search starts CTU k, when code has reported CTU k - 4 and reconstruct
+   has committed CTU k - 3. CTUs k - 2 and k - 1 are counted at their expected bits. */
 static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
-  long buffer = 0;
+  long known = 0;
   long fallbacks = 0;
-  if (k >= 2) {
-    long spent = k >= 3 ? rate->position[k - 3] : 0;
-    buffer = spent + rate->bound[k - 2] - (long)(k - 1) * RATE_PLAN_SIXTEENTHS * frame->bpp16;
-    for (int j = 0; j <= k - 2; j++) fallbacks += rate->fallback[j];
+  if (k >= 3) {
+    known = (k >= 4 ? rate->position[k - 4] : 0) + rate->bound[k - 3];
+    for (int j = 0; j <= k - 3; j++) fallbacks += rate->fallback[j];
   }
+  long expected = 0;
+  for (int j = k >= 2 ? k - 2 : 0; j < k; j++) expected += rate_expected(frame, rate, j);
+  long buffer = known + expected - (long)k * RATE_PLAN_SIXTEENTHS * frame->bpp16;
   long buffer_qp = clamp_long(floor_shift(buffer, rate->shift), -12, 24);
-
-  long octaves = log2_eighths((unsigned long)rate->complexity[k] + 1) -
-                 log2_eighths((unsigned long)frame->bpp16) - 16L * frame->depth_code;
-  long estimate = RATE_ANCHOR + 12L * frame->depth_code + floor_shift(RATE_SLOPE * octaves, 3);
-  estimate = clamp_long(estimate, 0, frame->qp_max);
-
+  long estimate = clamp_long(rate_estimate(frame, rate->complexity[k]), 0, frame->qp_max);
   long qp = estimate + buffer_qp + RATE_FALLBACK_STEP * fallbacks;
-  long floor_qp = frame->base_qp > RATE_BELOW_BASE ? frame->base_qp - RATE_BELOW_BASE : 0;
-  return (int)clamp_long(qp, floor_qp, frame->qp_max);
+
+  if (k < RATE_OPENING_CTUS) {
+    long previous = k ? rate->qp[k - 1] : frame->base_qp;
+    qp = clamp_long(qp, previous - RATE_OPENING_STEP, previous + RATE_OPENING_STEP);
+  }
+  return (int)clamp_long(qp, 0, frame->qp_max);
 }
 
 /* SLICE HEADER */
@@ -256,6 +277,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   rate.bound = calloc((size_t)columns, sizeof(uint32_t));
   rate.complexity = calloc((size_t)columns, sizeof(uint32_t));
   rate.fallback = calloc((size_t)columns, sizeof(uint8_t));
+  rate.qp = calloc((size_t)columns, sizeof(int));
 
   bly_coder_t coder;
   bly_coder_init(&coder, frame->budget + 64);
@@ -283,13 +305,13 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
     pos.left_available = k > 0;
     pos.first_in_slice = k == 0;
 
-    /* Search and rate control */
-    bly_candidates_t candidates;
-    pos.qp = frame->base_qp;
-    bly_search(&pos, &candidates);
-    rate.complexity[k] = candidates.complexity;
+    /* Rate control, then search at the QP of the CTU */
+    rate.complexity[k] = bly_complexity(&pos);
     pos.qp = rate_qp(frame, &rate, k);
+    rate.qp[k] = pos.qp;
     if (k == 0) slice_qp = pos.qp;
+    bly_candidates_t candidates;
+    bly_search(&pos, &candidates);
 
     /* Decide, reconstruct and the fallback beside it */
     bly_decision_t decision;
@@ -391,6 +413,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   free(rate.bound);
   free(rate.complexity);
   free(rate.fallback);
+  free(rate.qp);
   if (payload < 0) return BLY_MODEL_ERR_OVERRUN;
   write_header(slot, cfg, frame, row, payload, slice_qp);
   if (trace && trace->payload_bytes) trace->payload_bytes[row] = (uint32_t)payload;

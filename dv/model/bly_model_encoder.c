@@ -20,8 +20,8 @@ static void load_original(const bly_ctu_pos_t *pos, int component, uint16_t *blo
 /* SEARCH */
 static const int search_sqrt_lambda[6] = {193, 217, 244, 273, 307, 344};
 
-static long search_lambda(int base_qp) {
-  return (long)search_sqrt_lambda[base_qp % 6] << (base_qp / 6);
+static long search_lambda(int qp) {
+  return (long)search_sqrt_lambda[qp % 6] << (qp / 6);
 }
 
 static int mode_bits(int code, int size) {
@@ -122,11 +122,17 @@ static uint32_t complexity_of(const uint16_t *luma) {
   return total;
 }
 
+uint32_t bly_complexity(const bly_ctu_pos_t *pos) {
+  uint16_t original[CTU_SIZE * CTU_SIZE];
+  load_original(pos, 0, original);
+  return complexity_of(original);
+}
+
 void bly_search(const bly_ctu_pos_t *pos, bly_candidates_t *candidates) {
   const bly_frame_t *frame = pos->frame;
   uint16_t original[CTU_SIZE * CTU_SIZE];
   load_original(pos, 0, original);
-  long lambda = search_lambda(frame->base_qp);
+  long lambda = search_lambda(pos->qp);
   int full = (frame->tools & BLY_MODEL_TOOL_SEARCH) != 0;
   int mip = frame->mip_en && (frame->tools & BLY_MODEL_TOOL_MIP);
 
@@ -436,14 +442,14 @@ static int64_t tu_sample_price(const tu_result_t *result, int64_t lambda, long r
   return (result->distortion << (bly_lambda_frac_bits() + 4)) + lambda * rate_total;
 }
 
-static int choose_pair(const bly_frame_t *frame, int size, const uint16_t *original, int stride,
-                       const int16_t *prediction) {
+static int choose_pair(const bly_frame_t *frame, int qp, int size, const uint16_t *original,
+                       int stride, const int16_t *prediction) {
   if (!frame->mts_en || !(frame->tools & BLY_MODEL_TOOL_MTS)) return 0;
   int32_t residual[256], coefficients[256];
   for (int y = 0; y < size; y++)
     for (int x = 0; x < size; x++)
       residual[y * size + x] = original[y * stride + x] - prediction[y * size + x];
-  long lambda = search_lambda(frame->base_qp);
+  long lambda = search_lambda(qp);
   int shift = frame->bit_depth + log2_size(size) - 5;
   int best = 0;
   long best_measure = 0;
@@ -489,7 +495,7 @@ static block_choice_t price_block(const bly_ctu_pos_t *pos, const uint16_t *orig
     if (exhaustive && frame->mts_en)
       last_pair = PAIR_COUNT - 1;
     else
-      first_pair = last_pair = choose_pair(frame, size, samples, CTU_SIZE, prediction);
+      first_pair = last_pair = choose_pair(frame, pos->qp, size, samples, CTU_SIZE, prediction);
     for (int pair = first_pair; pair <= last_pair; pair++) {
       tu_result_t result;
       code_tu(frame, &rate, size, pair, pos->qp, samples, CTU_SIZE, prediction, &result);

@@ -232,6 +232,7 @@ typedef struct {
   uint32_t complexity;
 } bly_candidates_t;
 
+uint32_t bly_complexity(const bly_ctu_pos_t *pos);
 void bly_search(const bly_ctu_pos_t *pos, bly_candidates_t *candidates);
 int64_t bly_decide(const bly_ctu_pos_t *pos, const bly_candidates_t *candidates,
                    const bly_states_t *snapshot, bly_decision_t *decision, int64_t *sample_cost);
