@@ -83,8 +83,8 @@ on one machine.
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
 | reconstruct's 8x8 and 16x16 TUs with the trellis | within their windows | 75 of 80 cycles and 171 of 312 | `make unit-recon_dq` |
 | decide's last TU price | before its cost count | count 338 with dependent quantization and 139 without, cost count 354 | `make unit-decide` |
-| mean RD cost against the exhaustive search, C model | within 4% | 2.18% above, 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
-| slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 65.4% with every tool and 68.8% with the first-release tools (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
+| mean RD cost against the exhaustive search, C model | within 4% | 2.82% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 7.78% | `make measure-rd-cost` |
+| slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed in the entropy front end (-43.5 ps); other units in doc/architecture.rst, section Area and timing | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
@@ -107,10 +107,13 @@ while they are still counted as failed.
   `bly_search_lists`, `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
-- `measure-slot-fill` misses 95%. A rate control whose search lambda follows the CTU's QP was tried
-  on the model and reached 87.5% with every tool, but it raised the RD cost to 4.54% (gradient
-  images 14% to 21%) and was not taken. The blank third row of the text image alone caps the mean
-  near 94.9%.
+- `measure-slot-fill` misses 95% on the C model. Rate control now settles each CTU's QP before
+  search, ranks with the lambda of that QP and has no floor below the base QP. The blank third row
+  of the text image alone caps the mean near 94.9%, and the 4-CTU flat image stays near 50% with
+  every tool.
+- The model follows the new rate control rule and the RTL the earlier one, so the QP of a CTU can
+  differ between them, and top-level tests that compare slices with the model fail wherever it
+  does. The RTL of the new rule is not written yet.
 - `registers_edges` is brought to the register timing of the Interface specification, and now stops
   on its cycle watchdog with no frame started. It has not been traced.
 - Timing at 480 MHz is not closed after two attempts: the entropy front end misses by 43.5 ps on a
