@@ -73,8 +73,9 @@ the next stage at count 447. Stage ``k`` (fetch 0 to code 4) therefore holds CTU
 slots apart, so a stage never receives a token while it holds one.
 
 The token (``bly_token_t``) carries the frame context index, row, column, QP, CTU buffer entry and the
-edge and availability flags. Rate control writes the QP of CTU ``k`` into the token at the
-search-to-decide handoff. Every unit reads the frame context entry named by its token, so the tail of
+edge and availability flags. Rate control sets the QP of CTU ``k`` early in search's slot, search
+takes its lambda from it, and the sequencer writes it into the token at the search-to-decide
+handoff. Every unit reads the frame context entry named by its token, so the tail of
 one frame and the head of the next can be in flight together with different settings.
 
 Storage
@@ -344,18 +345,18 @@ counts of the named stage.
      - search
      - rate control
      - ``logic [COMPLEXITY_W-1:0]``
-     - CTU complexity at search count ``SEARCH_COMPLEXITY_COUNT`` (436)
+     - CTU complexity at search count ``SEARCH_COMPLEXITY_COUNT`` (16)
    * - ``search_decide_cand_valid``, ``search_decide_cand_block``, ``search_decide_cand_list``,
        ``search_decide_cand_chroma``
      - search
      - decide (candidate buffer)
      - ``bly_cand_list_t``
      - one block's candidates per cycle, block ``b`` at search count ``CAND_WRITE_COUNT`` + ``b``
-   * - ``rc_seq_qp``
+   * - ``rc_seq_qp``, ``rc_search_qp``
      - rate control
-     - sequencer
+     - sequencer, search
      - ``logic [QP_W-1:0]``
-     - QP of the CTU leaving search, valid at search count 447
+     - QP of the CTU in search, one register valid from search count 21 to 447
    * - ``decide_recon_decision``
      - decide (decision buffer)
      - reconstruct, binarizer

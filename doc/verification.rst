@@ -199,8 +199,8 @@ priced again as ``J = 4096 D + lambda x Rt``, summed over its CUs, split flags a
 the rates of the candidate price. The figure therefore measures the quality that the choices give.
 The model also prints the ratio of the two sets' own prices, which is not a target.
 
-The last run of ``make measure-rd-cost`` gave a mean 2.18% above the exhaustive search over the 18
-pictures, with the largest picture at 5.61% (the gradient at 8 bits).
+The last run of ``make measure-rd-cost`` gave a mean 2.82% above the exhaustive search over the 18
+pictures, with the largest picture at 7.78% (the gradient at 8 bits).
 
 Tests
 -----

@@ -297,9 +297,7 @@ Two unit tests run under ``make test``.
        across the register reset
    * - ``unit-sched``
      - ``bly_sched_ref.py``, written from the Interface specification and Rate control
-     - every transferred beat and its edge, the QP of every CTU in its decide token and in every
-       count of search from 21, QP 0 and ``QP_MAX`` in every run (the reference refuses a
-       scenario without both), bit reports at counts 1 to 444 of code, late rows, cut slices, a stalled
+     - every transferred beat and its edge, the QP of every CTU, late rows, cut slices, a stalled
        last beat, a dropped slot, a closing beat taken one edge before a slot and at its first edge, a narrow frame behind a wide one (third and fourth terms), a
        frame cut in its first row and released, a core reset in mid-slot, and three random runs
        on fixed seeds

@@ -59,7 +59,11 @@ Ports
    * - ``search_rc_complexity_valid``, ``search_rc_complexity``
      - search out
      - ``logic [23:0]``
-     - CTU complexity, one cycle at search count 436
+     - CTU complexity, one cycle at search count 16
+   * - ``rc_search_qp``
+     - search in
+     - ``logic [QP_W-1:0]``
+     - QP of the CTU, read for the search lambda at search count 21
    * - ``ec_decide_ctx_states``
      - in
      - ``bly_ctx_states_t``
@@ -105,10 +109,14 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      - predictor lane
      - MIP lane
      - other
-   * - 0 to 23
+   * - 0 to 16
      - idle, row above not yet valid
      - idle
-     - complexity from the original samples
+     - complexity from the original samples, to rate control at 16
+   * - 17 to 23
+     - idle
+     - idle
+     - QP from rate control at 20, search lambda at 21, mode bit costs at 22
    * - 24 to 155
      - step 1 (planar, DC, nine coarse angles) at 4x4, then 8x8, then 16x16
      - MIP reads of the 16x16 matrices at 24 to 71, the 8x8 matrices at 72 to 135, then the 4x4
@@ -142,10 +150,6 @@ MACs per cycle with its own Hadamard unit. The table is the worst case, MIP enab
      -
      -
      - candidate lists to the candidate buffer, one block per cycle
-   * - 436
-     -
-     -
-     - complexity to rate control
 
 Steps 2 and 3 of a level depend on the previous step of the same level. Because the levels run in
 the order 4x4, 8x8, 16x16 within each step, every result that a step needs is at least 20 cycles old
@@ -310,10 +314,10 @@ at 16, which is enough for DC alone.
      - search
      - decide
    * - 0
-     - search lambda
+     -
      - snapshot costs and lambda, read half of the candidate buffer
    * - 0 to 3
-     - complexity reads of the originals, jobs at 2 to 5
+     - complexity reads of the originals, jobs at 2 to 5, total final at 12
      -
    * - 0 to 15
      - left column reads
@@ -327,8 +331,14 @@ at 16, which is enough for DC alone.
    * - 1 to 2
      -
      - ``rho0`` table and split flag costs
+   * - 16
+     - complexity to rate control
+     -
    * - 20 to 83
      - reference reads, two per block
+     -
+   * - 21 to 22
+     - search lambda of the QP from rate control, DC bit cost
      -
    * - 23
      -
@@ -365,9 +375,6 @@ at 16, which is enough for DC alone.
      -
    * - 424 to 444
      - candidate lists to the candidate buffer
-     -
-   * - 436
-     - complexity to rate control
      -
    * - 447
      -
@@ -771,7 +778,7 @@ Checkers
 The checkers are bound to the stages and assert:
 
 - the list of block ``b`` is written at search count 424 + ``b`` of a slot with a token, every
-  block's list is written, and the complexity is presented only at count 436,
+  block's list is written, and the complexity is presented only at count 16,
 - every prediction request finds the predictor ready, the reference reads are over and every
   prediction has returned by search count 198 (the first Hadamard read), and every Hadamard result
   by count 220,
