@@ -79,7 +79,8 @@ images under an earlier rule, which held the QP at most 6 below ``QP_BASE``, and
 
 Expected bits. The estimate is read the other way round to give the bits that CTU ``j`` is
 expected to spend at the QP it was given. A CTU coded at ``QEu(j)`` is expected to spend ``T``, and
-the bits double for every 7 QP steps below it, which is 8/7 of an eighth of an octave per step.
+the bits double for every 7 QP steps below it. That is 8/7 of an eighth of an octave per step,
+which the rule takes as 9/8.
 
 ::
 
