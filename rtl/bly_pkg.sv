@@ -49,7 +49,12 @@ package bly_pkg;
   localparam int T_FLUSH = 64;
   localparam int R_MIN = 5;
   localparam int NBR_READY_COUNT = 24;  // line store data valid from this count of a slot
-  localparam int SEARCH_COMPLEXITY_COUNT = 436;  // complexity to rate control
+  localparam int SEARCH_COMPLEXITY_COUNT = 16;  // complexity to rate control
+  localparam int RC_SAMPLE_COUNT = 18;  // spend, plan, expected bits and delta registered
+  localparam int RC_DEVIATION_COUNT = 19;
+  localparam int RC_QP_COUNT = 20;  // QP of the CTU registered
+  localparam int SEARCH_LAMBDA_COUNT = 21;  // search reads the QP
+  localparam int CODE_BITS_LAST_COUNT = 437;  // latest code count of the bit report
   localparam int OFFSET_W = 20;
   localparam int HEADER_BEATS = 4;
   localparam int SLICE_BEAT_W = 64;

@@ -217,6 +217,7 @@ module bly_venc_top
   logic                      sched_seq_slot_end;
   logic                      sched_seq_slot_ctx;
   logic           [QP_W-1:0] rc_seq_qp;
+  logic           [QP_W-1:0] rc_search_qp;
   logic                      seq_sched_push;
   bly_slot_desc_t            seq_sched_slot;
   logic                      seq_ctrl_row_late;
@@ -268,6 +269,7 @@ module bly_venc_top
       .ec_recon_commit           (ec_recon_commit),
       .code_rc_bits_valid        (code_rc_bits_valid),
       .code_rc_bits              (code_rc_bits),
+      .rc_search_qp              (rc_search_qp),
       .rc_seq_qp                 (rc_seq_qp)
   );
 
@@ -380,6 +382,7 @@ module bly_venc_top
       .ctrl_mip_wr_valid         (ctrl_mip_wr_valid),
       .ctrl_mip_wr_addr          (ctrl_mip_wr_addr),
       .ctrl_mip_wr_data          (ctrl_mip_wr_data),
+      .rc_search_qp              (rc_search_qp),
       .search_decide_cand_valid  (search_decide_cand_valid),
       .search_decide_cand_block  (search_decide_cand_block),
       .search_decide_cand_list   (search_decide_cand_list),

@@ -1,4 +1,4 @@
-// Rate control: QP of the CTU leaving search, from its complexity, its slice's spend and fallbacks.
+// Rate control: QP of the CTU entering search, from its complexity, its slice's spend and fallbacks.
 module bly_rate_ctrl
   import bly_pkg::*;
   import bly_ctrl_pkg::*;
@@ -24,17 +24,26 @@ module bly_rate_ctrl
     input logic                           code_rc_bits_valid,
     input logic        [      BITS_W-1:0] code_rc_bits,
 
+    output logic [QP_W-1:0] rc_search_qp,
     output logic [QP_W-1:0] rc_seq_qp
 );
 
-  localparam logic [SLOT_COUNT_W-1:0] SAMPLE_COUNT = SLOT_COUNT_W'(SLOT_CYCLES - 3);
-  localparam logic [SLOT_COUNT_W-1:0] DEVIATION_COUNT = SLOT_COUNT_W'(SLOT_CYCLES - 2);
+  localparam logic [SLOT_COUNT_W-1:0] SAMPLE_COUNT = SLOT_COUNT_W'(RC_SAMPLE_COUNT);
+  localparam logic [SLOT_COUNT_W-1:0] DEVIATION_COUNT = SLOT_COUNT_W'(RC_DEVIATION_COUNT);
+  localparam logic [SLOT_COUNT_W-1:0] QP_COUNT = SLOT_COUNT_W'(RC_QP_COUNT);
+  localparam logic [SLOT_COUNT_W-1:0] SPEND_COPY_COUNT = SLOT_COUNT_W'(SLOT_CYCLES - 1);
   localparam int LOG_IN_W = COMPLEXITY_W + 1;
   localparam int LOG_W = 8;  // eighths of an octave, up to 192
   localparam int LOG_FRACTION = 3;
   localparam int DELTA_W = LOG_W + 2;
   localparam int SCALED_DELTA_W = DELTA_W + 3;
   localparam int ESTIMATE_W = QP_W + 3;
+  localparam int MARGIN_W = ESTIMATE_W + 1;
+  localparam int EXPONENT_W = 7;  // -64 to 16
+  localparam int TARGET_W = BPP16_W + 4;
+  localparam int POWER_W = 9;
+  localparam int PRODUCT_W = TARGET_W + POWER_W;
+  localparam int EXPECTED_W = TARGET_W + 2;  // up to 4 T
   localparam int SPEND_W = BITS_W + 1;
   localparam int PLAN_W = BPP16_W + CTU_COL_W;
   localparam int DEVIATION_W = SPEND_W + 2;
@@ -50,12 +59,20 @@ module bly_rate_ctrl
   localparam int DEPTH_QP = 12;
   localparam int DEPTH_EIGHTHS = 16;  // two octaves per depth code
   localparam int FALLBACK_STEP = 6;
-  localparam int BELOW_BASE = 6;
-  localparam int FIRST_BOUND_COL = 2;
-  localparam int FIRST_SPENT_COL = 3;
+  localparam int OPENING_CTUS = 3;
+  localparam int OPENING_STEP = 12;
+  localparam int FIRST_BOUND_COL = 3;
+  localparam int FIRST_SPENT_COL = 4;
   localparam logic [FALLBACK_COUNT_W-1:0] FALLBACK_COUNT_MAX = '1;
   localparam logic signed [DQ_W-1:0] BUFFER_DQ_MIN = -DQ_W'(12);
   localparam logic signed [DQ_W-1:0] BUFFER_DQ_MAX = DQ_W'(24);
+  localparam logic signed [EXPONENT_W-1:0] EXPONENT_MIN = -EXPONENT_W'(64);
+  localparam logic signed [EXPONENT_W-1:0] EXPONENT_MAX = EXPONENT_W'(16);
+
+  // 2^(i/8) in 256ths
+  localparam logic [POWER_W-1:0] POWER[8] = '{
+      9'd256, 9'd279, 9'd304, 9'd332, 9'd362, 9'd395, 9'd431, 9'd470
+  };
 
   // log2 in eighths: leading one position and the three bits below it
   function automatic logic [LOG_W-1:0] log_eighths(input logic [LOG_IN_W-1:0] value);
@@ -78,34 +95,44 @@ module bly_rate_ctrl
   assign column = seq_search_slot.token.col;
 
   // REPORTS OF THE OTHER STAGES
-  // Each report is kept with the token of the stage that made it, so the checker can match it
-  // to CTU k - 3 or k - 2 of the same row.
+  // Code reports at a count that depends on its bins, so the running sum is copied at the end of
+  // the code slot and the rule reads the copy, which then always stops at CTU k - 4.
   logic [BITS_W-1:0] spent_q;
+  logic [BITS_W-1:0] spent_copy_q;
   logic [BITS_W-1:0] bound_q;
   logic [FALLBACK_COUNT_W-1:0] fallback_count_q;
   logic [COMPLEXITY_W-1:0] complexity_q;
   // The report tokens are read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   bly_token_t spent_token_q;
+  bly_token_t spent_copy_token_q;
   bly_token_t bound_token_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic spend_copy;
   logic [FALLBACK_COUNT_W-1:0] fallback_count_next;
 
+  assign spend_copy = seq_code_slot.busy && (seq_code_slot.count == SPEND_COPY_COUNT);
   assign fallback_count_next = (fallback_count_q == FALLBACK_COUNT_MAX) ? fallback_count_q :
       fallback_count_q + FALLBACK_COUNT_W'(ec_recon_commit.fallback);
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      spent_q          <= '0;
-      bound_q          <= '0;
-      fallback_count_q <= '0;
-      complexity_q     <= '0;
-      spent_token_q    <= '0;
-      bound_token_q    <= '0;
+      spent_q            <= '0;
+      spent_copy_q       <= '0;
+      bound_q            <= '0;
+      fallback_count_q   <= '0;
+      complexity_q       <= '0;
+      spent_token_q      <= '0;
+      spent_copy_token_q <= '0;
+      bound_token_q      <= '0;
     end else begin
       if (code_rc_bits_valid) begin
         spent_q <= seq_code_slot.token.first_col ? code_rc_bits : spent_q + code_rc_bits;
         spent_token_q <= seq_code_slot.token;
+      end
+      if (spend_copy) begin
+        spent_copy_q <= spent_q;
+        spent_copy_token_q <= spent_token_q;
       end
       if (ec_recon_commit_valid) begin
         bound_q <= ec_recon_commit.bound;
@@ -131,10 +158,13 @@ module bly_rate_ctrl
     end
   end
 
-  // STAGE A: SPEND, PLAN, COMPLEXITY AND FALLBACKS
+  // STAGE A: SPEND, PLAN, EXPECTED BITS, COMPLEXITY AND FALLBACKS
   logic sample;
   logic signed [DELTA_W-1:0] delta;
+  logic [EXPECTED_W-1:0] expected_recent_q;
+  logic [EXPECTED_W-1:0] expected_older_q;
   logic [SPEND_W-1:0] spend_a;
+  logic [EXPECTED_W:0] expected_a;
   logic [PLAN_W-1:0] plan_a;
   logic signed [SCALED_DELTA_W-1:0] scaled_delta_a;
   logic [FALLBACK_COUNT_W-1:0] fallbacks_a;
@@ -152,15 +182,16 @@ module bly_rate_ctrl
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       spend_a        <= '0;
+      expected_a     <= '0;
       plan_a         <= '0;
       scaled_delta_a <= '0;
       fallbacks_a    <= '0;
       shift_high_a   <= 1'b0;
     end else if (sample) begin
-      spend_a <= ((column >= CTU_COL_W'(FIRST_SPENT_COL)) ? SPEND_W'(spent_q) : '0)
+      spend_a <= ((column >= CTU_COL_W'(FIRST_SPENT_COL)) ? SPEND_W'(spent_copy_q) : '0)
           + ((column >= CTU_COL_W'(FIRST_BOUND_COL)) ? SPEND_W'(bound_q) : '0);
-      plan_a <= (column >= CTU_COL_W'(FIRST_BOUND_COL)) ?
-          PLAN_W'(column - CTU_COL_W'(1)) * PLAN_W'(search_frame.bpp16) : '0;
+      expected_a <= (EXPECTED_W + 1)'(expected_recent_q) + (EXPECTED_W + 1)'(expected_older_q);
+      plan_a <= PLAN_W'(column) * PLAN_W'(search_frame.bpp16);
       scaled_delta_a <= SCALED_DELTA_W'(SLOPE) * SCALED_DELTA_W'(delta);
       fallbacks_a <= (column >= CTU_COL_W'(FIRST_BOUND_COL)) ? fallback_count_q : '0;
       shift_high_a <= (search_frame.bpp16 >= BPP16_W'(1 << (SHIFT_HIGH - 3)));
@@ -169,7 +200,8 @@ module bly_rate_ctrl
 
   // STAGE B: BUFFER STEP, ESTIMATE AND LIMITS
   logic deviation_step;
-  logic signed [DEVIATION_W-1:0] spend_signed;
+  logic opening;
+  logic signed [DEVIATION_W-1:0] known_signed;
   logic signed [DEVIATION_W-1:0] plan_signed;
   logic signed [DEVIATION_W-1:0] deviation;
   logic signed [DEVIATION_W-1:0] scaled;
@@ -179,17 +211,23 @@ module bly_rate_ctrl
   logic signed [ESTIMATE_W-1:0] estimate;
   logic [QP_W-1:0] qp_limit;
   logic [QP_W-1:0] estimate_clamped;
+  logic [QP_W-1:0] reference;
+  logic [QP_W-1:0] rc_qp_q;
   logic signed [DQ_W-1:0] buffer_dq_b;
   logic [PARTIAL_W-1:0] partial_b;
+  logic signed [ESTIMATE_W-1:0] estimate_b;
+  logic [QP_W-1:0] reference_b;
   logic [QP_W-1:0] qp_floor_b;
+  logic [QP_W-1:0] qp_ceiling_b;
   logic [QP_W-1:0] qp_limit_b;
 
   assign deviation_step = seq_search_slot.busy && (seq_search_slot.count == DEVIATION_COUNT);
+  assign opening = column < CTU_COL_W'(OPENING_CTUS);
 
-  // Plan of 15/16 of the CTU target: (k - 1) x 15 x bpp16
-  assign spend_signed = DEVIATION_W'(spend_a);
+  // Plan of 15/16 of the CTU target: k x 15 x bpp16
+  assign known_signed = DEVIATION_W'(spend_a) + DEVIATION_W'(expected_a);
   assign plan_signed = DEVIATION_W'(plan_a);
-  assign deviation = spend_signed - (plan_signed <<< 4) + plan_signed;
+  assign deviation = known_signed - (plan_signed <<< 4) + plan_signed;
   assign scaled = shift_high_a ? (deviation >>> SHIFT_HIGH) : (deviation >>> SHIFT_LOW);
 
   assign qp_limit = qp_max(search_frame.depth);
@@ -200,12 +238,18 @@ module bly_rate_ctrl
   assign estimate_clamped = (estimate < 0) ? '0 :
       (estimate > limit_signed) ? qp_limit : QP_W'(estimate);
 
+  // The configuration check keeps BASE_QP within QP_MAX, so the opening window is never empty.
+  assign reference = (column == '0) ? search_frame.base_qp : rc_qp_q;
+
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      buffer_dq_b <= '0;
-      partial_b   <= '0;
-      qp_floor_b  <= '0;
-      qp_limit_b  <= '0;
+      buffer_dq_b  <= '0;
+      partial_b    <= '0;
+      estimate_b   <= '0;
+      reference_b  <= '0;
+      qp_floor_b   <= '0;
+      qp_ceiling_b <= '0;
+      qp_limit_b   <= '0;
     end else if (deviation_step) begin
       if (scaled < $signed(DEVIATION_W'(BUFFER_DQ_MIN))) begin
         buffer_dq_b <= BUFFER_DQ_MIN;
@@ -216,21 +260,101 @@ module bly_rate_ctrl
       end
       partial_b <= PARTIAL_W'(estimate_clamped)
           + PARTIAL_W'(FALLBACK_DQ_W'(FALLBACK_STEP) * FALLBACK_DQ_W'(fallbacks_a));
-      qp_floor_b <= (search_frame.base_qp > QP_W'(BELOW_BASE)) ?
-          search_frame.base_qp - QP_W'(BELOW_BASE) : '0;
+      estimate_b <= estimate;
+      reference_b <= reference;
+      qp_floor_b <= (opening && reference > QP_W'(OPENING_STEP)) ?
+          reference - QP_W'(OPENING_STEP) : '0;
+      qp_ceiling_b <= (opening && (QP_W + 1)'(reference) + (QP_W + 1)'(OPENING_STEP)
+          < (QP_W + 1)'(qp_limit)) ? reference + QP_W'(OPENING_STEP) : qp_limit;
       qp_limit_b <= qp_limit;
     end
   end
 
   // QP
+  logic qp_step;
   logic signed [SUM_W-1:0] qp_sum;
-  logic signed [SUM_W-1:0] floor_signed;
-  logic signed [SUM_W-1:0] top_signed;
 
+  assign qp_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT);
   assign qp_sum = $signed(SUM_W'(partial_b)) + SUM_W'(buffer_dq_b);
-  assign floor_signed = SUM_W'(qp_floor_b);
-  assign top_signed = SUM_W'(qp_limit_b);
-  assign rc_seq_qp = (qp_sum < floor_signed) ? qp_floor_b :
-      (qp_sum > top_signed) ? qp_limit_b : QP_W'(qp_sum);
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rc_qp_q <= '0;
+    end else if (qp_step) begin
+      if (qp_sum < $signed(SUM_W'(qp_floor_b))) begin
+        rc_qp_q <= qp_floor_b;
+      end else if (qp_sum > $signed(SUM_W'(qp_ceiling_b))) begin
+        rc_qp_q <= qp_ceiling_b;
+      end else begin
+        rc_qp_q <= QP_W'(qp_sum);
+      end
+    end
+  end
+
+  assign rc_search_qp = rc_qp_q;
+  assign rc_seq_qp = rc_qp_q;
+
+  // EXPECTED BITS OF THE CTU
+  // G(k) = T x 2^(e / 8) from the margin of its estimate over its QP, shifted in at count 23 so
+  // that H of the next CTU is the sum of the two registers.
+  logic margin_step;
+  logic product_step;
+  logic expected_step;
+  logic expected_clear;
+  logic signed [MARGIN_W-1:0] margin;
+  logic signed [MARGIN_W-1:0] margin_eighths;
+  logic signed [EXPONENT_W-1:0] exponent_c;
+  logic [TARGET_W-1:0] target_c;
+  logic [PRODUCT_W-1:0] product_c;
+  logic [PRODUCT_W+1:0] product_wide_c;
+  logic signed [3:0] whole_c;
+  logic [4:0] right_shift_c;
+  logic [PRODUCT_W-1:0] product_d;
+  logic [4:0] right_shift_d;
+
+  assign margin_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT + 1);
+  assign product_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT + 2);
+  assign expected_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT + 3);
+  assign expected_clear = seq_search_slot.start && seq_search_slot.token.first_col;
+
+  assign margin = MARGIN_W'(estimate_b) - $signed(MARGIN_W'(rc_qp_q));
+  assign margin_eighths = margin + (margin >>> 3);
+  assign target_c = {search_frame.bpp16, 4'b0000};
+  assign whole_c = 4'(exponent_c >>> 3);
+  assign right_shift_c = 5'd10 - {whole_c[3], whole_c};
+  assign product_wide_c = (PRODUCT_W + 2)'(product_d) << 2;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      exponent_c        <= '0;
+      product_d         <= '0;
+      right_shift_d     <= '0;
+      expected_recent_q <= '0;
+      expected_older_q  <= '0;
+    end else begin
+      if (margin_step) begin
+        if (margin_eighths < $signed(MARGIN_W'(EXPONENT_MIN))) begin
+          exponent_c <= EXPONENT_MIN;
+        end else if (margin_eighths > $signed(MARGIN_W'(EXPONENT_MAX))) begin
+          exponent_c <= EXPONENT_MAX;
+        end else begin
+          exponent_c <= EXPONENT_W'(margin_eighths);
+        end
+      end
+      if (product_step) begin
+        product_d <= product_c;
+        right_shift_d <= right_shift_c;
+      end
+      if (expected_clear) begin
+        expected_recent_q <= '0;
+        expected_older_q  <= '0;
+      end else if (expected_step) begin
+        expected_recent_q <= EXPECTED_W'(product_wide_c >> right_shift_d);
+        expected_older_q  <= expected_recent_q;
+      end
+    end
+  end
+
+  assign product_c = PRODUCT_W'(target_c) * PRODUCT_W'(POWER[exponent_c[2:0]]);
 
 endmodule

@@ -21,6 +21,7 @@ module bly_search_stage
     input logic                  ctrl_mip_wr_valid,
     input logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
     input logic [          31:0] ctrl_mip_wr_data,
+    input logic [      QP_W-1:0] rc_search_qp,
 
     output logic                                   search_decide_cand_valid,
     output logic             [     BLOCK_ID_W-1:0] search_decide_cand_block,
@@ -78,13 +79,13 @@ module bly_search_stage
   logic [SEARCH_LAMBDA_W-1:0] search_lambda_s0;
   logic [COST_W-1:0] dc_bits_cost;
 
-  assign frame_search_lambda = search_lambda(frame_ctx.base_qp);
+  assign frame_search_lambda = search_lambda(rc_search_qp);
 
   always_ff @(posedge clk) begin
-    if (at_count(0)) begin
+    if (at_count(SEARCH_LAMBDA_COUNT)) begin
       search_lambda_s0 <= frame_search_lambda;
     end
-    if (at_count(1)) begin
+    if (at_count(SEARCH_LAMBDA_COUNT + 1)) begin
       dc_bits_cost <= COST_W'((search_lambda_s0 * SEARCH_LAMBDA_W'(MODE_BITS_DC)) >>
           SEARCH_LAMBDA_SHIFT);
     end

@@ -154,6 +154,7 @@ module bly_sched_tb;
       .ec_recon_commit           (commit),
       .code_rc_bits_valid        (bits_valid),
       .code_rc_bits              (bits_value),
+      .rc_search_qp              (),
       .rc_seq_qp                 (qp)
   );
 
