@@ -15,24 +15,46 @@ RELEASE_MARGIN = 4
 
 
 # HASHED TEST VALUES (the testbench computes the same functions)
+# Frames 30 to 39 are flat and spend almost nothing, except two noise CTUs at columns 4 and 5 of
+# every even row, and frames 40 to 49 are noise that spends far above its target. They take the
+# QP to both ends of its range.
+FLAT_FRAMES = range(30, 40)
+NOISE_FRAMES = range(40, 50)
+NOISE = 0xFFFFFF
+
+
 def ctu_hash(frame, row, col):
     return ((frame * 7919 + row * 104729 + col * 1299709 + 17) * 2654435761) & M64
 
 
 def complexity(frame, row, col):
+    if frame in FLAT_FRAMES:
+        return NOISE if row % 2 == 0 and col >= 4 else 0
+    if frame in NOISE_FRAMES:
+        return NOISE
     h = ctu_hash(frame, row, col)
     return ((h >> 16) & 0xFFFFFF) >> (h & 15)
 
 
 def bound(frame, row, col):
+    if frame in FLAT_FRAMES:
+        return 16
+    if frame in NOISE_FRAMES:
+        return 1500
     return 64 + ((ctu_hash(frame, row, col) >> 32) & 1023)
 
 
 def fallback(frame, row, col):
+    if frame in FLAT_FRAMES:
+        return 0
     return int((ctu_hash(frame, row, col) >> 60) & 15 == 0)
 
 
 def bits(frame, row, col):
+    if frame in FLAT_FRAMES:
+        return 8
+    if frame in NOISE_FRAMES:
+        return 1400
     return 32 + ((ctu_hash(frame, row, col) >> 48) & 511)
 
 
@@ -79,26 +101,52 @@ def log2_eighths(value):
     return 8 * whole + (mantissa & 7)
 
 
+def clamp(value, low, high):
+    return min(max(value, low), high)
+
+
+POWER = [256, 279, 304, 332, 362, 395, 431, 470]  # 2^(i/8) in 256ths
+OPENING_CTUS = 3
+OPENING_STEP = 12
+
+
+def estimate_of(frame, value):
+    delta = log2_eighths(value + 1) - log2_eighths(frame.bpp16) - 16 * frame.depth
+    return -34 + 12 * frame.depth + ((7 * delta) >> 3)
+
+
+def expected_bits(frame, estimate, qp):
+    margin = estimate - qp
+    exponent = clamp(margin + (margin >> 3), -64, 16)
+    scaled = 16 * frame.bpp16 * POWER[exponent & 7]
+    whole = exponent >> 3
+    return (scaled << whole) >> 8 if whole >= 0 else scaled >> (8 - whole)
+
+
 def row_qps(frame, row):
     qp_max = 51 + 12 * frame.depth
     shift = 3 + (frame.bpp16.bit_length() - 1)
-    qp_floor = max(frame.base_qp - 6, 0)
     qps = []
+    expected = []
     spent = []
     fallbacks = []
     for k in range(frame.cols):
-        if k < 2:
-            deviation = 0
-            fallback_count = 0
-        else:
-            se = sum(spent[:k - 2])  # E(0) .. E(k - 3)
-            deviation = se + bound(frame.number, row, k - 2) - (k - 1) * 15 * frame.bpp16
-            fallback_count = sum(fallbacks[:k - 1])  # F(0) .. F(k - 2)
-        dqb = min(max(deviation >> shift, -12), 24)
-        delta = (log2_eighths(complexity(frame.number, row, k) + 1) - log2_eighths(frame.bpp16)
-                 - 16 * frame.depth)
-        estimate = min(max(-34 + 12 * frame.depth + ((7 * delta) >> 3), 0), qp_max)
-        qps.append(min(max(estimate + dqb + 6 * fallback_count, qp_floor), qp_max))
+        known = 0
+        fallback_count = 0
+        if k >= OPENING_CTUS:
+            known = sum(spent[:k - 3]) + bound(frame.number, row, k - 3)  # SE(k - 4) + U(k - 3)
+            fallback_count = sum(fallbacks[:k - 2])  # F(0) .. F(k - 3)
+        in_flight = sum(expected[max(k - 2, 0):k])  # G(k - 2) + G(k - 1), none from the row before
+        deviation = known + in_flight - k * 15 * frame.bpp16
+        dqb = clamp(deviation >> shift, -12, 24)
+        estimate = estimate_of(frame, complexity(frame.number, row, k))
+        qp = clamp(estimate, 0, qp_max) + dqb + 6 * fallback_count
+        if k < OPENING_CTUS:
+            reference = qps[-1] if k else frame.base_qp
+            qp = clamp(qp, reference - OPENING_STEP, reference + OPENING_STEP)
+        qp = clamp(qp, 0, qp_max)
+        qps.append(qp)
+        expected.append(expected_bits(frame, estimate, qp))
         spent.append(bits(frame.number, row, k))
         fallbacks.append(fallback(frame.number, row, k))
     return qps
@@ -212,6 +260,15 @@ def scenario(name, rng):
             slot = rng.choice(slots)
             begin = slot + rng.randint(0, 40)
             stalls.append((begin, begin + rng.randint(0, 6)))
+    elif name == "extremes":
+        # rows back to back, flat frames from a low base QP and noise frames from a high one
+        edge = 100
+        for number, width, depth, bpp16, base_qp in ((30, 96, 0, 16, 30), (31, 96, 2, 48, 5),
+                                                     (40, 128, 0, 16, 45), (41, 128, 2, 40, 75)):
+            frame = make_frame(number, width, 64, bpp16, base_qp, depth=depth)
+            readies = [edge + 1000 + n * frame.period for n in range(frame.rows)]
+            plan.append((edge, frame, readies, readies[-1] + 4))
+            edge = readies[-1] + 40000
     elif name == "reset":
         # a core reset in the middle of a slot abandons the frame, and the next one starts clean
         frame = make_frame(20, 128, 64, 32, 30)

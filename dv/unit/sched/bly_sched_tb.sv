@@ -212,21 +212,42 @@ module bly_sched_tb;
     return sum * 64'd2654435761;
   endfunction
 
+  function automatic bit flat_frame(int frame);
+    return frame >= 30 && frame < 40;
+  endfunction
+
+  function automatic bit noise_frame(int frame);
+    return frame >= 40 && frame < 50;
+  endfunction
+
   function automatic logic [COMPLEXITY_W-1:0] complexity_of(int frame, int row, int col);
     longint unsigned h = ctu_hash(frame, row, col);
+    if (flat_frame(frame)) return (row % 2 == 0 && col >= 4) ? '1 : '0;
+    if (noise_frame(frame)) return '1;
     return COMPLEXITY_W'(((h >> 16) & 64'hFF_FFFF) >> (h & 64'd15));
   endfunction
 
   function automatic logic [BITS_W-1:0] bound_of(int frame, int row, int col);
+    if (flat_frame(frame)) return BITS_W'(16);
+    if (noise_frame(frame)) return BITS_W'(1500);
     return BITS_W'(64 + ((ctu_hash(frame, row, col) >> 32) & 64'd1023));
   endfunction
 
   function automatic logic fallback_of(int frame, int row, int col);
+    if (flat_frame(frame)) return 1'b0;
     return ((ctu_hash(frame, row, col) >> 60) & 64'd15) == 64'd0;
   endfunction
 
   function automatic logic [BITS_W-1:0] bits_of(int frame, int row, int col);
+    if (flat_frame(frame)) return BITS_W'(8);
+    if (noise_frame(frame)) return BITS_W'(1400);
     return BITS_W'(32 + ((ctu_hash(frame, row, col) >> 48) & 64'd511));
+  endfunction
+
+  // Code reports early, late or in between, so the spend copy must not pick up CTU k - 3.
+  function automatic logic [SLOT_COUNT_W-1:0] bits_count_of(int col);
+    return (col % 3 == 0) ? SLOT_COUNT_W'(5) : (col % 3 == 1) ?
+        SLOT_COUNT_W'(CODE_BITS_LAST_COUNT) : SLOT_COUNT_W'(200);
   endfunction
 
   function automatic logic [63:0] payload_word(int frame, int row, int index);
@@ -496,7 +517,7 @@ module bly_sched_tb;
     write_valid <= 1'b0;
     slice_done <= 1'b0;
 
-    if (search_slot.busy && search_slot.count == 9'd436) begin
+    if (search_slot.busy && search_slot.count == 9'(SEARCH_COMPLEXITY_COUNT)) begin
       complexity_valid <= 1'b1;
       complexity_value <= complexity_of(
           frame_of_ctx[search_slot.token.ctx], search_slot.token.row, search_slot.token.col
@@ -551,7 +572,7 @@ module bly_sched_tb;
           write_data  <= payload_word(frame, row, index);
         end
       end
-      if (code_slot.count == 9'd440) begin
+      if (code_slot.count == bits_count_of(col)) begin
         bits_valid <= 1'b1;
         bits_value <= bits_of(frame, row, col);
       end

@@ -72,7 +72,7 @@ int search_ref_original(int component, int x, int y) {
 
 int search_ref_recon(int x, int y) { return frame.recon[0][y * frame.width + x]; }
 
-void search_ref_run(int row, int column, int above_available, int left_available) {
+void search_ref_run(int row, int column, int above_available, int left_available, int qp) {
   bly_ctu_pos_t pos;
   memset(&pos, 0, sizeof pos);
   pos.frame = &frame;
@@ -80,7 +80,7 @@ void search_ref_run(int row, int column, int above_available, int left_available
   pos.column = column;
   pos.above_available = above_available;
   pos.left_available = left_available;
-  pos.qp = frame.base_qp;
+  pos.qp = qp;
   bly_search(&pos, &result);
 }
 

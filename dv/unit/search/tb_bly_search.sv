@@ -22,7 +22,8 @@ module tb_bly_search;
     input int row,
     input int column,
     input int above_available,
-    input int left_available
+    input int left_available,
+    input int qp
   );
   import "DPI-C" function int search_ref_mode(
     input int block,
@@ -55,6 +56,7 @@ module tb_bly_search;
   bly_chroma_mode_e [CANDS_PER_BLOCK-1:0] cand_chroma;
   logic                                   complexity_valid;
   logic             [   COMPLEXITY_W-1:0] complexity;
+  logic             [           QP_W-1:0] qp;
 
   bly_search_stage dut (
       .clk                       (clk),
@@ -65,6 +67,7 @@ module tb_bly_search;
       .nbr_search_above          (above),
       .fetch_search_row_valid    (row_valid),
       .fetch_search_row          (row),
+      .rc_search_qp              (qp),
       .search_decide_cand_valid  (cand_valid),
       .search_decide_cand_block  (cand_block),
       .search_decide_cand_list   (cand_list),
@@ -89,6 +92,8 @@ module tb_bly_search;
 
   ctu_t loaded[$];
   ctu_t searched;
+  int searched_qp;
+  int qp_limit;
   int load_count = 0;
   int next_ctu = 0;
 
@@ -128,8 +133,10 @@ module tb_bly_search;
     end
     if (search_token) begin
       searched = loaded.pop_front();
+      // Every CTU gets its own QP, which must be taken from rate control only at its lambda count.
+      searched_qp = (searched.row * COLUMNS + searched.column) * 13 % (qp_limit + 1);
       search_ref_run(searched.row, searched.column, above_enable && searched.row > 0,
-                     searched.column > 0);
+                     searched.column > 0, searched_qp);
       row_above = '0;
       for (int i = 0; i < 3 * CTU_SIZE; i++) begin
         int x = searched.column * CTU_SIZE - CTU_SIZE + i;
@@ -144,6 +151,7 @@ module tb_bly_search;
       slot.busy  <= search_token;
       slot.start <= search_token && count == 0;
       slot.count <= SLOT_COUNT_W'(count);
+      if (search_token && count == SEARCH_LAMBDA_COUNT) qp <= QP_W'(searched_qp);
       if (search_token) begin
         slot.token.ctx <= 1'b0;
         slot.token.row <= CTU_ROW_W'(searched.row);
@@ -215,6 +223,8 @@ module tb_bly_search;
     depth   = 8 + 2 * (seed % 3);
     base_qp = 10 + (seed * 7) % (42 + 6 * (depth - 8) - 10);
     if (search_ref_setup(COLUMNS, ROWS, depth, base_qp, seed) != 0) $fatal(1, "model setup failed");
+    qp_limit = QP_MAX_8BIT + 6 * (depth - 8);
+    qp = QP_W'(base_qp);
     frame_ctx = '0;
     frame_ctx[0].depth = bly_depth_e'((depth - 8) / 2);
     frame_ctx[0].base_qp = QP_W'(base_qp);
