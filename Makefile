@@ -17,7 +17,7 @@ CHECK     := bash dv/tools/bly_check.sh $(RESULTS)
 SUMMARY   := bash dv/tools/bly_summary.sh $(RESULTS) $(KNOWN)
 
 .PHONY: all lint elab test signoff summary synth pnr images clean tb-build test-run run-regs-header \
-        measure-rd-cost measure-slot-fill
+        measure-rd-cost measure-slot-fill measure-slot-fill-400
 
 all: lint elab test
 
@@ -133,6 +133,11 @@ measure-rd-cost: $(MODEL_BUILD)/bly_venc_model
 measure-slot-fill: $(MODEL_BUILD)/bly_venc_model
 	@$(CHECK) measure-slot-fill 600 --expect "none over, met" $(MEASURE) slot-fill \
 	  --work $(BUILD)/measure/slot-fill || { grep -h BLY_MEASURE $(RESULTS)/measure-slot-fill.log; false; }
+
+# The same images coded as 4:0:0, outside the checks of CI.
+measure-slot-fill-400: $(MODEL_BUILD)/bly_venc_model
+	@$(CHECK) measure-slot-fill-400 600 --expect "none over, met" $(MEASURE) slot-fill --monochrome \
+	  --work $(BUILD)/measure/slot-fill-400 || { grep -h BLY_MEASURE $(RESULTS)/measure-slot-fill-400.log; false; }
 
 TEST_CHECKS := top-build $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) regs-header \
                measure-rd-cost measure-slot-fill

@@ -471,10 +471,10 @@ mixes versions, and the last column says which RTL each row was measured on.
      - +709 ps
      - unchanged since
    * - ``bly_rate_ctrl``
-     - 2,369
-     - 282
-     - +483 ps
-     - unchanged since
+     - 3,408
+     - 415
+     - +566 ps
+     - QP before search, with the expected bits
    * - ``bly_slot_sched``
      - 3,544
      - 465

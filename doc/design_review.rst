@@ -25,9 +25,11 @@ search lane's requests, gathers and best angles was read the same way before the
 and gave cases H1-1 to H1-5. Decide's price in the transform domain, without its inverse
 transform, was read the same way before its RTL was written and gave cases D2-1 to D2-5. Decide's schedule
 with dependent quantization on the rebuilt transforms was read the same way and gave case X2-1. The
-4x4 loop with every mode and pair as built was read the same way and gave cases K2-1 to K2-5. Each finding below was fixed in the plan or the specification, or is
-marked open. The last column names the test or run that covers it, or says that it does not exist
-yet.
+4x4 loop with every mode and pair as built was read the same way and gave cases K2-1 to K2-5. The
+second rate control rule, which settles the QP before search, was read the same way against the
+requirements and the project's documents and gave cases R3-1 to R3-7. Each finding below was fixed
+in the plan or the specification, or is marked open. The last column names the test or run that
+covers it, or says that it does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -941,3 +943,74 @@ yet.
        ``fwd_xform_latency``, so ``COST_COUNT`` is 354 and the decision is final at 389.
      - ``make unit-decide``, whose checker asserts every first read against the coefficients
        written and every TU done at ``COST_COUNT``
+   * - R3-1
+     - The clear of the expected-bits registers had no count. Built into the count-23 shift,
+       ``H(0)`` at count 18 would read ``G(W - 2) + G(W - 1)`` of the previous row (``T`` = 512 and
+       both ``e`` = 16 give 4,096 and ``dqb(0)`` = 24), so a flat CTU 0 gets ``QP_BASE + 12``
+       instead of ``QE(0)``, which is ``QP_BASE - 12`` here.
+     - medium
+     - Both registers are cleared at count 0 of the search slot of ``first_col``, which is a row of
+       the count table, and the checker asserts that both are zero at count 18 of CTU 0.
+     - ``make unit-sched``, scenario extremes: rows back to back, every even row ending in two
+       noise CTUs far below their estimate and every odd row flat, with ``QP(0)`` of each row
+       compared with the reference
+   * - R3-2
+     - Without the floor QP' 0 is a normal operating point. At 12 bits in 4:2:0 with bpp16 = 32 and
+       ``QP_BASE`` = 56, three flat CTUs and then noise of about 4 LSB take the opening steps to 44,
+       32 and 20 and ``QP(3)`` to 0. The levels then pass 432 records, the CTU falls back, and with
+       ``dqb`` at -12 about five CTUs fall back in a row. A CTU just below 432 records can also miss
+       the binarizer's deadline at count 431, a fallback that the model does not predict.
+     - medium
+     - open. No floor per bit depth has been shown against the 432-record and count-431 limits, and
+       the rule is unchanged. The case is described in Rate control
+     - not yet. The directed top-level case against the model, with no time fallback and at most
+       one fallback per slice, does not exist
+   * - R3-3
+     - The timing table of the architecture was stale for ``bly_rate_ctrl``, which gained the
+       ``P`` table, the 10 x 9 product, two ``G`` registers and a count-20 chain of an add and two
+       clamps.
+     - low
+     - ``bly_rate_ctrl`` registers the QP limits at count 19, so count 20 holds one add and one
+       clamp. It was synthesized and timed again and its row updated. ``bly_seq`` did not change
+     - ``make run-synth-bly_rate_ctrl`` and ``make run-sta-bly_rate_ctrl``, 3,408 cells and
+       +566 ps
+   * - R3-4
+     - Rate control and the control chapter said that code reports its bits by code count 444,
+       and the entropy coder chapter says 437 at the latest.
+     - low
+     - 437 is stated once, in the entropy coder chapter, and the other documents cite it. The
+       checker asserts that ``code_rc_bits_valid`` comes no later than ``CODE_BITS_LAST_COUNT``
+     - ``make unit-sched``, which reports at counts 5, 200 and 437, and every top-level test
+       through the bound checker
+   * - R3-5
+     - The fill shortfall was explained wrongly. With the flat slots at 100% the every-tool mean
+       would still be about 91%, and gradient and noise lose further points. "The target cannot be
+       met on them" rewrote a target, the chroma format of the measurement was not stated, and
+       4:0:0 was not measured.
+     - medium
+     - Rate control gives the points that each image takes off the mean, the fallback CTUs per
+       slot and the 4:0:0 figures, and the miss is a known issue in both formats. The cost of the
+       opening steps is not separated
+     - ``make measure-slot-fill`` and ``make measure-slot-fill-400``
+   * - R3-6
+     - The signs and ranges of the opening clamp were not given. ``R - 12`` can be negative (8
+       bits, ``QP_BASE`` = 4, ``QE(0)`` = 30 gives ``clamp(30, -8, 16)``, and -8 in an unsigned
+       7-bit width is 120), and a ``BASE_QP`` above ``QP_MAX`` of the frame's bit depth would put
+       ``QP(0)`` more than 12 from ``R`` and fire the checker.
+     - low
+     - Rate control gives ``lo = max(R - 12, 0)`` and ``hi = min(R + 12, QP_MAX)`` and cites the
+       configuration check, which already refuses a ``BASE_QP`` above ``QP_MAX`` of the frame's bit
+       depth, including after a change of depth
+     - ``make unit-sched``, scenario extremes, for ``QP_BASE`` 5 at 12 bits, 30 and 45 at 8 bits
+       and 75 at 12 bits with flat and noise first CTUs. The sweep over 0 to 11 and ``QP_MAX - 11``
+       to ``QP_MAX`` at every depth and the depth change between frames are not yet covered
+   * - R3-7
+     - Nothing showed that ``F`` covers a fallback CTU at QP' 0 or that the reserve covers the
+       widest QP delta, and from ``k = 3`` a QP can step from 0 to 75 between CTUs.
+     - medium
+     - Rate control cites the Bitstream specification. A fallback CTU carries no QP delta and its
+       offsets take 9 bits at a step set by the bit depth alone, so ``F`` does not depend on the
+       QP. The QP delta of a normal CTU is in its own bound, which the commit rule tests. No step
+       limit is added
+     - not yet. The 12-bit slice alternating complexity 0 and full-scale noise with its last CTUs
+       forced to fall back does not exist

@@ -133,15 +133,23 @@ Result:
 ::
 
    Q(k)  = QE(k) + dqb(k) + dqf(k)
-   QP(k) = clamp(Q(k), 0, QP_MAX)                                  for k >= 3
-   QP(k) = clamp(Q(k), R(k) - 12, R(k) + 12), then into 0 to QP_MAX  for k < 3
    R(k)  = QP_BASE for k = 0, QP(k - 1) otherwise
+   lo(k) = max(R(k) - 12, 0),  hi(k) = min(R(k) + 12, QP_MAX)   for k < 3
+   lo(k) = 0,                  hi(k) = QP_MAX                   for k >= 3
+   QP(k) = clamp(Q(k), lo(k), hi(k))
 
 Opening steps. Until the first commit report of the slice arrives, the buffer term rests on
 estimates only, and a CTU of very low or very high complexity could take the QP to either end of
 the range. The first three CTUs therefore start from ``QP_BASE`` and move at most 12 QP steps per
 CTU, so the first CTU of a slice is coded within 12 of ``QP_BASE`` and the third within 36. From
 ``k = 3`` on, the QP follows the rule alone.
+
+``Q(k)`` and ``R(k) - 12`` are signed, and both can be negative (``R(k) - 12`` is -7 for
+``QP_BASE`` 5), so the limits are taken before the QP is put into its unsigned width. The
+configuration check refuses a frame whose ``BASE_QP`` is above ``QP_MAX`` of its own bit depth
+(Interface specification, section Frame contexts and configuration). ``R(k)`` therefore lies in 0
+to ``QP_MAX`` and ``lo(k)`` never exceeds ``hi(k)``. A bit depth that drops between frames while
+``BASE_QP`` stays above the new ``QP_MAX`` is refused in the same way.
 
 There is no floor below ``QP_BASE``. Search derives its lambda
 from ``QP(k)`` (Encoder algorithm, section Mode bits and search lambda), and decide, reconstruct
@@ -150,15 +158,30 @@ away from decide's. ``floor`` rounds toward minus infinity, so negative values o
 ``delta(k)`` shift arithmetically. ``N(k)`` can be held at 15, because ``QE + dqb + 6 x 15`` is at
 least 78 and so already above every ``QP_MAX``.
 
-The bit and bin reserves, the commit check and the fallback of the Bitstream specification are
-unchanged, so no slice exceeds its budget at any QP. A CTU whose normal bound at a low QP does not
-fit falls back, and ``dqf`` raises the QP of the CTUs after it.
+The budget does not rest on the QP. The commit rule of the Bitstream specification (section Commit
+rule) keeps a CTU in the normal mode only if its bits, its own bound, the bound of the CTU before
+it, ``F`` for every CTU still to come and ``T_BITS`` fit the budget. ``F`` is the same at every QP
+(Bitstream specification, section Fallback CTU), because a fallback CTU carries no QP delta and its
+offsets take 9 bits each at a step set by the bit depth alone. The QP delta of a normal CTU, up to
+75 in magnitude for a step from QP' 0 to 75, is coded in the CTU's own bins and is part of its bound
+``U(k)``, which the same check tests before the CTU commits. A slice therefore stays within its
+budget at any QP and any QP step, and the rule needs no limit on the step from ``k = 3`` on. A CTU
+whose normal bound at a low QP does not fit falls back, and ``dqf`` raises the QP of the CTUs after
+it.
+
+Without a floor, QP' 0 is a normal operating point for low-complexity content after a run of flat
+CTUs. This is open (Design review, case R3-2). At QP' 0 a CTU of low-level noise can pass the 432
+records of the coder and fall back, and ``dqb`` stays at -12, so several CTUs in a row can fall
+back. A CTU just below 432 records can also miss the binarizer's deadline at count 431, which is a
+fallback that the model does not predict. No floor per bit depth has been shown to keep a CTU within
+both limits yet.
 
 Timing
 ------
 
-Search presents ``X(k)`` at search count 16. Code reports ``E`` of its CTU once, by code count 444,
-at a count that depends on the CTU's bins, so rate control takes the running sum of ``E`` as it
+Search presents ``X(k)`` at search count 16. Code reports ``E`` of its CTU once, at a count that
+depends on the CTU's bins (the latest is given in the architecture, section Entropy coder), so
+rate control takes the running sum of ``E`` as it
 stands at code count 447 and uses that copy in the next slot. Rate control forms the spend, the
 plan, ``delta``, ``N`` and ``H(k)`` at search count 18, the deviation and ``QE`` at 19, and
 registers ``QP(k)`` at 20. The QP is held from count 21 to the end of the slot. ``G(k)`` is formed
@@ -182,57 +205,107 @@ would spend bits there usefully. The fallback costs more bits but reconstructs n
 choosing it, or a worse prediction mode, would only move padding into the payload. Rate control
 therefore does not try to fill such a slot, and padding fills it.
 
-The fill target is a mean over slots and stays at 95%. The blank row is 3 of the 57 slots of
-``make measure-slot-fill`` (one per bit depth), so the mean is at most about 94.9% on these
-images even if every other slot were full, and the target cannot be met on them.
+The fill target is a mean over slots. The blank row is 3 of the 57 slots of
+``make measure-slot-fill`` (one per bit depth), so even with every other slot full the mean on
+these images would be at most about 94.9%. The target is therefore missed on the team's images,
+and the miss is listed in the known issues.
 
 Measured fill
 -------------
 
-``make measure-slot-fill`` codes each synthetic image at 8, 10 and 12 bits at 2 bits per pixel
-with the base QP' at 32 plus the depth offset, once with every tool and once with the first-release
-tools that the stages run today. The fill is the payload over the budget, averaged over slots.
-
-The figures below were measured on the C model with the rule of this document.
+``make measure-slot-fill`` codes each synthetic image in 4:2:0 at 8, 10 and 12 bits at 2 bits per
+pixel with the base QP' at 32 plus the depth offset, once with every tool and once with the
+first-release tools that the stages run today. ``make measure-slot-fill-400`` codes the luma of the
+same images as 4:0:0. The fill is the payload over the budget, averaged over slots. The figures
+below were measured on the C model with the rule of this document. The last two columns give the
+fallback CTUs per slot with every tool, from the model's own count. A slot holds 4 CTUs of the flat
+image, 8 of noise, 12 of edges, 13 of text and 16 of the others.
 
 .. list-table::
    :header-rows: 1
 
    * - image
-     - every tool
-     - first release
+     - 4:2:0, every tool
+     - 4:2:0, first release
+     - 4:0:0, every tool
+     - 4:0:0, first release
+     - fallbacks, 4:2:0
+     - fallbacks, 4:0:0
    * - flat (2 rows)
      - 49.4% to 52.9%
      - 61.9% to 64.5%
+     - 18.6% to 21.1%
+     - 53.1% to 54.1%
+     - 0
+     - 0
    * - gradient (4 rows)
      - 85.9% to 97.4%
      - 93.4% to 98.1%
+     - 66.9% to 93.1%
+     - 69.2% to 94.9%
+     - 1.9
+     - 0.1
    * - edges (4 rows)
      - 96.5% to 97.6%
      - 94.6% to 98.2%
+     - 85.4% to 86.6%
+     - 95.7% to 97.7%
+     - 4.3
+     - 0
    * - texture (4 rows)
      - 99.0% to 99.3%
      - 98.7% to 99.3%
+     - 98.6% to 98.9%
+     - 98.2% to 98.3%
+     - 5.4
+     - 4.7
    * - text (3 rows)
      - 64.9% to 65.1%
      - 71.8% to 81.2%
+     - 62.1% to 64.7%
+     - 68.2% to 76.8%
+     - 2.8
+     - 0.3
    * - noise (2 rows)
      - 90.6% to 91.4%
      - 94.2% to 94.7%
+     - 95.5% to 96.9%
+     - 92.4% to 92.6%
+     - 4.0
+     - 4.0
    * - mean over 57 slots
      - 85.9%
      - 90.1%
+     - 77.6%
+     - 85.1%
+     -
+     -
    * - largest slice against its budget
      - 99.7%
      - 99.7%
+     - 99.4%
+     - 99.6%
+     -
+     -
 
-No slice is over its budget, and the target of 95% is missed for two reasons:
+No slice is over its budget. The target of 95% is missed in both formats, and the points that each
+image takes off the mean with every tool in 4:2:0 are:
 
-- The blank text row codes about 100 bits at QP' 0, as described above.
-- Two of the four CTUs of the first row of the flat image have a complexity of 0 and code 11 to
-  150 bits at QP' 0. The other flat CTUs spend far less than their complexity estimate expects,
-  the opening steps keep the first three CTUs of each slice within reach of ``QP_BASE``, and the
-  commit reports reach only the last CTU of each 4-CTU slice.
+- text, 5.5 points. The blank row codes about 100 bits at QP' 0, as described above.
+- flat, 5.1 points. Two of the four CTUs of the first row have a complexity of 0 and code 11 to
+  150 bits at QP' 0. The other flat CTUs spend far less than their estimate expects, the opening
+  steps keep the first three CTUs of each slice within reach of ``QP_BASE``, and the commit reports
+  reach only the last CTU of each 4-CTU slice.
+- gradient, 1.7 points, and noise, 0.9 points. Half of the noise CTUs fall back, about 4 of 8 per
+  slot, and a fallback leaves most of its CTU's target unspent. The gradient at 12 bits has no
+  fallback and still fills 85.9%, so that loss comes from the QP, which stays above what the slot
+  could take. We have not measured how much of it the opening steps cause.
+- edges and texture, 0.8 points together.
+
+The slope and constant of ``QE`` were chosen in 4:2:0, where chroma adds to the bits of a CTU of
+the same luma complexity. In 4:0:0 a CTU spends less at the QP that ``QE`` gives, and ``G``
+overestimates the bits in flight, so the QP of flat, gradient and edge content stays higher than the
+slot could take. The rule has no term for the chroma format.
 
 With the same rule ``make measure-rd-cost`` gives a mean RD cost 2.82% above the exhaustive
 search, against the 4% target. The gradient pictures are the furthest above.

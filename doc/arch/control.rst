@@ -9,7 +9,7 @@ slice in its slot. It is built from seven modules:
   interrupt, with two ``bly_cfg_check`` range checkers;
 - ``bly_frame_ctx`` holds the two frame context entries and answers every start of frame;
 - ``bly_seq`` applies the row start rule and runs the five stage slot counters;
-- ``bly_rate_ctrl`` computes the QP of the CTU leaving search;
+- ``bly_rate_ctrl`` computes the QP of the CTU in search before search ranks its modes;
 - ``bly_slot_sched`` drives ``m_slice`` from a slot queue;
 - ``bly_slice_buffer`` keeps the two halves of the slice buffer.
 
@@ -145,16 +145,19 @@ the complexity of search, each with the token of its stage. Code reports at a co
 its CTU's bins, so the running sum and its token are copied at code count 447 and the rule reads
 the copy. The fallback count saturates at 15, which already lifts every QP to ``QP_MAX``.
 
-Two registers hold the expected bits ``G`` of the two CTUs searched last. They are cleared at the
-search slot of ``first_col``, so their sum is ``H(k)`` for every ``k``, including the first three
-CTUs. ``G(k)`` needs one product of ``T`` (10 bits) and an entry of ``P`` (9 bits), which has a
-stage of its own at count 22.
+Two registers hold the expected bits ``G`` of the two CTUs searched last. They are cleared at
+count 0 of the search slot of ``first_col``, so their sum is ``H(k)`` for every ``k``, including
+the first three CTUs, and CTU 0 never sees the expected bits of the previous row. ``G(k)`` needs
+one product of ``T`` (10 bits) and an entry of ``P`` (9 bits), which has a stage of its own at
+count 22.
 
 .. list-table::
    :header-rows: 1
 
    * - search count
      - action
+   * - 0
+     - both expected-bits registers cleared when the token has ``first_col``
    * - 16
      - complexity ``X(k)`` arrives
    * - 17
@@ -162,12 +165,12 @@ stage of its own at count 22.
    * - 18
      - known spend ``K(k)``, plan ``k x 15 x bpp16``, ``H(k)``, ``delta(k)`` and ``N(k)`` registered
    * - 19
-     - deviation ``D(k)``, ``dqb(k)``, ``QEu(k)`` and the sum of ``QE(k)`` and ``dqf(k)``
-       registered
+     - deviation ``D(k)``, ``dqb(k)``, ``QEu(k)``, the sum of ``QE(k)`` and ``dqf(k)``, and the
+       limits ``lo(k)`` and ``hi(k)`` of the QP registered. For ``k < 3`` the limits are formed
+       from ``QP_BASE`` or from ``rc_qp_q``, which still holds ``QP(k - 1)``
    * - 20
-     - ``QP(k)`` registered in ``rc_qp_q``, which drives ``rc_search_qp`` and ``rc_seq_qp``. For
-       ``k < 3`` the clamp to ``R(k) - 12`` to ``R(k) + 12`` reads ``QP_BASE`` or ``rc_qp_q``
-       before it loads
+     - ``QP(k)``, the sum of the two terms clamped to ``lo(k)`` to ``hi(k)``, registered in
+       ``rc_qp_q``, which drives ``rc_search_qp`` and ``rc_seq_qp``
    * - 21
      - margin ``m(k)`` and exponent ``e(k)`` registered
    * - 22
@@ -179,11 +182,16 @@ stage of its own at count 22.
 
 The QP register loads only at search count 20, so it keeps ``QP(k - 1)`` until then. The
 sequencer reads it only at count 447 and search only from count 21, so neither sees the change.
-The counts are ``SEARCH_COMPLEXITY_COUNT``, ``RC_SAMPLE_COUNT``, ``RC_DEVIATION_COUNT``,
-``RC_QP_COUNT`` and ``SEARCH_LAMBDA_COUNT`` in ``bly_pkg``. The checker asserts that the spend
-copy belongs to CTU ``k - 4`` and the bound to CTU ``k - 3`` of the same row and entry, that the QP
-lies in 0 to ``QP_MAX``, that ``rc_qp_q`` changes only at count 20 of a search slot, and that the
-QP of a CTU with ``k < 3`` lies within 12 of ``R(k)``.
+The limits are registered at count 19, so count 20 holds one add of two terms and one clamp. The
+counts are ``SEARCH_COMPLEXITY_COUNT``, ``RC_SAMPLE_COUNT``, ``RC_DEVIATION_COUNT``,
+``RC_QP_COUNT``, ``SEARCH_LAMBDA_COUNT`` and ``CODE_BITS_LAST_COUNT`` in ``bly_pkg``. The checker
+asserts that:
+
+- the spend copy belongs to CTU ``k - 4`` and the bound to CTU ``k - 3`` of the same row and entry,
+- code reports its bits no later than ``CODE_BITS_LAST_COUNT``,
+- both expected-bits registers are zero at count 18 of CTU 0,
+- ``rc_qp_q`` changes only at count 20 of a search slot and then lies in 0 to ``QP_MAX``,
+- the QP of a CTU with ``k < 3`` lies within 12 of ``R(k)``.
 
 Slot scheduler and slice buffer
 """""""""""""""""""""""""""""""
@@ -271,7 +279,7 @@ Timing that other units must meet
   row.
 - Search reports the complexity at search count 16 and reads the QP from count 21, the commit
   reports the bound at reconstruct count 432, and code reports the bits of its CTU once, by code
-  count 444.
+  count 437 (section Entropy coder of this document).
 - Code writes payload words from address 0 of its half and raises ``code_slot_done`` with the
   payload length no later than ``T_FLUSH - 2`` cycles after its last slot of the row ends.
 

@@ -45,15 +45,19 @@ def write_raw(path, planes):
             raw.write(plane.astype("<u2").tobytes())
 
 
-def encode(model, work, table, name, pattern, width, height, depth, seed, exhaustive, tools):
+def encode(model, work, table, name, pattern, width, height, depth, seed, exhaustive, tools,
+           monochrome):
     stem = f"{name}_at_{depth}"
     raw = work / f"{stem}.raw"
-    write_raw(raw, bly_gen_images.make(pattern, width, height, depth, seed))
+    planes = bly_gen_images.make(pattern, width, height, depth, seed)
+    write_raw(raw, planes[:1] if monochrome else planes)
     # QP' 32 at 8 bits and the same step size at the other depths
     command = [model, "-w", str(width), "-h", str(height), "-d", str(depth), "-b", str(BPP16),
                "-q", str(32 + 6 * (depth - 8)), *TOOL_SETS[tools], "-I", "-W", str(table)]
     if exhaustive:
         command.append("-x")
+    if monochrome:
+        command.append("-m")
     command += [str(raw), str(work / f"{stem}_{tools}.slices")]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
@@ -83,6 +87,7 @@ def main():
     parser.add_argument("--manifest", type=pathlib.Path, required=True)
     parser.add_argument("--work", type=pathlib.Path, required=True)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--monochrome", action="store_true", help="code the luma planes as 4:0:0")
     arguments = parser.parse_args()
     arguments.work.mkdir(parents=True, exist_ok=True)
     table = arguments.work / "mip_table.bin"
@@ -99,7 +104,7 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
             return list(pool.map(
                 lambda job: encode(arguments.model, arguments.work, table, *job, exhaustive,
-                                   tools), jobs))
+                                   tools, arguments.monochrome), jobs))
 
     if exhaustive:
         results = run("every tool")
@@ -133,10 +138,11 @@ def main():
             mean = 100.0 * np.mean(fills)
             met_here = mean >= FILL_TARGET and over == 0
             met = met and met_here
-            print(f"BLY_MEASURE {tools}: mean slot fill {mean:.1f}% over {len(fills)} slots at "
-                  f"{BPP16} sixteenths per pixel, largest slice {100.0 * worst:.1f}% of its budget, "
-                  f"{over} pictures with a slice over budget, target {FILL_TARGET:.0f}% and none "
-                  f"over, {'met' if met_here else 'missed'}")
+            chroma = "4:0:0" if arguments.monochrome else "4:2:0"
+            print(f"BLY_MEASURE {tools}, {chroma}: mean slot fill {mean:.1f}% over {len(fills)} "
+                  f"slots at {BPP16} sixteenths per pixel, largest slice {100.0 * worst:.1f}% of "
+                  f"its budget, {over} pictures with a slice over budget, target {FILL_TARGET:.0f}% "
+                  f"and none over, {'met' if met_here else 'missed'}")
             print()
     return 0 if met else 1
 
