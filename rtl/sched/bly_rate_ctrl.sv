@@ -71,7 +71,14 @@ module bly_rate_ctrl
 
   // 2^(i/8) in 256ths
   localparam logic [POWER_W-1:0] POWER[8] = '{
-      9'd256, 9'd279, 9'd304, 9'd332, 9'd362, 9'd395, 9'd431, 9'd470
+      9'd256,
+      9'd279,
+      9'd304,
+      9'd332,
+      9'd362,
+      9'd395,
+      9'd431,
+      9'd470
   };
 
   // log2 in eighths: leading one position and the three bits below it
@@ -275,7 +282,7 @@ module bly_rate_ctrl
   logic signed [SUM_W-1:0] qp_sum;
 
   assign qp_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT);
-  assign qp_sum = $signed(SUM_W'(partial_b)) + SUM_W'(buffer_dq_b);
+  assign qp_sum  = $signed(SUM_W'(partial_b)) + SUM_W'(buffer_dq_b);
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -62,13 +62,11 @@ module bly_rate_ctrl_checker
 
   // QP
   a_qp_loads_at_qp_count :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-      !qp_step |=> $stable(qp))
+  assert property (@(posedge clk) disable iff (!core_rst_n) !qp_step |=> $stable(qp))
   else $error("QP changed outside the QP count");
 
   a_qp_within_limits :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-      qp_step |=> (qp <= qp_limit))
+  assert property (@(posedge clk) disable iff (!core_rst_n) qp_step |=> (qp <= qp_limit))
   else $error("QP %0d above %0d", qp, qp_limit);
 
   a_opening_step :

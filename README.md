@@ -85,6 +85,7 @@ on one machine.
 | decide's last TU price | before its cost count | count 338 with dependent quantization and 139 without, cost count 354 | `make unit-decide` |
 | mean RD cost against the exhaustive search, C model | within 4% | 2.82% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 7.78% | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
+| slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed in the entropy front end (-43.5 ps); other units in doc/architecture.rst, section Area and timing | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
