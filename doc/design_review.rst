@@ -1001,9 +1001,9 @@ covers it, or says that it does not exist yet.
      - Rate control gives ``lo = max(R - 12, 0)`` and ``hi = min(R + 12, QP_MAX)`` and cites the
        configuration check, which already refuses a ``BASE_QP`` above ``QP_MAX`` of the frame's bit
        depth, including after a change of depth
-     - ``make unit-sched``, scenario extremes, for ``QP_BASE`` 5 at 12 bits, 30 and 45 at 8 bits
-       and 75 at 12 bits with flat and noise first CTUs. The sweep over 0 to 11 and ``QP_MAX - 11``
-       to ``QP_MAX`` at every depth and the depth change between frames are not yet covered
+     - ``make unit-sched``, scenario bases, with ``QP_BASE`` 0 to 11 and ``QP_MAX - 11`` to
+       ``QP_MAX`` at every depth, each with a flat and a noise first CTU. The change of depth
+       between frames that keeps ``BASE_QP`` is not yet covered
    * - R3-7
      - Nothing showed that ``F`` covers a fallback CTU at QP' 0 or that the reserve covers the
        widest QP delta, and from ``k = 3`` a QP can step from 0 to 75 between CTUs.

@@ -15,11 +15,11 @@ RELEASE_MARGIN = 4
 
 
 # HASHED TEST VALUES (the testbench computes the same functions)
-# Frames 30 to 39 are flat and spend almost nothing, except two noise CTUs at columns 4 and 5 of
-# every even row, and frames 40 to 49 are noise that spends far above its target. They take the
-# QP to both ends of its range.
-FLAT_FRAMES = range(30, 40)
-NOISE_FRAMES = range(40, 50)
+# Frames 30 to 39 and 100 to 199 are flat and spend almost nothing, except two noise CTUs at
+# columns 4 and 5 of every even row, and frames 40 to 49 and 200 to 299 are noise that spends far
+# above its target. They take the QP to both ends of its range.
+FLAT_FRAMES = [*range(30, 40), *range(100, 200)]
+NOISE_FRAMES = [*range(40, 50), *range(200, 300)]
 NOISE = 0xFFFFFF
 
 
@@ -269,6 +269,18 @@ def scenario(name, rng):
             readies = [edge + 1000 + n * frame.period for n in range(frame.rows)]
             plan.append((edge, frame, readies, readies[-1] + 4))
             edge = readies[-1] + 40000
+    elif name == "bases":
+        # one-row frames from the lowest and highest 12 base QPs of every depth
+        edge = 100
+        number = {"flat": 100, "noise": 200}
+        for depth in range(3):
+            qp_max = 51 + 12 * depth
+            for base_qp in [*range(12), *range(qp_max - 11, qp_max + 1)]:
+                for kind in ("flat", "noise"):
+                    frame = make_frame(number[kind], 96, 16, 32, base_qp, depth=depth)
+                    number[kind] += 1
+                    plan.append((edge, frame, [edge + 1000], edge + 1004))
+                    edge += 12000
     elif name == "reset":
         # a core reset in the middle of a slot abandons the frame, and the next one starts clean
         frame = make_frame(20, 128, 64, 32, 30)

@@ -213,11 +213,11 @@ module bly_sched_tb;
   endfunction
 
   function automatic bit flat_frame(int frame);
-    return frame >= 30 && frame < 40;
+    return (frame >= 30 && frame < 40) || (frame >= 100 && frame < 200);
   endfunction
 
   function automatic bit noise_frame(int frame);
-    return frame >= 40 && frame < 50;
+    return (frame >= 40 && frame < 50) || (frame >= 200 && frame < 300);
   endfunction
 
   function automatic logic [COMPLEXITY_W-1:0] complexity_of(int frame, int row, int col);
