@@ -108,13 +108,15 @@ while they are still counted as failed.
   `bly_search_lists`, `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
-- `measure-slot-fill` misses 95% on the C model. Rate control now settles each CTU's QP before
-  search, ranks with the lambda of that QP and has no floor below the base QP. The blank third row
-  of the text image alone caps the mean near 94.9%, and the 4-CTU flat image stays near 50% with
-  every tool.
-- The model follows the new rate control rule and the RTL the earlier one, so the QP of a CTU can
-  differ between them, and top-level tests that compare slices with the model fail wherever it
-  does. The RTL of the new rule is not written yet.
+- `measure-slot-fill` misses 95% on the C model, and `measure-slot-fill-400` misses it in 4:0:0.
+  Rate control settles each CTU's QP before search, ranks with the lambda of that QP and has no
+  floor below the base QP. The blank third row of the text image alone caps the mean near 94.9%,
+  and the 4-CTU flat image stays near 50% with every tool.
+- Rate control in the RTL follows the same rule as the model, and `make unit-sched` checks its QPs
+  against an independent reference. The top-level tests have not been run on it yet.
+- Without the floor a CTU can be coded at QP' 0. A CTU of low-level noise there can pass the
+  coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
+  (Design review, case R3-2).
 - `registers_edges` is brought to the register timing of the Interface specification, and now stops
   on its cycle watchdog with no frame started. It has not been traced.
 - Timing at 480 MHz is not closed after two attempts: the entropy front end misses by 43.5 ps on a
