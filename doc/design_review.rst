@@ -961,8 +961,10 @@ covers it, or says that it does not exist yet.
        ``dqb`` at -12 about five CTUs fall back in a row. A CTU just below 432 records can also miss
        the binarizer's deadline at count 431, a fallback that the model does not predict.
      - medium
-     - open. No floor per bit depth has been shown against the 432-record and count-431 limits, and
-       the rule is unchanged. The case is described in Rate control
+     - open. The C model confirms the run. On a 256x32 picture of that content CTUs 3 to 8 of each
+       slice fall back at QP' 0 to 7, because they need 514 to 559 coder cycles against 440, and the
+       fill is 49%. No floor per bit depth has been shown against the 432-record and count-431
+       limits, and the rule is unchanged. The case is described in Rate control
      - not yet. The directed top-level case against the model, with no time fallback and at most
        one fallback per slice, does not exist
    * - R3-3
