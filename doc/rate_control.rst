@@ -171,11 +171,11 @@ it.
 
 Without a floor, QP' 0 is a normal operating point for low-complexity content after a run of flat
 CTUs. This is open (Design review, case R3-2). At QP' 0 a CTU of low-level noise can pass the 432
-records or the 440 cycles of the coder and fall back, and ``dqb`` stays at -12, so several CTUs in
-a row fall back. On the C model, three flat CTUs followed by noise of about 4 LSB at 12 bits make
-six CTUs of each slice fall back in a row. A CTU just below 432 records can also miss the binarizer's deadline at count 431, which is a
-fallback that the model does not predict. No floor per bit depth has been shown to keep a CTU within
-both limits yet.
+records or the 440 cycles of the coder and fall back, and ``dqb`` stays at -12, so several CTUs in a
+row fall back. On the C model, three flat CTUs followed by noise of about 4 LSB at 12 bits make six
+CTUs of each slice fall back in a row. A CTU just below 432 records can also miss the binarizer's
+deadline at count 431, which is a fallback that the model does not predict. No floor per bit depth
+has been shown to keep a CTU within both limits yet.
 
 Timing
 ------
