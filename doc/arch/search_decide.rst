@@ -59,7 +59,11 @@ Ports
    * - ``search_rc_complexity_valid``, ``search_rc_complexity``
      - search out
      - ``logic [23:0]``
-     - CTU complexity, one cycle at search count 436
+     - CTU complexity, one cycle at search count 16
+   * - ``rc_search_qp``
+     - search in
+     - ``logic [QP_W-1:0]``
+     - QP of the CTU, read for the search lambda at search count 21
    * - ``ec_decide_ctx_states``
      - in
      - ``bly_ctx_states_t``
@@ -114,6 +118,10 @@ below is fixed and does not depend on the tool switches.
      - the four luma words through the Hadamard unit with a zero prediction, for the complexity
    * - 6 to 11
      - reference runs read (rows 3, 7, 11, then columns 3, 7, 11), registered at 8 to 13
+   * - 16
+     - complexity to rate control
+   * - 20 to 22
+     - QP from rate control at 20, search lambda at 21, mode bit costs at 22
    * - 24 to 222
      - the lane's requests: step 1 at 4x4, 8x8 and 16x16, then steps 2 and 3 and the chroma modes
    * - 240
@@ -126,8 +134,6 @@ below is fixed and does not depend on the tool switches.
      - list of block ``b`` read at ``421 + b`` and merged
    * - 424 to 444
      - candidate lists to the candidate buffer, one block per cycle
-   * - 436
-     - complexity to rate control
 
 The lane's requests, its job order and the list update counts are those of sections Search
 predictor lane and Search lists. The lane reads the best angle of a block two counts before the
@@ -307,10 +313,10 @@ at 16, which is enough for DC alone.
      - search
      - decide
    * - 0
-     - search lambda
+     -
      - snapshot costs and lambda, read half of the candidate buffer
    * - 0 to 3
-     - complexity reads of the originals, jobs at 2 to 5
+     - complexity reads of the originals, jobs at 2 to 5, total final at 12
      -
    * - 0 to 15
      - left column reads
@@ -324,8 +330,14 @@ at 16, which is enough for DC alone.
    * - 1 to 2
      -
      - ``rho0`` table and split flag costs
+   * - 16
+     - complexity to rate control
+     -
    * - 20 to 83
      - reference reads, two per block
+     -
+   * - 21 to 22
+     - search lambda of the QP from rate control, DC bit cost
      -
    * - 23
      -
@@ -362,9 +374,6 @@ at 16, which is enough for DC alone.
      -
    * - 424 to 444
      - candidate lists to the candidate buffer
-     -
-   * - 436
-     - complexity to rate control
      -
    * - 447
      -
@@ -765,7 +774,7 @@ Checkers
 The checkers are bound to the stages and assert:
 
 - the list of block ``b`` is written at search count 424 + ``b`` of a slot with a token, every
-  block's list is written, and the complexity is presented only at count 436,
+  block's list is written, and the complexity is presented only at count 16,
 - the slot count stays below 448 while the stage is busy,
 - the complexity words reach the Hadamard unit only at counts 3 to 6 and never with a lane job,
 - every reference is requested after its runs, left columns and row above are loaded (count 24

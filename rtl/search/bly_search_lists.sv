@@ -12,7 +12,7 @@ module bly_search_lists
     /* verilator lint_off UNUSEDSIGNAL */
     input bly_slot_t             stage_lists_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [QP_W-1:0] stage_lists_base_qp,
+    input logic       [QP_W-1:0] stage_lists_qp,
     input logic                  stage_lists_chroma_420,
 
     // Hadamard results, lane 0 from the predictor lane and lane 1 from the MIP lane
@@ -115,8 +115,8 @@ module bly_search_lists
   logic [3:0][BITS_COST_W-1:0] bits_cost;
 
   always_ff @(posedge clk) begin
-    if (at_count(0)) lambda_s0 <= bly_search_pkg::search_lambda(stage_lists_base_qp);
-    if (at_count(1)) begin
+    if (at_count(SEARCH_LAMBDA_COUNT)) lambda_s0 <= bly_search_pkg::search_lambda(stage_lists_qp);
+    if (at_count(SEARCH_LAMBDA_COUNT + 1)) begin
       bits_cost[BITS_2] <= BITS_COST_W'((PRODUCT_W'(lambda_s0) * 3'd2) >> SEARCH_LAMBDA_SHIFT);
       bits_cost[BITS_3] <= BITS_COST_W'((PRODUCT_W'(lambda_s0) * 3'd3) >> SEARCH_LAMBDA_SHIFT);
       bits_cost[BITS_5] <= BITS_COST_W'((PRODUCT_W'(lambda_s0) * 3'd5) >> SEARCH_LAMBDA_SHIFT);

@@ -22,6 +22,7 @@ module bly_search_stage
     input logic                  ctrl_mip_wr_valid,
     input logic [MIP_ADDR_W-1:0] ctrl_mip_wr_addr,
     input logic [          31:0] ctrl_mip_wr_data,
+    input logic [      QP_W-1:0] rc_search_qp,
 
     output logic                                   search_decide_cand_valid,
     output logic             [     BLOCK_ID_W-1:0] search_decide_cand_block,
@@ -321,7 +322,7 @@ module bly_search_stage
       .rst_n                 (rst_n),
       .rst_warn              (rst_warn),
       .stage_lists_slot      (seq_search_slot),
-      .stage_lists_base_qp   (frame_ctx.base_qp),
+      .stage_lists_qp        (rc_search_qp),
       .stage_lists_chroma_420(frame_ctx.chroma_420),
       .satd_lists_valid      ({1'b0, satd_valid && !satd_complexity}),
       .satd_lists_job        ({bly_search_job_t'('0), satd_job}),

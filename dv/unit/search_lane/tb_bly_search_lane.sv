@@ -121,7 +121,7 @@ module tb_bly_search_lane;
       .rst_n                 (rst_n),
       .rst_warn              (1'b0),
       .stage_lists_slot      (slot),
-      .stage_lists_base_qp   (base_qp),
+      .stage_lists_qp        (base_qp),
       .stage_lists_chroma_420(1'b1),
       .satd_lists_valid      ({1'b0, satd_valid}),
       .satd_lists_job        ({bly_search_job_t'('0), satd_job}),

@@ -86,8 +86,9 @@ on one machine.
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
 | reconstruct's 8x8 and 16x16 TUs with the trellis | within their windows | 75 of 80 cycles and 171 of 312 | `make unit-recon_dq` |
 | decide's last TU price | before its cost count | count 339 with dependent quantization and 140 without, cost count 354 | `make unit-decide` |
-| mean RD cost against the exhaustive search, C model | within 4% | 2.18% above, 18 pictures at 8, 10 and 12 bits | `make measure-rd-cost` |
-| slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 65.4% with every tool and 68.8% with the first-release tools (missed), largest slice 99.5% of its budget, none over | `make measure-slot-fill` |
+| mean RD cost against the exhaustive search, C model | within 4% | 2.82% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 7.78% | `make measure-rd-cost` |
+| slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
+| slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | entropy front end +108.9 ps. The decide and reconstruct stages missed on earlier RTL and are not timed on this one (doc/architecture.rst, section Area and timing) | `make synth` |
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
@@ -108,10 +109,15 @@ while they are still counted as failed.
 - Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
-- `measure-slot-fill` misses 95%. A rate control whose search lambda follows the CTU's QP was tried
-  on the model and reached 87.5% with every tool, but it raised the RD cost to 4.54% (gradient
-  images 14% to 21%) and was not taken. The blank third row of the text image alone caps the mean
-  near 94.9%.
+- `measure-slot-fill` misses 95% on the C model, and `measure-slot-fill-400` misses it in 4:0:0.
+  Rate control settles each CTU's QP before search, ranks with the lambda of that QP and has no
+  floor below the base QP. The blank third row of the text image alone caps the mean near 94.9%,
+  and the 4-CTU flat image stays near 50% with every tool.
+- Rate control in the RTL follows the same rule as the model, and `make unit-sched` checks its QPs
+  against an independent reference. The top-level tests have not been run on it yet.
+- Without the floor a CTU can be coded at QP' 0. A CTU of low-level noise there can pass the
+  coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
+  (Design review, case R3-2).
 - `registers_edges` is brought to the register timing of the Interface specification, and now stops
   on its cycle watchdog with no frame started. It has not been traced.
 - Timing at 480 MHz is not closed. The entropy front end now meets it (+108.9 ps), as do decide's
