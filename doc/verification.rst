@@ -728,8 +728,9 @@ run. A row leaves it only if it does not build or its line is gone, and later dr
 rows. One row did not build and left the first draw. When the CTU buffer moved into the stages
 and the transforms were rebuilt, five rows lost their lines (M02, M08, M21, M25 and M28) and
 left, rows whose lines only moved were renumbered, and a second draw
-(``dv/mutants/draw.sh beauly-mutants-2 4``) added eight rows, so 32 rows remain, 17 in control
-and 15 in datapath logic. A surviving fault needs a new test or an equivalence proof by eqy or
+(``dv/mutants/draw.sh beauly-mutants-2 4``) added eight rows. When the search took up its
+predictor lane, M36 and M37 lost their lines and left, and a third draw
+(``dv/mutants/draw.sh beauly-mutants-3 1``) added M39 and M40, so 31 rows remain. A surviving fault needs a new test or an equivalence proof by eqy or
 mcy, and at most two may be waived with a reason in ``dv/mutants/waivers.tsv``. A survivor with a
 configuration in ``dv/mutants/eqy/`` is compared with the original by eqy in the same run, and
 only a completed proof counts. An undecided or failed proof leaves it a survivor.
