@@ -51,8 +51,10 @@ hardware mode (Encoder algorithm, Tools and releases):
 - 2-D transforms built from two constant-coefficient passes with a transpose store behind each,
   so no transform multiplies two signals,
 - the binarizer, context store, arithmetic coder and byte packer,
-- rate control, the slot scheduler with cut and dropped slices, the registers with the shadow and
-  pending banks, counters and interrupt,
+- rate control that settles each CTU's QP before search from the buffer with the two CTUs in
+  flight, so search and decide rank with the lambda of the CTU's own QP,
+- the slot scheduler with cut and dropped slices, the registers with the shadow and pending banks,
+  counters and interrupt,
 - the MIP table copies of the three stages, loaded over APB.
 
 The C encoder model and the C decoder cover the whole format with every tool.
@@ -93,7 +95,7 @@ on one machine.
 | whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
 | formal proofs | all proved | on this version 6 proofs and both simulation runs of the same properties pass. The slot scheduler's proof, bounded at depth 19, ran past its 120 s limit on a loaded machine and passed alone in 228 s | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | `bly_reg_file`: 11,053 instances, no router or antenna violation, setup +292 ps, hold +8.4 ps. `bly_ec_coder`: setup +74.9 ps, hold +11.2 ps. Other units not laid out | the flow with `syn/config.mk` for one unit, as `make pnr` runs it |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_seq` (setup +634 ps, hold +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps) and `bly_rate_ctrl` (+404 ps, +11.0 ps) on the version before this one, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_frame_ctx` stopped in clock tree synthesis at the hold buffer limit. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -113,28 +115,26 @@ while they are still counted as failed.
   Rate control settles each CTU's QP before search, ranks with the lambda of that QP and has no
   floor below the base QP. The blank third row of the text image alone caps the mean near 94.9%,
   and the 4-CTU flat image stays near 50% with every tool.
-- Rate control in the RTL follows the same rule as the model, and `make unit-sched` checks its QPs
-  against an independent reference. The top-level tests have not been run on it yet.
+- `dq_depths` no longer reaches QP_MAX under the new rate control (QP' 50 of 51 at 8 bits), and
+  the three `search_modes` tests miss a 16x16 CU near mode 34 in the model's decisions. Their
+  slices equal the model, and their stimulus is not refitted to the new rule.
 - Without the floor a CTU can be coded at QP' 0. A CTU of low-level noise there can pass the
   coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
   (Design review, case R3-2).
-- `registers_edges` is brought to the register timing of the Interface specification, and now stops
-  on its cycle watchdog with no frame started. It has not been traced.
+- `registers_edges` runs to its end since a testbench fault was fixed, with two errors not yet
+  traced: IRQ_STATUS bit 2 and the NO_SOF_LINE counter read 0 where 1 is expected.
 - Timing at 480 MHz is not closed. The entropy front end now meets it (+108.9 ps), as do decide's
   distortion and cost units, but the decide and reconstruct stages, reconstruct's TU trellis, the
   4x4 loop and the new inverse transform have not been synthesized on this RTL. The new forward
   transform measures 398,407 cells and +282 ps (522,759 before).
-- The top-level testbench has not been rebuilt since the front end's fallback writes, decide's TU
-  distortion and the TU trellis's rate table were registered and the binarizer was split, so the
-  top-level figures above come from the version before. The unit tests of the entropy coder,
-  decide and reconstruct pass on this version.
 - `make synth` has not completed on the whole design after three attempts. The last, on the
   version before the new transforms, completed every unit but the three stages in one invocation
   and was stopped when the machine ran out of memory (doc/architecture.rst, Area and timing).
-- `make pnr` has laid out two units at 1280, the arithmetic coder and the register file, and no
-  other. The gate-level check from X has not been run.
+- `make pnr` has laid out five units at 1280. `bly_frame_ctx` stops in clock tree synthesis
+  (`pnr-bly_frame_ctx`) because the hold repair of its register outputs reaches the flow's buffer
+  limit (530 buffers). The gate-level check from X has not been run.
 - `mutants`: M14 survives, equivalent by reasoning, with its eqy proof undecided within the row
-  limit. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
+  limit. M39 survives `unit-sched`. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
 - `signoff-coverage`: coverage has not been measured since the storage change.
 - The transpose stores are flop register files of 16 banks, 7,071 square micrometres each by the
   store's own synthesis, and the five transforms hold ten of them.
