@@ -494,7 +494,7 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 20,021
      - 103,356
      - +26 ps
-     - unchanged since
+     - unchanged since. Without the generic abc pass it measured 21,775 cells and -78.6 ps
    * - ``bly_ec_ctx_store``
      - 56,372
      - 7,799
@@ -511,10 +511,10 @@ mixes versions, and the last column says which RTL each row was measured on.
      - +108.9 ps
      - this version
    * - ``bly_search_stage``
-     - 208,975
-     - 27,576
-     - +475 ps
-     - unchanged since
+     - not run
+     -
+     -
+     - with the predictor lane. Before it, 236,282 cells, 30,255 and +420 ps
    * - ``bly_decide_stage``, without transforms and predictor
      - 258,061
      - 37,273
@@ -555,18 +555,22 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 51,243
      - +282 ps
      - this version. With accumulating column passes it measured 522,759 cells and 67,340
-   * - ``bly_inv_xform``
-     - not run
-     -
-     -
-     - with accumulating column passes it measured 538,098 cells
+   * - ``bly_inv_xform``, without the generic abc pass, with its 32 lane trees and 2 stores
+     - 404,587
+     - 51,494
+     - +230 ps
+     - the version before the shared framer, whose glue measured the same. With accumulating
+       column passes it measured 538,098 cells
 
 The figures that say "unchanged since" were measured on an RTL of the unit that this version keeps.
-A run of ``make synth`` on the version before the new transforms completed every unit but the three
-stages in one invocation: the old transforms, the control, scheduling, line store and coder units,
-the input unit and the entropy front end. It was stopped after the decide stage had mapped for
-95 minutes at 5.4 GB and reconstruct for 40 minutes at 5.4 GB, because the machine, shared with
-testbench builds, ran out of memory.
+``make synth SYN_JOBS=2 BLY_GENERIC_ABC=0`` was run in one invocation on the version before the
+predictor lane and the rate control that settles the QP before search. It completed every unit but
+the decide and reconstruct stages, which both reached the 7,200 s limit of a synthesis run in their
+technology mapping, so the top and the whole-design total were not formed. The same run measured
+the transpose store at -0.2 ps (+21 ps in its own run), the input unit at -78.6 ps and the entropy
+front end of that version at -43.5 ps. Four attempts have not completed the whole design. The two
+stages need their large modules (the TU trellis, the 4x4 loop, the trellis engines) synthesized
+first and read as black boxes, as the transforms already are.
 
 The entropy front end was timed with ``make run-synth-bly_ec_front run-sta-bly_ec_front
 BLY_GENERIC_ABC=0``. No path runs from an input port to an output port, its total negative slack is
