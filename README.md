@@ -91,10 +91,10 @@ on one machine.
 | mean RD cost against the exhaustive search, C model | within 4% | 2.82% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 7.78% | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | entropy front end +108.9 ps. The decide and reconstruct stages missed on earlier RTL and are not timed on this one (doc/architecture.rst, section Area and timing) | `make synth` |
-| whole-design synthesis | completes in one run | not completed: every unit but the three stages, on the version before the new transforms | `make synth` |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed: the input unit -78.6 ps and the transpose store -0.2 ps in the `make synth` run of the version before this one. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-sta-<unit>` |
+| whole-design synthesis | completes in one run | not completed after four attempts. The fourth, on the version before this one, completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
-| formal proofs | all proved | on this version 6 proofs and both simulation runs of the same properties pass. The slot scheduler's proof, bounded at depth 19, ran past its 120 s limit on a loaded machine and passed alone in 228 s | `make formal` |
+| formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_seq` (setup +634 ps, hold +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps) and `bly_rate_ctrl` (+404 ps, +11.0 ps) on the version before this one, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_frame_ctx` stopped in clock tree synthesis at the hold buffer limit. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
@@ -111,7 +111,10 @@ while they are still counted as failed.
 - Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
-- `measure-slot-fill` misses 95% on the C model, and `measure-slot-fill-400` misses it in 4:0:0.
+- `measure-slot-fill` misses 95% on the C model after two attempts, and `measure-slot-fill-400`
+  misses it in 4:0:0. With every tool the images fill flat 49% to 53%, gradient 86% to 97%, edges
+  97% to 98%, texture 99%, text 65% and noise 91%; with the first-release tools flat 62% to 65%,
+  gradient 93% to 98%, edges 95% to 98%, texture 99%, text 72% to 81% and noise 94% to 95%.
   Rate control settles each CTU's QP before search, ranks with the lambda of that QP and has no
   floor below the base QP. The blank third row of the text image alone caps the mean near 94.9%,
   and the 4-CTU flat image stays near 50% with every tool.
@@ -123,13 +126,16 @@ while they are still counted as failed.
   (Design review, case R3-2).
 - `registers_edges` runs to its end since a testbench fault was fixed, with two errors not yet
   traced: IRQ_STATUS bit 2 and the NO_SOF_LINE counter read 0 where 1 is expected.
-- Timing at 480 MHz is not closed. The entropy front end now meets it (+108.9 ps), as do decide's
-  distortion and cost units, but the decide and reconstruct stages, reconstruct's TU trellis, the
-  4x4 loop and the new inverse transform have not been synthesized on this RTL. The new forward
-  transform measures 398,407 cells and +282 ps (522,759 before).
-- `make synth` has not completed on the whole design after three attempts. The last, on the
-  version before the new transforms, completed every unit but the three stages in one invocation
-  and was stopped when the machine ran out of memory (doc/architecture.rst, Area and timing).
+- Timing at 480 MHz is not closed after two attempts (`synth-bly_input`, `sta-bly_input`): the
+  input unit misses by 78.6 ps and the transpose store by 0.2 ps without the generic abc pass. The
+  entropy front end now meets it (+108.9 ps), as do decide's distortion and cost units, but the
+  search, decide and reconstruct stages, reconstruct's TU trellis and the 4x4 loop are not timed on
+  this RTL. The inverse transform measures 404,587 cells and +230 ps, the forward 398,407 and
+  +264 ps.
+- `make synth` has not completed on the whole design after four attempts (`synth-bly_decide_stage`,
+  `synth-bly_recon_stage`). The last completed every other unit in one invocation, and both stages
+  reached the 7,200 s limit of a run in their technology mapping (doc/architecture.rst, Area and
+  timing).
 - `make pnr` has laid out five units at 1280. `bly_frame_ctx` stops in clock tree synthesis
   (`pnr-bly_frame_ctx`) because the hold repair of its register outputs reaches the flow's buffer
   limit (530 buffers). The gate-level check from X has not been run.
