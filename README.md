@@ -95,7 +95,7 @@ on one machine.
 | whole-design synthesis | completes in one run | not completed after four attempts. The fourth, on the version before this one, completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows, M20 gone with its file: 25 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 survives | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_seq` (setup +634 ps, hold +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps) and `bly_rate_ctrl` (+404 ps, +11.0 ps) on the version before this one, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_frame_ctx` stopped in clock tree synthesis at the hold buffer limit. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_seq` (setup +634 ps, hold +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on the version before this one, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_frame_ctx` stopped in clock tree synthesis at the hold buffer limit. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -108,8 +108,9 @@ while they are still counted as failed.
   model: `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`, `corners_tools`,
   `mip_corner`, `mip_sizes`, `angular_edges`, `mts_pairs_12`. Reconstruct builds every tool and
   matches the model in `make unit-recon_modes`.
-- Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`, `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`,
-  `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
+- Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`,
+  `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`,
+  `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
 - `measure-slot-fill` misses 95% on the C model after two attempts, and `measure-slot-fill-400`
   misses it in 4:0:0. With every tool the images fill flat 49% to 53%, gradient 86% to 97%, edges
@@ -136,7 +137,7 @@ while they are still counted as failed.
   `synth-bly_recon_stage`). The last completed every other unit in one invocation, and both stages
   reached the 7,200 s limit of a run in their technology mapping (doc/architecture.rst, Area and
   timing).
-- `make pnr` has laid out five units at 1280. `bly_frame_ctx` stops in clock tree synthesis
+- `make pnr` has laid out six units at 1280. `bly_frame_ctx` stops in clock tree synthesis
   (`pnr-bly_frame_ctx`) because the hold repair of its register outputs reaches the flow's buffer
   limit (530 buffers). The gate-level check from X has not been run.
 - `mutants`: M14 survives, equivalent by reasoning, with its eqy proof undecided within the row
