@@ -983,8 +983,8 @@ covers it, or says that it does not exist yet.
      - low
      - 437 is stated once, in the entropy coder chapter, and the other documents cite it. The
        checker asserts that ``code_rc_bits_valid`` comes no later than ``CODE_BITS_LAST_COUNT``
-     - ``make unit-sched``, which reports at counts 5, 200 and 437. The top-level tests carry the
-       checker but have not been run on this version
+     - ``make unit-sched``, which reports at counts 5, 200 and 437. Every top-level test carries the
+       checker
    * - R3-5
      - The fill shortfall was explained wrongly. With the flat slots at 100% the every-tool mean
        would still be about 91%, and gradient and noise lose further points. "The target cannot be

@@ -1584,6 +1584,5 @@ The loop as a whole has not been synthesized. ``make run-synth-bly_recon_loop4``
 left. So the lane gather of cycle 0, the residual of cycle 2 behind the MIP clip and the passes of
 cycles 3 to 5 and 15 to 19 still have no measured figure.
 
-The top-level tests have not been run with this loop. Its first ``make tb-build`` stopped at the
-target's limit of 3,600 s in the C++ compile, on a shared machine without free memory, so the
-top-level frames, whose decisions give 4x4 CUs DC and DCT-II only, are still to be run.
+Every top-level test runs this loop. Their frames give 4x4 CUs the regular modes and DCT-II only,
+so MIP and the other MTS pairs in the loop are run by ``make unit-recon_modes`` alone.
