@@ -171,20 +171,28 @@ summary:
 # IMPLEMENTATION
 # Neither runs in CI. make synth takes the full width, make pnr the 1280-pixel build of the flow.
 # Every unit instanced in the top is synthesized and timed on its own. A module that repeats inside
-# a unit is synthesized once, before the modules that hold it, and is read as a black box there:
-# the lane trees and transpose stores of the transforms first, then the transforms, then the units.
-# The glue of the top comes last, with every unit as a black box, and its report links all
-# netlists into one hierarchy.
+# a unit, or that is too large to map inside its stage, is synthesized first and read as a black
+# box by every module above it. The levels run in order: the lane trees and transpose stores of the
+# transforms, then the transforms and the engines of the stages, then the stage blocks that hold
+# them, then the units. The glue of the top comes last, with every unit as a black box, and its
+# report links all netlists into one hierarchy. A module of a level must have one parameter set in
+# every instance.
 SYN_DIR     := $(abspath $(BUILD)/synth)
 SYN_JOBS    ?= 2
 SYN_LEAVES  := bly_xform_tree bly_xform_transpose
-SYN_PARTS   := bly_fwd_xform bly_inv_xform
+SYN_PARTS   := bly_fwd_xform bly_inv_xform bly_recon_trellis_tu bly_recon_trellis4 bly_recon_pred4 \
+               bly_recon_frow4 bly_recon_prep4 bly_decide_trellis
+SYN_BLOCKS  := bly_recon_loop4 bly_recon_fallback bly_recon_rates bly_decide_rate \
+               bly_decide_residual bly_decide_distortion bly_decide_cost bly_decide_predict \
+               bly_cand_buffer bly_decision_buffer
 SYN_UNITS   := $(TOP_UNITS)
-SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_UNITS)
+SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_BLOCKS) $(SYN_UNITS)
 SYN_CHECKS  := $(addprefix synth-,$(SYN_ALL) $(TOP)) $(addprefix sta-,$(SYN_ALL)) synth-summary
 syn_boxes    = $(strip $(if $(filter $(TOP),$(1)),$(SYN_ALL),\
                $(if $(filter $(SYN_LEAVES),$(1)),,\
-               $(if $(filter $(SYN_PARTS),$(1)),$(SYN_LEAVES),$(SYN_LEAVES) $(SYN_PARTS)))))
+               $(if $(filter $(SYN_PARTS),$(1)),$(SYN_LEAVES),\
+               $(if $(filter $(SYN_BLOCKS),$(1)),$(SYN_LEAVES) $(SYN_PARTS),\
+               $(SYN_LEAVES) $(SYN_PARTS) $(SYN_BLOCKS))))))
 
 synth:
 	@rm -f $(addprefix $(RESULTS)/,$(addsuffix .result,$(SYN_CHECKS)))
@@ -192,8 +200,10 @@ synth:
 	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_LEAVES)); true
 	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_PARTS)) \
 	  $(addprefix run-sta-,$(SYN_LEAVES)); true
-	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_UNITS)) \
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_BLOCKS)) \
 	  $(addprefix run-sta-,$(SYN_PARTS)); true
+	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) $(addprefix run-synth-,$(SYN_UNITS)) \
+	  $(addprefix run-sta-,$(SYN_BLOCKS)); true
 	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) run-synth-$(TOP) \
 	  $(addprefix run-sta-,$(SYN_UNITS)); true
 	@$(CHECK) synth-summary 60 bash dv/tools/bly_synth_summary.sh $(SYN_DIR) $(RESULTS) $(TOP) \

@@ -43,5 +43,7 @@ export PLACE_DENSITY    = 0.55
 
 # TIMING REPAIR
 # The bin buffer's register-file read addresses missed hold at the fast corner by 2.7 ps without a
-# margin for the repair.
-export HOLD_SLACK_MARGIN = 15
+# margin for the repair. The frame contexts have some 300 short flop-to-flop paths into their
+# latched banks, and a 15 ps margin on every one of them ran the hold repair out of buffers, so
+# that unit repairs to 5 ps.
+export HOLD_SLACK_MARGIN = $(if $(filter bly_frame_ctx,$(BLY_PNR_TOP)),5,15)
