@@ -721,19 +721,72 @@ Sign-off checks
      - every fault is killed by a failing check, an assertion or the cycle watchdog. A build error
        or a time-out is no kill
 
-These are deliberate test bugs. The lines of ``dv/mutants/mutants.tsv`` were drawn once by
-``dv/mutants/draw.sh`` with a fixed seed, 15 in control logic and 15 in datapath logic, and each
-fault is the first operator of a fixed list that fits its line. The table was written before any
-run. A row leaves it only if it does not build or its line is gone, and later draws only add
-rows. One row did not build and left the first draw. When the CTU buffer moved into the stages
-and the transforms were rebuilt, five rows lost their lines (M02, M08, M21, M25 and M28) and
-left, rows whose lines only moved were renumbered, and a second draw
-(``dv/mutants/draw.sh beauly-mutants-2 4``) added eight rows. When the search took up its
-predictor lane, M36 and M37 lost their lines and left, and a third draw
-(``dv/mutants/draw.sh beauly-mutants-3 1``) added M39 and M40, so 31 rows remain. A surviving fault needs a new test or an equivalence proof by eqy or
-mcy, and at most two may be waived with a reason in ``dv/mutants/waivers.tsv``. A survivor with a
-configuration in ``dv/mutants/eqy/`` is compared with the original by eqy in the same run, and
-only a completed proof counts. An undecided or failed proof leaves it a survivor.
+These are deliberate test bugs. The rows of ``dv/mutants/mutants.tsv`` come from three draws by
+``dv/mutants/draw.sh``, each with a fixed seed, and each fault is the first operator of a fixed list
+that fits its line. The first draw (``beauly-mutants-1 15``) took 15 lines of control logic and 15
+of datapath logic and was written before any run. The second (``beauly-mutants-2 4``) added eight
+rows and the third (``beauly-mutants-3 1``) two. Later draws only add rows, and no fault has been
+redrawn. A surviving fault needs a new test or an equivalence proof by a tool, and at most two may
+be waived with a reason in ``dv/mutants/waivers.tsv``. A survivor with a configuration in
+``dv/mutants/eqy/`` is compared with the original by eqy in the same run, and only a completed
+proof counts. An undecided or failed proof leaves it a survivor.
+
+A row follows its line when the line moves, within its file or into the file that a split gave
+it. It leaves the table only if it does not build or its line is gone from the design. The table
+below lists every row whose file, text or test changed and every row that left. No row that left
+was a survivor when it left. Two of them, M02 and M36, had been dropped as line-gone while their
+lines were still in the design, so both came back at the end of the table with their original
+faults, on the lines that now hold them. The lines of the other rows that left are gone, and the
+code that took over their jobs has no row. The row that did not build was dropped before the table
+was first committed, and its text is not kept, so it cannot be added back. A build error is no
+kill, so it was never counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - change
+     - verdict before the change
+   * - M04, M05
+     - followed their lines from the binarizer into its TU setup and sequencer when it was split
+     - M04 killed, M05 waived
+   * - M11, M23
+     - followed their lines from the decide stage into ``bly_decide_cost`` when decide was split
+     - M11 waived, M23 killed
+   * - M32
+     - followed its line from the binarizer into its TU head when it was split
+     - killed
+   * - M24
+     - its line came to index the rate table by state group. The fault, the dropped width of the
+       first sum term, is the same and was applied to the new text of the line
+     - proved equivalent by eqy
+   * - M38
+     - its test changed from ``unit-input`` to ``run-top-chroma_lead``, a test written for it
+       because no earlier test ended a chroma line while its marker waits in the lead window
+     - survived ``unit-input``
+   * - M02
+     - left as line-gone, although its line had only taken an ``else`` in front of it. It came
+       back on that line
+     - killed
+   * - M08
+     - left when the CTU buffer moved into the stages and its line went away
+     - killed
+   * - M21, M25, M28
+     - left when the transforms were rebuilt as constant-coefficient passes
+     - killed
+   * - M20
+     - left with its file, the 4x4 forward DCT of the loop, which the 4x4 transform replaced
+     - killed
+   * - M36
+     - left when the search took up its predictor lane, although its line had moved into the
+       reference map of ``bly_search_pkg``. It came back on that line
+     - killed
+   * - M37
+     - left when the search took up its predictor lane and its line went away
+     - killed
+   * - first draw, one row
+     - did not build, so it left before the table was committed
+     - not built
 
 Known limits
 ------------
