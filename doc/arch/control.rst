@@ -220,6 +220,11 @@ token at ``first_col`` and from ``code_slot_done``. Writer and reader never shar
 a half is written only between ``slot_end(n - 2)`` and ``slot_start(n)``, so no write buffer is
 needed.
 
+A read in one cycle returns the addressed word on ``sbuf_sched_rd_data`` in the next cycle, from
+the half that was the read half in the cycle of the read. A read in the cycle of
+``sched_sbuf_slot_done`` therefore addresses the next slot's half, while the word of a read in the
+cycle before it still comes from the old half.
+
 Signals of the unit
 """""""""""""""""""
 
@@ -308,7 +313,9 @@ Two unit tests run under ``make test``.
      - every transferred beat and its edge, the QP of every CTU, late rows, cut slices, a stalled
        last beat, a dropped slot, a closing beat taken one edge before a slot and at its first edge, a narrow frame behind a wide one (third and fourth terms), a
        frame cut in its first row and released, a core reset in mid-slot, and three random runs
-       on fixed seeds
+       on fixed seeds. Three ``readback`` runs drive a slice buffer of their own and check every
+       word read back against the word written and the slice record in every read cycle, with
+       reads of the two halves back to back across ``sched_sbuf_slot_done``
 
 ``unit-sched`` also applies a core reset in the middle of a slot and checks that the slice stops
 there, the frame is abandoned and the next frame starts from a clean state. Not covered by these

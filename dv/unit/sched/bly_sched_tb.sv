@@ -205,6 +205,41 @@ module bly_sched_tb;
       .sched_reg_row             (fill_row)
   );
 
+  // READBACK BUFFER
+  // A second slice buffer, driven on its own, reads the two halves in patterns the scheduler never
+  // produces, among them the last beat of one half followed by the first of the other.
+  logic readback_rst_n = 1'b0;
+  bly_slot_t readback_code_slot;
+  logic readback_write_valid;
+  logic readback_write_half;
+  logic [SLICE_ADDR_W-1:0] readback_write_addr;
+  logic [SLICE_BEAT_W-1:0] readback_write_data;
+  logic readback_code_done;
+  logic [PAYLOAD_BYTES_W-1:0] readback_code_bytes;
+  logic readback_read_valid;
+  logic [SLICE_ADDR_W-1:0] readback_read_addr;
+  logic [SLICE_BEAT_W-1:0] readback_read_data;
+  bly_slice_info_t readback_info;
+  logic readback_slot_done;
+
+  bly_slice_buffer u_readback_buffer (
+      .clk                    (clk),
+      .core_rst_n             (readback_rst_n),
+      .core_rst_warn          (1'b0),
+      .seq_code_slot          (readback_code_slot),
+      .code_slice_wr_valid    (readback_write_valid),
+      .code_slice_wr_half     (readback_write_half),
+      .code_slice_wr_addr     (readback_write_addr),
+      .code_slice_wr_data     (readback_write_data),
+      .code_slot_done         (readback_code_done),
+      .code_slot_payload_bytes(readback_code_bytes),
+      .sched_sbuf_rd_valid    (readback_read_valid),
+      .sched_sbuf_rd_addr     (readback_read_addr),
+      .sbuf_sched_rd_data     (readback_read_data),
+      .sbuf_sched_info        (readback_info),
+      .sched_sbuf_slot_done   (readback_slot_done)
+  );
+
   // TEST VALUES, AS IN THE REFERENCE
   function automatic longint unsigned ctu_hash(int frame, int row, int col);
     longint unsigned sum;
@@ -590,6 +625,217 @@ module bly_sched_tb;
     end
   end
 
+  // SLICE BUFFER READBACK
+  // How a slot ends: the done cycle right after the last beat and reading the next slot's first
+  // beat, the same after a gap, a done cycle without a read, or a done cycle followed by idle cycles.
+  typedef enum int {
+    END_SWITCH_READ,
+    END_GAP_SWITCH_READ,
+    END_SWITCH_IDLE,
+    END_SWITCH_LONG_IDLE
+  } readback_end_e;
+
+  typedef struct {
+    int            bytes;
+    int            gap_mode;   // 0 back to back, 1 every other cycle, 2 random
+    int            cut_words;  // words read before the end, 0 for all
+    bit            reread;
+    readback_end_e ending;
+  } readback_slice_t;
+
+  readback_slice_t readback_slices[$];
+  bit readback_written[int];
+  bit readback_ended[int];
+  int readback_reads = 0;
+
+  function automatic logic [63:0] readback_word(int slice, int index);
+    return payload_word(1000 + slice, 0, index);
+  endfunction
+
+  function automatic int readback_words(int slice);
+    return (readback_slices[slice].bytes + 7) / 8;
+  endfunction
+
+  function automatic bly_slice_info_t readback_record(int slice);
+    bly_slice_info_t record;
+    record.ctx = 1'((slice / 2) % 2);
+    record.row = CTU_ROW_W'(3 * slice + 1);
+    record.qp = QP_W'((7 * slice + 5) % 52);
+    record.payload_bytes = PAYLOAD_BYTES_W'(readback_slices[slice].bytes);
+    return record;
+  endfunction
+
+  // code writes a slice with its first-column token, its words and its done pulse
+  task automatic readback_write(int slice);
+    int words;
+    words = readback_words(slice);
+    @(negedge clk);
+    while (slice >= 2 && !readback_ended.exists(slice - 2)) @(negedge clk);
+    readback_code_slot = '0;
+    readback_code_slot.start = 1'b1;
+    readback_code_slot.busy = 1'b1;
+    readback_code_slot.token.first_col = 1'b1;
+    readback_code_slot.token.ctx = readback_record(slice).ctx;
+    readback_code_slot.token.row = readback_record(slice).row;
+    readback_code_slot.token.qp = readback_record(slice).qp;
+    for (int index = 0; index < words; index++) begin
+      @(negedge clk);
+      readback_code_slot.start = 1'b0;
+      readback_code_slot.token.first_col = 1'b0;
+      readback_code_slot.count = SLOT_COUNT_W'((index + 1) % 448);
+      readback_write_valid = 1'b1;
+      readback_write_half = 1'(slice % 2);
+      readback_write_addr = SLICE_ADDR_W'(index);
+      readback_write_data = readback_word(slice, index);
+      if (slice % 3 == 2 && $urandom_range(0, 2) == 0) begin
+        @(negedge clk);
+        readback_write_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    readback_write_valid = 1'b0;
+    readback_code_slot   = '0;
+    readback_code_done   = 1'b1;
+    readback_code_bytes  = PAYLOAD_BYTES_W'(readback_slices[slice].bytes);
+    @(negedge clk);
+    readback_code_done = 1'b0;
+    repeat (2) @(negedge clk);
+    readback_written[slice] = 1'b1;
+  endtask
+
+  // One read cycle, driven at the falling edge. The word comes back in the next cycle, from the
+  // half that is read in this one, and the record of that half is checked in this cycle.
+  int readback_expect_slice = -1;
+  int readback_expect_index;
+
+  task automatic readback_cycle(bit read, int slice, int index, bit slot_done);
+    @(negedge clk);
+    if (readback_expect_slice >= 0) begin
+      logic [63:0] word;
+      string place;
+      word  = readback_word(readback_expect_slice, readback_expect_index);
+      place = $sformatf("word %0d of slice %0d", readback_expect_index, readback_expect_slice);
+      readback_reads++;
+      if (readback_read_data !== word) begin
+        fail($sformatf("readback %s is %016h, expected %016h", place, readback_read_data, word));
+      end
+    end
+    readback_read_valid = read;
+    readback_read_addr = SLICE_ADDR_W'(read ? index : 0);
+    readback_slot_done = slot_done;
+    readback_expect_slice = read ? slice : -1;
+    readback_expect_index = index;
+    #0.5;
+    if (read && readback_info !== readback_record(slice)) begin
+      fail($sformatf("readback record is %p, expected that of slice %0d", readback_info, slice));
+    end
+  endtask
+
+  task automatic readback_gap(int slice);
+    int cycles;
+    case (readback_slices[slice].gap_mode)
+      0: cycles = 0;
+      1: cycles = 1;
+      default: cycles = $urandom_range(0, 3) == 0 ? $urandom_range(1, 3) : 0;
+    endcase
+    repeat (cycles) readback_cycle(1'b0, 0, 0, 1'b0);
+  endtask
+
+  // the scheduler reads every slot in order, each from its first beat
+  task automatic readback_read_all();
+    int count;
+    int first;
+    count = readback_slices.size();
+    first = 0;
+    while (!readback_written.exists(0)) @(negedge clk);
+    for (int slice = 0; slice < count; slice++) begin
+      int words;
+      int last;
+      readback_end_e ending;
+      words = readback_words(slice);
+      last = readback_slices[slice].cut_words != 0 ? readback_slices[slice].cut_words - 1 :
+          words - 1;
+      ending = readback_slices[slice].ending;
+      if (slice == count - 1 && ending inside {END_SWITCH_READ, END_GAP_SWITCH_READ}) begin
+        ending = END_SWITCH_IDLE;
+      end
+
+      for (int index = first; index < last; index++) begin
+        readback_cycle(1'b1, slice, index, 1'b0);
+        if (readback_slices[slice].reread && index % 5 == 3) begin
+          readback_cycle(1'b1, slice, index, 1'b0);
+        end
+        readback_gap(slice);
+      end
+      if (ending inside {END_SWITCH_READ, END_GAP_SWITCH_READ}) begin
+        while (!readback_written.exists(slice + 1)) readback_cycle(1'b0, 0, 0, 1'b0);
+      end
+      readback_cycle(1'b1, slice, last, 1'b0);
+
+      case (ending)
+        END_SWITCH_READ: begin
+          readback_cycle(1'b1, slice + 1, 0, 1'b1);
+          first = 1;
+        end
+        END_GAP_SWITCH_READ: begin
+          readback_cycle(1'b0, 0, 0, 1'b0);
+          readback_cycle(1'b1, slice + 1, 0, 1'b1);
+          first = 1;
+        end
+        END_SWITCH_IDLE: begin
+          readback_cycle(1'b0, 0, 0, 1'b1);
+          first = 0;
+        end
+        default: begin
+          readback_cycle(1'b0, 0, 0, 1'b1);
+          repeat (5) readback_cycle(1'b0, 0, 0, 1'b0);
+          first = 0;
+        end
+      endcase
+      readback_ended[slice] = 1'b1;
+      if (slice + 1 < count) begin
+        while (!readback_written.exists(slice + 1)) readback_cycle(1'b0, 0, 0, 1'b0);
+      end
+    end
+    readback_cycle(1'b0, 0, 0, 1'b0);
+    readback_cycle(1'b0, 0, 0, 1'b0);
+  endtask
+
+  task automatic run_readback();
+    readback_code_slot = '0;
+    readback_write_valid = 1'b0;
+    readback_write_half = 1'b0;
+    readback_write_addr = '0;
+    readback_write_data = '0;
+    readback_code_done = 1'b0;
+    readback_code_bytes = '0;
+    readback_read_valid = 1'b0;
+    readback_read_addr = '0;
+    readback_slot_done = 1'b0;
+
+    readback_slices = '{
+        '{bytes: 96, gap_mode: 0, cut_words: 0, reread: 1'b0, ending: END_SWITCH_READ},
+        '{bytes: 61, gap_mode: 0, cut_words: 0, reread: 1'b0, ending: END_SWITCH_READ},
+        '{bytes: 8, gap_mode: 1, cut_words: 0, reread: 1'b0, ending: END_SWITCH_READ},
+        '{bytes: 3, gap_mode: 0, cut_words: 0, reread: 1'b0, ending: END_GAP_SWITCH_READ},
+        '{bytes: 200, gap_mode: 2, cut_words: 0, reread: 1'b1, ending: END_GAP_SWITCH_READ},
+        '{bytes: 130, gap_mode: 1, cut_words: 0, reread: 1'b0, ending: END_SWITCH_IDLE},
+        '{bytes: 23040, gap_mode: 0, cut_words: 0, reread: 1'b0, ending: END_SWITCH_READ},
+        '{bytes: 400, gap_mode: 2, cut_words: 9, reread: 1'b0, ending: END_SWITCH_READ},
+        '{bytes: 17, gap_mode: 0, cut_words: 0, reread: 1'b1, ending: END_SWITCH_LONG_IDLE},
+        '{bytes: 23040, gap_mode: 2, cut_words: 0, reread: 1'b0, ending: END_GAP_SWITCH_READ},
+        '{bytes: 24, gap_mode: 2, cut_words: 0, reread: 1'b1, ending: END_SWITCH_READ},
+        '{bytes: 56, gap_mode: 0, cut_words: 0, reread: 1'b0, ending: END_SWITCH_IDLE}
+    };
+
+    repeat (4) @(negedge clk);
+    readback_rst_n = 1'b1;
+    fork
+      for (int slice = 0; slice < readback_slices.size(); slice++) readback_write(slice);
+      readback_read_all();
+    join
+  endtask
+
   // CORE RESET
   // The reset is applied just after its edge, as the synchronizer's output would be.
   always @(posedge clk) begin
@@ -616,8 +862,30 @@ module bly_sched_tb;
     end
   end
 
+  // SCENARIO RUN
+  task automatic run_scenario();
+    read_files();
+
+    repeat (5) @(posedge clk);
+    #0.5 core_rst_n = 1'b1;
+    wait (cycle == end_edge);
+    @(negedge clk);
+
+    if (beat_index != expected_beats.size()) begin
+      fail($sformatf("%0d beats transferred, expected %0d", beat_index, expected_beats.size()));
+    end
+    foreach (expected_count[name]) begin
+      if (counts[name] != expected_count[name]) begin
+        fail($sformatf("count %s is %0d, expected %0d", name, counts[name], expected_count[name]));
+      end
+    end
+    if (used != 2'b00) fail($sformatf("frame context entries still in use: %b", used));
+    if (next_frame != frames.size()) fail("not every start of frame was driven");
+  endtask
+
   // RUN
   initial begin
+    string summary;
     input_ctrl_sof = 1'b0;
     row_ready = 1'b0;
     frame_close = 1'b0;
@@ -641,29 +909,19 @@ module bly_sched_tb;
     write_data = '0;
     slice_done = 1'b0;
     slice_bytes = '0;
-    read_files();
 
-    repeat (5) @(posedge clk);
-    #0.5 core_rst_n = 1'b1;
-    wait (cycle == end_edge);
-    @(negedge clk);
-
-    if (beat_index != expected_beats.size()) begin
-      fail($sformatf("%0d beats transferred, expected %0d", beat_index, expected_beats.size()));
-    end
-    foreach (expected_count[name]) begin
-      if (counts[name] != expected_count[name]) begin
-        fail($sformatf("count %s is %0d, expected %0d", name, counts[name], expected_count[name]));
-      end
-    end
-    if (used != 2'b00) fail($sformatf("frame context entries still in use: %b", used));
-    if (next_frame != frames.size()) fail("not every start of frame was driven");
-
-    if (errors == 0) begin
-      $display("BLY_TB PASS: %0d beats, %0d frames", beat_index, frames.size());
+    if ($test$plusargs("readback")) begin
+      run_readback();
+      summary =
+          $sformatf("%0d words of %0d slices read back", readback_reads, readback_slices.size());
+      summary = $sformatf("%s in %0d cycles", summary, cycle);
     end else begin
-      $display("BLY_TB FAIL: %0d errors", errors);
+      run_scenario();
+      summary = $sformatf("%0d beats, %0d frames", beat_index, frames.size());
     end
+
+    if (errors == 0) $display("BLY_TB PASS: %s", summary);
+    else $display("BLY_TB FAIL: %0d errors", errors);
     $finish;
   end
 

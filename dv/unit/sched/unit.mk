@@ -27,4 +27,11 @@ unit-sched:
 	    if grep -q "BLY_TB PASS" $(SCHED_UNIT_DIR)/$$name.log; then echo "PASS sched $$name"; \
 	    else echo "FAIL sched $$name"; tail -n 12 $(SCHED_UNIT_DIR)/$$name.log; status=1; fi; \
 	  done; \
+	done; \
+	for seed in $(SCHED_UNIT_SEEDS); do \
+	  name=readback-$$seed; \
+	  $(SCHED_UNIT_DIR)/obj/Vbly_sched_tb +verilator+rand+reset+2 +verilator+seed+$$seed +readback \
+	    > $(SCHED_UNIT_DIR)/$$name.log 2>&1; \
+	  if grep -q "BLY_TB PASS" $(SCHED_UNIT_DIR)/$$name.log; then echo "PASS sched $$name"; \
+	  else echo "FAIL sched $$name"; tail -n 12 $(SCHED_UNIT_DIR)/$$name.log; status=1; fi; \
 	done; exit $$status
