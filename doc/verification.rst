@@ -525,7 +525,8 @@ the known issues, so what only it checks is not yet shown by a passing run.
      - counts starts of frame taken or refused for their configuration, not those refused while
        disabled, numbered on the first two edges of a core reset, the old number at ``t + 1`` and
        the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
-       The wrap from 0xFFFF_FFFF is not reached
+       The wrap from 0xFFFF_FFFF is checked only in ``unit-ctrl``, which forces the number to
+       0xFFFF_FFFE
      - ``registers_full``, ``core_reset``, ``apb_reset``, ``commit_last_cycle``,
        ``registers_edges``
    * - ``CFG_SIZE.WIDTH``, ``CFG_SIZE.HEIGHT``
@@ -594,7 +595,7 @@ the known issues, so what only it checks is not yet shown by a passing run.
    * - ``CNT_PAYLOAD_BYTES``, ``CNT_BUDGET_BYTES``
      - sums of the model's slices, cleared by a write with one strobe, kept by a write without
        strobes, cleared by ``preset_n`` alone after traffic, a dropped slot left out. Saturation is
-       not reached
+       checked only in ``unit-ctrl``, which forces both counters close to 0xFFFF_FFFF
      - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``MIP_TABLE``
      - wait state, ``pstrb``, refusal while enabled, busy or in core reset, read refused, kept
@@ -760,8 +761,12 @@ Known limits
   ``FRAME_NUMBER`` from 0xFFFF_FFFF to 0 are not tested at the top. No port can preset a counter
   or the frame number, and that many events or frames do not fit in a simulation.
   ``CNT_BUDGET_BYTES`` comes closest, at up to 23,040 bytes a slice, which still needs about
-  186,000 slices of 3840 pixels. ``unit-ctrl`` forces one event counter to 0xFFFF_FFFE and checks
-  that it stops at 0xFFFF_FFFF. The fill counters and the frame number wrap are tested nowhere.
+  186,000 slices of 3840 pixels. ``unit-ctrl`` forces each register a step before its limit. An
+  event counter forced to 0xFFFF_FFFE stops at 0xFFFF_FFFF. Both fill counters are forced close
+  to 0xFFFF_FFFF, and slices that land exactly on the limit, pass it by one byte or pass it by a
+  whole slice leave them at 0xFFFF_FFFF. After a clear they count from 0 again. ``FRAME_NUMBER``
+  forced to 0xFFFF_FFFE numbers two frames 0xFFFF_FFFE and 0xFFFF_FFFF, wraps to 0 and numbers a
+  refused start of frame 0. Only the value after each step is checked, not its edge.
 - Each frame names the tool set of the model's decisions. The tests of MIP, MTS and the
   dependent quantizer use every tool and fail until the stages run them. The ``dq_*`` tests use
   the stages' DC and DCT-II with the dependent quantizer (tool set 8), which is what decide and

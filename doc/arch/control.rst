@@ -304,7 +304,8 @@ Two unit tests run under ``make test``.
      - reset values, access errors, strobes, commit of a whole bank, commit in the start-of-frame
        cycle and in the settle window, range checks at both offset bounds, QP and bit depth
        limits, frame context exhaustion and release in the start-of-frame cycle, counters with
-       saturation and clear, W1C against an event, the fill counters, the MIP window with its wait
+       saturation and clear, W1C against an event, the fill counters with their saturation, the
+       wrap of ``FRAME_NUMBER``, the MIP window with its wait
        state, prepare and write cycles and a refusal in either decode cycle, reset
        timing, each reset alone with a start of frame in its warning cycle and an access held
        across the register reset
@@ -319,5 +320,5 @@ Two unit tests run under ``make test``.
 
 ``unit-sched`` also applies a core reset in the middle of a slot and checks that the slice stops
 there, the frame is abandoned and the next frame starts from a clean state. Not covered by these
-tests: the chroma pairing rules, which belong to the input unit, saturation of the fill counters,
-and a register reset while the scheduler is sending.
+tests: the chroma pairing rules, which belong to the input unit, and a register reset while the
+scheduler is sending.

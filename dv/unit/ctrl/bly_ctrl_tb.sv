@@ -588,6 +588,93 @@ module bly_ctrl_tb;
     write_reg(A_IRQ_ENABLE, 32'h0);
   endtask
 
+  task automatic fill_slices(input logic [15:0] payload[], input logic [15:0] budget[],
+                             input logic [7:0] row);
+    foreach (payload[index]) begin
+      @(negedge clk);
+      fill_valid = 1'b1;
+      fill_payload = payload[index];
+      fill_budget = budget[index];
+      fill_row = row + 8'(index);
+    end
+    @(negedge clk);
+    fill_valid = 1'b0;
+    idle(2);
+  endtask
+
+  // The fill counters stop at 0xFFFF_FFFF like the event counters, on the limit and past it.
+  task automatic test_fill_saturation();
+    write_reg(A_PAYLOAD, 32'h0);
+    write_reg(A_BUDGET, 32'h0);
+    force u_reg_file.counter_q[15] = 32'hFFFF_FC17;
+    force u_reg_file.counter_q[16] = 32'hFFFF_FB00;
+    idle(1);
+    release u_reg_file.counter_q[15];
+    release u_reg_file.counter_q[16];
+    check_reg(A_PAYLOAD, 32'hFFFF_FC17);
+    check_reg(A_BUDGET, 32'hFFFF_FB00);
+
+    // payload reaches the limit exactly, budget would pass it by one
+    fill_slices('{16'd1000}, '{16'd1280}, 8'd20);
+    check_reg(A_PAYLOAD, 32'hFFFF_FFFF);
+    check_reg(A_BUDGET, 32'hFFFF_FFFF);
+
+    fill_slices('{16'd200, 16'd23040}, '{16'd1280, 16'd23040}, 8'd21);
+    check_reg(A_PAYLOAD, 32'hFFFF_FFFF);
+    check_reg(A_BUDGET, 32'hFFFF_FFFF);
+    check_reg(A_LAST_SLICE, (32'd22 << 16) | 32'd23040);
+
+    write_reg(A_PAYLOAD, 32'h0);
+    write_reg(A_BUDGET, 32'h0, 4'b1000);
+    fill_slices('{16'd300}, '{16'd640}, 8'd23);
+    check_reg(A_PAYLOAD, 32'd300);
+    check_reg(A_BUDGET, 32'd640);
+
+    // one step before the limit
+    force u_reg_file.counter_q[15] = 32'hFFFF_FFFE;
+    force u_reg_file.counter_q[16] = 32'hFFFF_FFFE;
+    idle(1);
+    release u_reg_file.counter_q[15];
+    release u_reg_file.counter_q[16];
+    fill_slices('{16'd23040}, '{16'd1}, 8'd24);
+    check_reg(A_PAYLOAD, 32'hFFFF_FFFF);
+    check_reg(A_BUDGET, 32'hFFFF_FFFF);
+    write_reg(A_PAYLOAD, 32'h0);
+    write_reg(A_BUDGET, 32'h0);
+  endtask
+
+  // FRAME_NUMBER wraps from 0xFFFF_FFFF to 0, and a refused frame is numbered too.
+  task automatic test_frame_number_wrap();
+    bit granted, entry;
+    force u_reg_file.frame_number_q = 32'hFFFF_FFFE;
+    idle(1);
+    release u_reg_file.frame_number_q;
+    check_reg(A_FRAME_NUMBER, 32'hFFFF_FFFE);
+
+    start_of_frame(granted, entry);
+    expect_equal("grant before the wrap", granted, 1);
+    expect_equal("entry before the wrap", entry, 0);
+    expect_equal("frame number before the wrap", all_ctx[0].frame_number, 32'hFFFF_FFFE);
+    check_reg(A_FRAME_NUMBER, 32'hFFFF_FFFF);
+    start_of_frame(granted, entry);
+    expect_equal("grant at the wrap", granted, 1);
+    expect_equal("entry at the wrap", entry, 1);
+    expect_equal("frame number at the wrap", all_ctx[1].frame_number, 32'hFFFF_FFFF);
+    check_reg(A_FRAME_NUMBER, 32'h0);
+
+    start_of_frame(granted, entry);
+    expect_equal("grant with both entries used", granted, 0);
+    check_reg(A_FRAME_NUMBER, 32'h1);
+    release_ctx(0);
+    release_ctx(1);
+    start_of_frame(granted, entry);
+    expect_equal("grant after the wrap", granted, 1);
+    expect_equal("entry after the wrap", entry, 0);
+    expect_equal("frame number after the wrap", all_ctx[0].frame_number, 32'h1);
+    check_reg(A_FRAME_NUMBER, 32'h2);
+    release_ctx(0);
+  endtask
+
   task automatic test_mip_window();
     bit error;
     logic [31:0] unused_data;
@@ -809,6 +896,8 @@ module bly_ctrl_tb;
     test_config_error();
     test_no_free_context();
     test_counters_and_irq();
+    test_fill_saturation();
+    test_frame_number_wrap();
     test_mip_window();
     test_reset_sync();
     idle(8);
