@@ -95,7 +95,7 @@ on one machine.
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed: the input unit -78.6 ps and the transpose store -0.2 ps in the `make synth` run of the version before this one. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after four attempts. The fourth, on the version before this one, completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run | `make synth` |
-| mutants killed | 30, at most two waived | 31 rows: 24 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 and M39 survive. M39 is killed since the readback runs joined `unit-sched` (`dv/mutants/run.sh sched`) | `make mutants` |
+| mutants killed | 30, at most two waived | 31 rows: 24 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 and M39 survive. A later `dv/mutants/run.sh sched` kills all four sched rows, M39 by the readback runs of `unit-sched` | `make mutants`, `dv/mutants/run.sh sched` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_seq` (setup +634 ps, hold +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on the version before this one, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_frame_ctx` stopped in clock tree synthesis at the hold buffer limit. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
