@@ -178,6 +178,30 @@ int bly_tb_image_noise(int width, int height, int depth, int seed) {
   return id;
 }
 
+/* Flat CTU columns at mid level at the start of every slice, then the same level with uniform
+   noise of up to amplitude LSB either way. Chroma follows luma at half the resolution. */
+int bly_tb_image_flat_noise(int width, int height, int depth, int flat_columns, int amplitude,
+                            int seed) {
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  int middle = 1 << (depth - 1);
+  uint32_t state = 0x165667b1u ^ (uint32_t)seed;
+  for (int component = 0; component < 3; component++) {
+    int plane_w = plane_width(&images[id], component);
+    int flat_w = flat_columns * (component ? 8 : 16);
+    for (int y = 0; y < plane_height(&images[id], component); y++)
+      for (int x = 0; x < plane_w; x++) {
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        int offset = (int)(state % (uint32_t)(2 * amplitude + 1)) - amplitude;
+        images[id].plane[component][(size_t)y * plane_w + x] =
+            (uint16_t)(x < flat_w ? middle : middle + offset);
+      }
+  }
+  return id;
+}
+
 int bly_tb_image_width(int id) { return id >= 0 && id < image_count ? images[id].width : -1; }
 
 int bly_tb_image_height(int id) { return id >= 0 && id < image_count ? images[id].height : -1; }
@@ -494,7 +518,8 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
    angular CUs, 7 the search steps of its angles, 8 the MTS pairs of its luma CUs with a nonzero
    level, 9 the classes of its luma modes at each size, in bit 8 s + class with s 0 for 4x4, 1 for
    8x8 and 2 for 16x16, and 10 its chroma mode. Fields 5 to 9 are 0 and field 10 is -1 for a
-   fallback CTU. */
+   fallback CTU. Fields 11 to 13 hold the coder cycles, the context-coded bins and the bound of the
+   normal coding, also for a fallback CTU, so that the reason for a fallback can be named. */
 int bly_tb_model_ctu(int id, int row, int column, int field) {
   encoding_t *encoding = encoding_get(id);
   if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
@@ -519,6 +544,9 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
     case 8:
     case 9: return ctu->fallback ? 0 : cu_facts(ctu, field);
     case 10: return ctu->fallback ? -1 : ctu->chroma_mode;
+    case 11: return ctu->coder_cycles;
+    case 12: return ctu->context_bins;
+    case 13: return (int)ctu->normal_bound;
     default: return -1;
   }
 }

@@ -33,6 +33,9 @@ package bly_tb_pkg;
   localparam int MODEL_CTU_MTS_PAIRS = 8;  // bit p: pair p on a luma CU with a nonzero level
   localparam int MODEL_CTU_MODE_CLASSES = 9;  // bit 8 size + class, size 0 for 4x4 and 2 for 16x16
   localparam int MODEL_CTU_CHROMA_MODE = 10;
+  localparam int MODEL_CTU_CODER_CYCLES = 11;  // C of the normal coding
+  localparam int MODEL_CTU_CONTEXT_BINS = 12;  // of the normal coding
+  localparam int MODEL_CTU_NORMAL_BOUND = 13;  // U(k) of the normal coding
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;
@@ -101,6 +104,14 @@ package bly_tb_pkg;
     input int width,
     input int height,
     input int depth,
+    input int seed
+  );
+  import "DPI-C" function int bly_tb_image_flat_noise(
+    input int width,
+    input int height,
+    input int depth,
+    input int flat_columns,
+    input int amplitude,
     input int seed
   );
   import "DPI-C" function int bly_tb_image_width(input int image);
@@ -298,6 +309,7 @@ package bly_tb_pkg;
     longint unsigned closed_cycle;
     int frame_number;
     int encoding = -1;  // model result handle
+    bit fallback_seen[int];  // commit of every observed CTU, by row x columns + column
 
     function new(string name, int image, int width, int height);
       this.name = name;

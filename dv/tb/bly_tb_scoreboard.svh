@@ -365,6 +365,7 @@ task automatic check_ctu(bly_tb_ctu ctu);
   end
   ctus_checked++;
   if (ctu.fallback) fallbacks++;
+  frame.fallback_seen[int'(ctu.token.row)*frame.ctu_columns()+int'(ctu.token.col)] = ctu.fallback;
   foreach (ctu.luma[i]) begin
     int x = x0 + i % CTU_SIZE;
     int y = y0 + i / CTU_SIZE;

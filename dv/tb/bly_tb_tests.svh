@@ -1340,6 +1340,106 @@ task automatic test_chroma_lead_pair();
   expect_counter(EVENT_FRAME_DONE, 2);
 endtask
 
+// RATE CONTROL WITHOUT A QP FLOOR
+// Three flat CTUs open every slice and uniform noise of up to 6 LSB either way follows, a standard
+// deviation near 4 LSB, at 12 bits in 4:2:0 with 32 sixteenths and QP_BASE 56. The opening steps
+// take QP(3) to 0, where the noise needs more than 440 coder cycles. Every slice must keep at most
+// one CTU in fallback, and no CTU may miss the binarizer's deadline.
+//
+// The fallback kind is not seen at the ports, only the commit flag and the FALLBACK counter. The
+// model predicts every fallback of the commit rule and none caused by time, so a CTU that the
+// encoder lets fall back while the model codes it normally is counted as a time fallback.
+localparam int FLOOR_FLAT_COLUMNS = 3;
+localparam int FLOOR_NOISE_AMPLITUDE = 6;
+localparam int COMMIT_CYCLE_LIMIT = 440;  // limits of the commit rule
+localparam int COMMIT_BIN_LIMIT = 768;
+
+function automatic string fallback_reason(bly_tb_frame frame, int row, int col);
+  if (bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_CODER_CYCLES) > COMMIT_CYCLE_LIMIT)
+    return "coder cycles";
+  if (bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_CONTEXT_BINS) > COMMIT_BIN_LIMIT)
+    return "context bins";
+  return "budget";
+endfunction
+
+task automatic check_floor_row(bly_tb_frame frame, int row, ref int model_total);
+  int columns = frame.ctu_columns();
+  int model_count = 0;
+  int seen_count = 0;
+  int time_count = 0;
+  int qp_low = 1 << 30;
+  int qp_high = -1;
+  int kept_cycles = 0;
+  string model_list = "";
+  for (int col = 0; col < columns; col++) begin
+    int index = row * columns + col;
+    int qp = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_QP);
+    int cycles = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_CODER_CYCLES);
+    bit model_fallback = bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_FALLBACK) != 0;
+    if (qp < qp_low) qp_low = qp;
+    if (qp > qp_high) qp_high = qp;
+    if (model_fallback) begin
+      model_count++;
+      model_list = {model_list, $sformatf(" %0d (QP' %0d, %0d cycles, %s)", col, qp, cycles,
+                                          fallback_reason(frame, row, col))};
+    end else if (cycles > kept_cycles) kept_cycles = cycles;
+    if (!frame.fallback_seen.exists(index)) begin
+      report_error($sformatf("%s CTU (%0d, %0d): no commit observed", frame.name, col, row));
+      continue;
+    end
+    if (frame.fallback_seen[index]) seen_count++;
+    if (frame.fallback_seen[index] && !model_fallback) begin
+      time_count++;
+      report_error($sformatf(
+                   "%s CTU (%0d, %0d): time fallback at QP' %0d, the model codes it in %0d cycles",
+                   frame.name,
+                   col,
+                   row,
+                   qp,
+                   cycles
+                   ));
+    end
+    if (!frame.fallback_seen[index] && model_fallback)
+      report_error($sformatf("%s CTU (%0d, %0d): coded normally, the model lets it fall back",
+                             frame.name, col, row));
+  end
+  model_total += model_count;
+  $display(
+      "BLY_TB MEASURE %s row %0d: QP' %0d to %0d, %0d model fallbacks at CTUs%s, %0d seen, %0d by time, kept CTUs up to %0d coder cycles",
+      frame.name, row, qp_low, qp_high, model_count, model_count != 0 ? model_list : " none",
+      seen_count, time_count, kept_cycles);
+  if (bly_tb_model_ctu(frame.encoding, row, FLOOR_FLAT_COLUMNS, MODEL_CTU_QP) != 0)
+    report_error($sformatf("stimulus: %s row %0d reaches QP' %0d at CTU %0d, not 0", frame.name,
+                           row,
+                           bly_tb_model_ctu(frame.encoding, row, FLOOR_FLAT_COLUMNS, MODEL_CTU_QP),
+                           FLOOR_FLAT_COLUMNS));
+  if (seen_count > 1)
+    report_error($sformatf("%s row %0d: %0d CTUs fall back, at most one may", frame.name, row,
+                           seen_count));
+endtask
+
+task automatic test_rc_floor();
+  int widths[] = '{256, 640};
+  foreach (widths[i]) begin
+    int model_total = 0;
+    bly_tb_frame frame = new(
+        $sformatf("rc-floor-%0d", widths[i]),
+        bly_tb_image_flat_noise(widths[i], 32, 12, FLOOR_FLAT_COLUMNS, FLOOR_NOISE_AMPLITUDE, seed),
+        widths[i],
+        32
+    );
+    frame.depth = 12;
+    frame.bpp16 = 32;
+    frame.base_qp = 56;
+    apb.write(counter_address(EVENT_FALLBACK), 0);
+    configure(frame);
+    run_and_drain(frame);
+    if (frame.encoding < 0) continue;
+    for (int row = 0; row < frame.rows_expected; row++) check_floor_row(frame, row, model_total);
+    expect_counter(EVENT_FALLBACK, model_total);
+  end
+endtask
+
 // TEST SELECTION
 // Each test has its own initial block, which keeps the generated coroutines small enough to
 // compile in reasonable time.
@@ -1645,6 +1745,14 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "rc_floor") begin
+    test_rc_floor();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -1691,7 +1799,8 @@ initial begin
       "mip_sizes",
       "angular_edges",
       "mts_pairs_12",
-      "search_modes"
+      "search_modes",
+      "rc_floor"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
