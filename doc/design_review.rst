@@ -966,8 +966,8 @@ covers it, or says that it does not exist yet.
        slice fall back at QP' 0 to 7, because they need 514 to 559 coder cycles against 440, and the
        fill is 49%. No floor per bit depth has been shown against the 432-record and count-431
        limits, and the rule is unchanged. The case is described in Rate control
-     - not yet. The directed top-level case against the model, with no time fallback and at most
-       one fallback per slice, does not exist
+     - ``rc_floor`` at 256 and 640 wide, which fails. Slices equal the model and no CTU falls back
+       by time, but six CTUs of every slice fall back. It is a known issue until the rule changes
    * - R3-3
      - The timing table of the architecture was stale for ``bly_rate_ctrl``, which gained the
        ``P`` table, the 10 x 9 product, two ``G`` registers and a count-20 chain of an add and two

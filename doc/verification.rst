@@ -455,6 +455,13 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        groups around modes 2, 18 and 34 at each of 4x4, 8x8 and 16x16, an angular CU in a row with
        no row above, and a chroma mode other than DC. The slices and the reconstruction must
        equal the model's, so a search or decide that keeps to DC fails
+   * - ``rc_floor``
+     - 256 x 32 and 640 x 32 at 12 bits in 4:2:0, 32 sixteenths and QP' 56. Each slice opens with
+       three flat CTUs, and uniform noise of up to 6 LSB either way fills the rest
+       (``bly_tb_image_flat_noise``)
+     - from the model's decisions, that CTU 3 of every slice is coded at QP' 0. At most one CTU
+       of a slice falls back, every commit flag equals the model's, so no CTU falls back by time,
+       and the ``FALLBACK`` counter equals the model's count
    * - ``chroma_lead``
      - a chroma marker with no luma marker after it, whose first line of two beats ends inside the
        ``CHROMA_LEAD`` window, after a 4:2:0 frame and after a 4:0:0 frame
@@ -655,6 +662,8 @@ The cases of the design review that reach the ports are covered as follows. The 
      - ``chroma_short``
    * - D5 stall on the beat with ``tlast``
      - ``stall_last_beat``
+   * - R3-2 rate control at QP' 0 without a floor
+     - ``rc_floor``, a known issue
 
 Cover points
 ~~~~~~~~~~~~
@@ -738,6 +747,11 @@ only a completed proof counts. An undecided or failed proof leaves it a survivor
 Known limits
 ------------
 
+- The fallback kind of a CTU is not seen at the ports. ``rc_floor`` counts a CTU whose commit
+  flag is set where the model codes it normally as a time fallback, because the model predicts
+  every fallback of the commit rule and none caused by time. The flag is read from
+  ``ec_recon_commit`` through the reconstruction monitor, and only its count is seen at the
+  ``FALLBACK`` counter.
 - The skew overrun is tested only with luma behind chroma. The ISP model keeps a fixed delay
   between the streams, so chroma can fall behind only from its marker on, and a chroma marker that
   late no longer pairs with its frame.

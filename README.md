@@ -126,7 +126,8 @@ while they are still counted as failed.
   slices equal the model, and their stimulus is not refitted to the new rule.
 - Without the floor a CTU can be coded at QP' 0. A CTU of low-level noise there can pass the
   coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
-  (Design review, case R3-2).
+  (Design review, case R3-2). `rc_floor` codes the case at the top and fails with six fallback
+  CTUs in every slice, against at most one, while its slices equal the model.
 - `registers_edges` runs to its end since a testbench fault was fixed, with two errors not yet
   traced: IRQ_STATUS bit 2 and the NO_SOF_LINE counter read 0 where 1 is expected.
 - Timing at 480 MHz is not closed after two attempts (`synth-bly_input`, `sta-bly_input`): the
