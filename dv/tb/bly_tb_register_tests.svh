@@ -1023,6 +1023,9 @@ task automatic test_registers_edges();
 
   // A W1C or a clear completing at K - 1 or K leaves the event, and at K + 1 removes it. The edge
   // is summed as a signed number, because an unsigned sum zero-extends an offset of -1 to 2^32 - 1.
+  // Every case is read back at K + 3, the first edge at which a read sees both the event and a
+  // write at K + 1. A read placed right after the write would complete at K + 1 for the offset of
+  // -1 and return the value from before the event.
   for (int offset = -1; offset <= 1; offset++) begin
     apb.write(REG_IRQ_STATUS, 1 << EVENT_NO_SOF_LINE);
     line = stray_line($sformatf("w1c-%0d", offset + 1), cycle + 20);
@@ -1033,7 +1036,8 @@ task automatic test_registers_edges();
                "W1C near the event");
     join
     check_line_timing(line);
-    apb.check(REG_IRQ_STATUS, offset <= 0 ? 1 << EVENT_NO_SOF_LINE : 0, 1 << EVENT_NO_SOF_LINE);
+    read_at(event_edge + 3, REG_IRQ_STATUS, offset <= 0 ? 1 << EVENT_NO_SOF_LINE : 0,
+            1 << EVENT_NO_SOF_LINE, "NO_SOF_LINE status after a W1C near the event");
   end
 
   for (int offset = -1; offset <= 1; offset++) begin
@@ -1045,7 +1049,8 @@ task automatic test_registers_edges();
                "counter clear near the event");
     join
     check_line_timing(line);
-    expect_counter(EVENT_NO_SOF_LINE, offset <= 0 ? 1 : 0);
+    read_at(event_edge + 3, counter_address(EVENT_NO_SOF_LINE), offset <= 0 ? 1 : 0, '1,
+            "NO_SOF_LINE counter after a clear near the event");
   end
   apb.write(REG_IRQ_ENABLE, 0);
   apb.write(REG_IRQ_STATUS, '1);
