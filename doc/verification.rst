@@ -732,8 +732,17 @@ left, rows whose lines only moved were renumbered, and a second draw
 predictor lane, M36 and M37 lost their lines and left, and a third draw
 (``dv/mutants/draw.sh beauly-mutants-3 1``) added M39 and M40, so 31 rows remain. A surviving fault needs a new test or an equivalence proof by eqy or
 mcy, and at most two may be waived with a reason in ``dv/mutants/waivers.tsv``. A survivor with a
-configuration in ``dv/mutants/eqy/`` is compared with the original by eqy in the same run, and
-only a completed proof counts. An undecided or failed proof leaves it a survivor.
+configuration in ``dv/mutants/eqy/`` is compared with the original in the same run, and only a
+completed proof counts. An ``.eqy`` file is run by eqy, which must report the designs equivalent.
+A ``.ys`` script is run by Yosys and counts only when its final ``equiv_status -assert`` passes,
+so that no ``$equiv`` cell is left unproven. An undecided, failed or timed-out proof leaves it a
+survivor.
+
+M14 has no configuration yet. eqy gives its upsampler 256 partitions, which do not finish within
+the row limit. A Yosys script of the equiv passes was tried on ``bly_mip`` with its unpacked
+arrays kept as named flops. When ``equiv_struct`` may merge the clip multiplexers, it pairs the
+two compares, which differ at zero, and those 16 pairs stay unproven. When the clip is left out
+of the merge, ``equiv_induct`` did not finish in 12 minutes.
 
 Known limits
 ------------

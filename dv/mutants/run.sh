@@ -63,12 +63,23 @@ tidy() {
   [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$1/tree" "$1/build"
 }
 
-# A survivor with an equivalence configuration is compared with the original by eqy. An
-# undecided or failed proof leaves it a survivor.
+# A survivor with an equivalence configuration is compared with the original, by eqy for an .eqy
+# file or by Yosys equiv passes for a .ys script. An undecided or failed proof leaves it a survivor.
 prove() {
-  local dir=$1 id=$2 file=$3
-  sed -e "s|@TREE@|$dir/tree|g" -e "s|@ORIGINAL@|$dir/original.sv|g" -e "s|@MUTATED@|$dir/tree/$file|g" \
-    "$root/dv/mutants/eqy/$id.eqy" >"$dir/equivalence.eqy"
+  local dir=$1 id=$2 file=$3 config=$root/dv/mutants/eqy/$2
+  if [ -f "$config.ys" ]; then
+    substitute "$dir" "$file" "$config.ys" >"$dir/equivalence.ys"
+    if (cd "$dir" && timeout --kill-after=10 "$limit" env TMPDIR=/tmp yosys -q \
+      -l "$dir/equivalence.log" equivalence.ys) >"$dir/equivalence.out" 2>&1 &&
+      awk '/Executing EQUIV_STATUS/ { proven = 0 } /Equivalence successfully proven/ { proven = 1 }
+        END { exit !proven }' "$dir/equivalence.log"; then
+      echo "equivalent"
+    else
+      echo "survived"
+    fi
+    return
+  fi
+  substitute "$dir" "$file" "$config.eqy" >"$dir/equivalence.eqy"
   if (cd "$dir" && timeout --kill-after=10 "$limit" env TMPDIR=/tmp eqy -f equivalence.eqy \
     -d "$dir/equivalence") >"$dir/equivalence.log" 2>&1 &&
     grep -q 'Successfully proved designs equivalent' "$dir/equivalence.log"; then
@@ -76,6 +87,10 @@ prove() {
   else
     echo "survived"
   fi
+}
+
+substitute() {
+  sed -e "s|@TREE@|$1/tree|g" -e "s|@ORIGINAL@|$1/original.sv|g" -e "s|@MUTATED@|$1/tree/$2|g" "$3"
 }
 
 mutant() {
@@ -104,7 +119,8 @@ mutant() {
         fail) verdict="killed" ;;
         *) verdict="not-built" ;;
       esac
-      if [ "$verdict" = survived ] && [ -f "$root/dv/mutants/eqy/$id.eqy" ]; then
+      if [ "$verdict" = survived ] && { [ -f "$root/dv/mutants/eqy/$id.eqy" ] ||
+        [ -f "$root/dv/mutants/eqy/$id.ys" ]; }; then
         verdict=$(prove "$dir" "$id" "$file")
       fi
     fi
