@@ -742,7 +742,7 @@ M14 has no configuration yet. eqy gives its upsampler 256 partitions, which do n
 the row limit. A Yosys script of the equiv passes was tried on ``bly_mip`` with its unpacked
 arrays kept as named flops. When ``equiv_struct`` may merge the clip multiplexers, it pairs the
 two compares, which differ at zero, and those 16 pairs stay unproven. When the clip is left out
-of the merge, ``equiv_induct`` did not finish in 12 minutes.
+of the merge, ``equiv_induct`` did not finish in 9 minutes.
 
 Known limits
 ------------
