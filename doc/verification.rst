@@ -738,8 +738,10 @@ of datapath logic and was written before any run. The second (``beauly-mutants-2
 rows and the third (``beauly-mutants-3 1``) two. Later draws only add rows, and no fault has been
 redrawn. A surviving fault needs a new test or an equivalence proof by a tool, and at most two may
 be waived with a reason in ``dv/mutants/waivers.tsv``. A survivor with a configuration in
-``dv/mutants/eqy/`` is compared with the original by eqy in the same run, and only a completed
-proof counts. An undecided or failed proof leaves it a survivor.
+``dv/mutants/eqy/`` is compared with the original in the same run, and only a completed proof
+counts. An ``.eqy`` file is run by eqy, which must report the designs equivalent. A ``.ys`` script
+is run by Yosys and counts only when its final ``equiv_status -assert`` passes, so that no
+``$equiv`` cell is left unproven. An undecided, failed or timed-out proof leaves it a survivor.
 
 A row follows its line when the line moves, within its file or into the file that a split gave
 it. It leaves the table only if it does not build or its line is gone from the design. The table
@@ -797,6 +799,13 @@ kill, so it was never counted.
    * - first draw, one row
      - did not build, so it left before the table was committed
      - not built
+
+M14 has no configuration yet. eqy gives its upsampler 256 partitions, which do not finish within
+the row limit. A Yosys script of the equiv passes was tried on ``bly_mip`` with its unpacked
+arrays kept as named flops. When ``equiv_struct`` may merge the clip multiplexers, it pairs the
+two compares, which differ at zero, and those 16 pairs stay unproven. When the clip is left out
+of the merge, ``equiv_induct`` did not finish in 9 minutes.
+
 
 Known limits
 ------------
