@@ -142,7 +142,11 @@ module bly_input_frame
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [CTU_ROW_W-1:0] luma_row;
   logic           [CTU_ROW_W-1:0] chroma_row;
-  logic           [  PIXEL_W-1:0] chroma_last_line;
+  logic           [  PIXEL_W-1:0] luma_line_next;
+  logic                           luma_last_line;
+  logic                           chroma_last_line;
+  logic           [CTU_ROW_W-1:0] rows_ready_next;
+  logic                           rows_last;
   logic                           chroma_discard;
   logic                           row_ready;
   logic                           row_ready_ctx;
@@ -166,6 +170,15 @@ module bly_input_frame
       return 1'b1;
     end
     return (half.state == HALF_FILLING) && (half.frame_tag == frame_tag) && (half.row == row);
+  endfunction
+
+  // The last chroma line of a frame is (h - 1) / 2. It is matched against the height itself, so no
+  // subtraction sits on the path from the frame context port.
+  function automatic logic is_last_chroma_line(input logic [PIXEL_W-1:0] line,
+                                            input logic [PIXEL_W-1:0] height);
+    logic [PIXEL_W-2:0] line_next;
+    line_next = line[PIXEL_W-2:0] + 1'b1;
+    return !line[PIXEL_W-1] && (height == {line[PIXEL_W-2:0], 1'b1} || height == {line_next, 1'b0});
   endfunction
 
   // SINK CONTROL IN S1
@@ -279,7 +292,7 @@ module bly_input_frame
               half_n[base_half_n]    = claimed_half;
               chroma_release_s1      = 1'b1;
               chroma_release_half_s1 = base_half_n;
-              if ((ctrl_all_frame_ctx[sof_ctx_s1].height - PIXEL_W'(1)) >> 1 == chroma_line_n) begin
+              if (is_last_chroma_line(chroma_line_n, ctrl_all_frame_ctx[sof_ctx_s1].height)) begin
                 half_n[base_half_n].chroma_done = 1'b1;
                 chroma_state_n = STREAM_TAIL;
               end
@@ -295,7 +308,6 @@ module bly_input_frame
     end
 
     frame_cfg        = ctrl_all_frame_ctx[frame_ctx_n];
-    chroma_last_line = (frame_cfg.height - PIXEL_W'(1)) >> 1;
 
     // LUMA BEAT
     luma_row         = luma_line_n[PIXEL_W-1:4];
@@ -325,16 +337,19 @@ module bly_input_frame
     end
 
     // LUMA LINE END
+    // The next line number is compared with the height, to keep the subtraction off the port path.
+    luma_line_next = luma_line_n + PIXEL_W'(1);
+    luma_last_line = (luma_line_next == frame_cfg.height);
     if (luma_valid_s1 && luma_last_s1) begin
       if (luma_accept_s1) begin
-        if (luma_line_n[3:0] == 4'(CTU_SIZE - 1) || luma_line_n == frame_cfg.height - PIXEL_W'(1)) begin
+        if (luma_line_n[3:0] == 4'(CTU_SIZE - 1) || luma_last_line) begin
           half_n[luma_half_s1].luma_done = 1'b1;
 
           // A chroma marker after the first luma row belongs to the next frame.
           chroma_want_n = 1'b0;
         end
-        if (luma_line_n == frame_cfg.height - PIXEL_W'(1)) luma_state_n = STREAM_TAIL;
-        luma_line_n = luma_line_n + PIXEL_W'(1);
+        if (luma_last_line) luma_state_n = STREAM_TAIL;
+        luma_line_n = luma_line_next;
       end else if (luma_state_n == STREAM_TAIL) begin
         events.frame_long_line = 1'b1;
       end else begin
@@ -363,6 +378,7 @@ module bly_input_frame
     chroma_row     = chroma_line_n[CTU_ROW_W+2:3];
     chroma_half_s1 = base_half_n ^ chroma_row[0];
     chroma_line_s1 = chroma_line_n[2:0];
+    chroma_last_line = is_last_chroma_line(chroma_line_n, frame_cfg.height);
     chroma_discard = mono_n;
     if (chroma_valid_s1 && chroma_state_n == STREAM_PENDING) begin
       if (chroma_last_s1) begin
@@ -402,10 +418,10 @@ module bly_input_frame
       // CHROMA LINE END
       if (chroma_valid_s1 && chroma_last_s1) begin
         if (chroma_accept_s1) begin
-          if (chroma_line_n[2:0] == 3'(CTU_CHROMA_SIZE - 1) || chroma_line_n == chroma_last_line) begin
+          if (chroma_line_n[2:0] == 3'(CTU_CHROMA_SIZE - 1) || chroma_last_line) begin
             half_n[chroma_half_s1].chroma_done = 1'b1;
           end
-          if (chroma_line_n == chroma_last_line) chroma_state_n = STREAM_TAIL;
+          if (chroma_last_line) chroma_state_n = STREAM_TAIL;
           chroma_line_n = chroma_line_n + PIXEL_W'(1);
         end else if (chroma_state_n == STREAM_TAIL) begin
           chroma_events.frame_long_line = 1'b1;
@@ -417,7 +433,10 @@ module bly_input_frame
 
     // ROW COMPLETION
     // Rows complete in order and at most one per cycle, because each stream ends one line per
-    // cycle and a row needs its luma lines, which come after those of the row before.
+    // cycle and a row needs its luma lines, which come after those of the row before. The row
+    // count is therefore compared one ahead, in parallel with the completion.
+    rows_ready_next = rows_ready_n + CTU_ROW_W'(1);
+    rows_last       = (rows_ready_next == frame_cfg.ctu_rows);
     for (int half = 0; half < 2; half++) begin
       if (half_n[half].state == HALF_FILLING && half_n[half].luma_done &&
           half_n[half].chroma_done) begin
@@ -426,11 +445,11 @@ module bly_input_frame
         row_ready_ctx      = frame_ctx_n;
         row_ready_index    = half_n[half].row;
         next_half_n        = ~1'(half);
-        rows_ready_n       = rows_ready_n + CTU_ROW_W'(1);
+        rows_ready_n       = rows_ready_next;
       end
     end
 
-    if (row_ready && rows_ready_n == frame_cfg.ctu_rows) begin
+    if (row_ready && rows_last) begin
       frame_open_n = 1'b0;
       close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
       close_count = close_count + 2'd1;
