@@ -390,6 +390,12 @@ in that cycle. A 4x4 TU is one beat and leaves the store entirely through this b
 cycle it arrives. The transposed beat goes straight into the next pass, whose first stage takes the
 bank select, the lane order and the bypass in front of its own logic.
 
+The bank read addresses and the lane order come from registers only. Outside a drain the banks are
+set up for the first transposed beat of the TU being written, whose size is registered with its
+first beat. This is exact because a TU never completes while another drains, which the checker
+asserts. The first beat of a 4x4 TU has no size register behind it, but none of its lanes reads a
+bank. The input thus reaches the output only through the bypass and the beat fields.
+
 Latency and ready
 '''''''''''''''''
 

@@ -56,6 +56,7 @@ module bly_xform_transpose
   logic [BANK_W-1:0] write_count;
   logic [BANK_W-1:0] write_beat;
   logic              write_half;
+  logic [       1:0] write_size;  // size of the TU being written, from its first beat
   logic              start;
 
   assign write_beat = pass_transpose_beat.first ? '0 : write_count;
@@ -65,9 +66,11 @@ module bly_xform_transpose
     if (!rst_n) begin
       write_count <= '0;
       write_half  <= 1'b0;
+      write_size  <= '0;
     end else if (pass_transpose_valid) begin
       write_count <= pass_transpose_beat.last ? '0 : write_beat + 1'b1;
       if (pass_transpose_beat.last) write_half <= !write_half;
+      if (pass_transpose_beat.first) write_size <= pass_transpose_beat.tu.log2_size_m2;
     end
   end
 
@@ -79,12 +82,10 @@ module bly_xform_transpose
   logic                       drain_half;
   bly_xform_tu_t              drain_tu;
   logic          [BANK_W-1:0] read_beat;
-  logic                       read_half;
   bly_xform_tu_t              read_tu;
   logic          [BANK_W-1:0] read_beats_m1;
 
   assign read_beat = start ? '0 : drain_count;
-  assign read_half = start ? write_half : drain_half;
   assign read_tu = start ? pass_transpose_beat.tu : drain_tu;
   assign read_beats_m1 = BANK_W'(xform_beats(read_tu.log2_size_m2) - 5'd1);
 
@@ -194,8 +195,20 @@ module bly_xform_transpose
   read_map_t   read_map;
   bypass_map_t bypass_map;
 
+  // The banks are addressed from registers only, so no input port reaches a read address. A TU
+  // never completes while another drains, so outside a drain the banks are set up for the first
+  // beat of the TU being written. A 4x4 TU has no earlier beat to register its size, but its first
+  // transposed beat comes wholly from the input.
+  logic [BANK_W-1:0] bank_beat;
+  logic              bank_half;
+  logic [       1:0] bank_size;
+
+  assign bank_beat = draining ? drain_count : '0;
+  assign bank_half = draining ? drain_half : write_half;
+  assign bank_size = draining ? drain_tu.log2_size_m2 : write_size;
+
   assign write_map  = WRITE_MAPS[pass_transpose_beat.tu.log2_size_m2][write_beat];
-  assign read_map   = READ_MAPS[read_tu.log2_size_m2][read_beat];
+  assign read_map   = READ_MAPS[bank_size][bank_beat];
   assign bypass_map = BYPASS[read_tu.log2_size_m2];
 
   // BANKS
@@ -211,7 +224,7 @@ module bly_xform_transpose
         .clk          (clk),
         .rst_warn     (1'b0),
         .read_enable  (1'b1),
-        .read_address ({read_half, read_map.word[bank]}),
+        .read_address ({bank_half, read_map.word[bank]}),
         .read_data    (bank_read_data[bank]),
         .write_enable (pass_transpose_valid),
         .write_address({write_half, write_map.word[bank]}),
