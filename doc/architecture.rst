@@ -490,11 +490,12 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 8,411
      - +1,142 ps
      - unchanged since
-   * - ``bly_input``
-     - 20,021
-     - 103,356
-     - +26 ps
-     - unchanged since. Without the generic abc pass it measured 21,775 cells and -78.6 ps
+   * - ``bly_input``, without the generic abc pass
+     - 21,430
+     - 103,550
+     - +232.7 ps
+     - this version, in a single-unit run. The version before it measured 21,775 cells, 103,571
+       and -78.6 ps in the same run
    * - ``bly_ec_ctx_store``
      - 56,372
      - 7,799
@@ -545,16 +546,18 @@ mixes versions, and the last column says which RTL each row was measured on.
      - 269
      - +218 ps
      - this version
-   * - ``bly_xform_transpose``, each of 2 per transform
-     - 52,367
-     - 7,071
-     - +21 ps
-     - this version
+   * - ``bly_xform_transpose``, each of 2 per transform, without the generic abc pass
+     - 52,832
+     - 7,155
+     - +276.7 ps
+     - this version, in a single-unit run. The version before it measured 52,141 cells, 7,075
+       and -0.2 ps in the same run, and 52,367 cells, 7,071 and +21 ps with the generic abc pass
    * - ``bly_fwd_xform``, without the generic abc pass, with its 32 lane trees and 2 stores
      - 398,407
      - 51,243
      - +282 ps
-     - this version. With accumulating column passes it measured 522,759 cells and 67,340
+     - the version before the stores' registered bank addresses. With accumulating column passes
+       it measured 522,759 cells and 67,340
    * - ``bly_inv_xform``, without the generic abc pass, with its 32 lane trees and 2 stores
      - 404,587
      - 51,494
@@ -567,10 +570,24 @@ The figures that say "unchanged since" were measured on an RTL of the unit that 
 predictor lane and the rate control that settles the QP before search. It completed every unit but
 the decide and reconstruct stages, which both reached the 7,200 s limit of a synthesis run in their
 technology mapping, so the top and the whole-design total were not formed. The same run measured
-the transpose store at -0.2 ps (+21 ps in its own run), the input unit at -78.6 ps and the entropy
-front end of that version at -43.5 ps. Four attempts have not completed the whole design. The two
-stages need their large modules (the TU trellis, the 4x4 loop, the trellis engines) synthesized
-first and read as black boxes, as the transforms already are.
+the transpose store at -0.2 ps, the input unit at -78.6 ps and the entropy front end of that
+version at -43.5 ps. Four attempts have not completed the whole design. The two stages need their
+large modules (the TU trellis, the 4x4 loop, the trellis engines) synthesized first and read as
+black boxes, as the transforms already are.
+
+The input unit and the transpose store were then synthesized and timed alone with ``make BUILD=build
+SYN_JOBS=1 BLY_GENERIC_ABC=0 run-synth-<module> run-sta-<module>``, before and after their fixes.
+These are single-unit runs, not a ``make synth`` run of the whole design. Neither fix moves a port
+of its unit by a cycle.
+
+- In the input unit every failing path ran from the height of a frame context through the
+  subtraction of the last-line compare, the row completion and the row count compare into the frame
+  close queue. The line numbers and the row count are now compared one ahead against the height and
+  the row total of the context, so the port meets no subtraction. Its worst path now runs from the
+  4:2:0 flag of a context through the half claim into the close queue.
+- In the transpose store the failing path ran from the last-beat flag of the input through the read
+  address and the bank read to the output. The banks are now addressed from registers only, and
+  the worst path runs from the TU size input through the bypass to the output.
 
 The entropy front end was timed with ``make run-synth-bly_ec_front run-sta-bly_ec_front
 BLY_GENERIC_ABC=0``. No path runs from an input port to an output port, its total negative slack is

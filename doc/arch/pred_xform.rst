@@ -512,7 +512,8 @@ stages. The timing of a transform links these netlists, so every path through a 
 timed whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>``
 at 480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
 trees and two stores. The MIP table copy and the input framer of the transforms were synthesized
-alone with the same scripts, the framer with ``BLY_GENERIC_ABC=0``.
+alone with the same scripts, the framer with ``BLY_GENERIC_ABC=0``. The store's row is a
+single-unit run of this version with ``BLY_GENERIC_ABC=0``, not the ``make synth`` run.
 
 .. list-table::
    :header-rows: 1
@@ -528,10 +529,10 @@ alone with the same scripts, the framer with ``BLY_GENERIC_ABC=0``.
      - +218 ps
      - 40 s, 170 MB
    * - ``bly_xform_transpose``
-     - 52,367, of which 8,192 flops of the banks
-     - 7,071 um2
-     - +21 ps
-     - 1,318 s, 198 MB
+     - 52,832, of which 8,192 flops of the banks
+     - 7,155 um2
+     - +276.7 ps
+     - 297 s, 209 MB
    * - ``bly_fwd_xform``
      - not run in this version
      -
@@ -557,8 +558,11 @@ A lane module alone is timed with the port delays of a unit, 30% of the period a
 worst path of ``bly_xform_tree`` runs from the shift input through the shift and clip to the
 output, and every path through the carry-save levels and the carry-propagate add into the sum
 register meets the clock with at least as much to spare, with 625 ps of input delay in front.
-The worst path of ``bly_xform_transpose`` runs from the size input of the TU through the lane
-maps, the bank read and the bypass to the transposed output, through both port budgets. Inside a
+The worst path of ``bly_xform_transpose`` runs from the size input of the TU through the bypass
+select to the transposed output, through both port budgets. Before the bank addresses were taken
+from registers, the path from the last-beat flag through the read address and the bank read missed
+by 0.2 ps in the same run (52,141 cells, 7,075 um2), and the run with the generic abc pass had
+measured 52,367 cells, 7,071 um2 and +21 ps. Inside a
 transform its input is a pass's output register, and its output feeds the first stage of the next
 pass, so the stage behind a store is the path to watch in the transform runs. The stores are a
 large share of each transform, about 14,100 um2 for the two of them.

@@ -93,7 +93,7 @@ on one machine.
 | mean RD cost against the exhaustive search, C model | within 4% | 2.82% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 7.78% | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | missed: the input unit -78.6 ps and the transpose store -0.2 ps in the `make synth` run of the version before this one. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-sta-<unit>` |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after four attempts. The fourth, on the version before this one, completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows: 24 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 and M39 survive | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
@@ -129,11 +129,11 @@ while they are still counted as failed.
   (Design review, case R3-2).
 - `registers_edges` runs to its end since a testbench fault was fixed, with two errors not yet
   traced: IRQ_STATUS bit 2 and the NO_SOF_LINE counter read 0 where 1 is expected.
-- Timing at 480 MHz is not closed after two attempts (`synth-bly_input`, `sta-bly_input`): the
-  input unit misses by 78.6 ps and the transpose store by 0.2 ps without the generic abc pass. The
-  entropy front end now meets it (+108.9 ps), as do decide's distortion and cost units, but the
-  search, decide and reconstruct stages, reconstruct's TU trellis and the 4x4 loop are not timed on
-  this RTL. The inverse transform measures 404,587 cells and +230 ps, the forward 398,407 and
+- Timing at 480 MHz is not closed for the whole design. The input unit (+232.7 ps) and the
+  transpose store (+276.7 ps) now meet it in single-unit runs without the generic abc pass, and
+  neither has been timed since inside a `make synth` run. The entropy front end meets it
+  (+108.9 ps), as do decide's distortion and cost units, but the search, decide and reconstruct
+  stages, reconstruct's TU trellis and the 4x4 loop are not timed on this RTL. The inverse transform measures 404,587 cells and +230 ps, the forward 398,407 and
   +264 ps.
 - `make synth` has not completed on the whole design after four attempts (`synth-bly_decide_stage`,
   `synth-bly_recon_stage`). The last completed every other unit in one invocation, and both stages
@@ -145,7 +145,7 @@ while they are still counted as failed.
 - `mutants`: M14 survives, equivalent by reasoning, with its eqy proof undecided within the row
   limit. M39 survives `unit-sched`. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
 - `signoff-coverage`: coverage has not been measured since the storage change.
-- The transpose stores are flop register files of 16 banks, 7,071 square micrometres each by the
+- The transpose stores are flop register files of 16 banks, 7,155 square micrometres each by the
   store's own synthesis, and the five transforms hold ten of them.
 - The overrun margin at 4K30 is about 400 cycles, so a row start delayed by more than that closes
   the frame as short.
