@@ -450,7 +450,8 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        (``bly_tb_image_angles``: rings, straight waves at a different angle in every CTU row, plane
        ramps and flat areas), one in 4:2:0 and 48 lines high, one in 4:0:0 and 40 lines high, at
        widths of 168, 200 or 232. The row above and dependent quantization are each on in one
-       frame. QP' is 32, 44 or 56 by depth, at 32 sixteenths (40 for the 12-bit 4:2:0 frame)
+       frame. QP' is 32, 44 or 56 by depth, at 32 sixteenths (40 for the 12-bit 4:2:0 frame). The
+       tests run on seed 3, which places the rings and picks the zones and wave angles
      - from the model's decisions over both frames, planar and DC CUs and angular CUs of the
        groups around modes 2, 18 and 34 at each of 4x4, 8x8 and 16x16, an angular CU in a row with
        no row above, and a chroma mode other than DC. The slices and the reconstruction must
@@ -781,7 +782,12 @@ Known limits
   decisions hold DC CUs only. Each failed on exactly its 14 mode checks, with every slice and
   every CTU equal to the model's. With ``+model_tools=25`` the same stages fail ``search_modes-8``
   on the slices, from the second CTU of the first row, as a search or decide that keeps to DC
-  must. The tests have not yet been run on the stages with the second-release search.
+  must. On the stages with the second-release search all three pass on seed 3. Under the rate
+  control that settles the QP before search, the model's decisions on seed 1 hold no 16x16 CU of
+  the group around mode 34 at any depth, and of seeds 1 to 30 only 3, 12 and 30 pass every check
+  of the model's decisions at all three depths. We counted this on the C model with the
+  testbench's image generator, outside the make targets. The check is therefore close to its
+  limit, and a change to search, decide or rate control can break it again on an unchanged seed.
 - Every test loads the fitted test weights of ``dv/tests/cases`` over APB before its first frame.
   No stage reads its MIP table copy yet, so the MIP table tests check the copies through the
   write monitors and not through MIP predictions.
