@@ -255,10 +255,10 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - none
    * - ``dq_depths``
      - dependent quantization with the stages' DC and DCT-II at 8, 10 and 12 bits in 4:2:0 and
-       4:0:0, at widths of 72, 88 and 104, each frame either at base QP' 0 with 48 sixteenths per
-       pixel or at the highest QP' of its depth with 16. The high frames use a generated pattern
-       whose first CTU of each row is noise and whose later CTUs, all but the flat third, carry a
-       two-level 4x4 tile of the largest complexity
+       4:0:0, each frame either at base QP' 0 with 48 sixteenths per pixel or at the highest QP'
+       of its depth with 16. The low frames are 72 or 88 wide. The high frames are 72 wide, five
+       CTUs, and use a generated pattern whose first three CTUs of each row are noise and whose
+       later CTUs carry a two-level 4x4 tile of the largest complexity
      - from the model's decisions, that every low frame reaches QP' 0, that every high frame
        codes a CTU normally at the highest QP' of its depth, and that no frame falls back whole
    * - ``dq_corners``

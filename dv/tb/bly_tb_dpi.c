@@ -213,10 +213,14 @@ void bly_tb_image_cut_chroma_line(int id, int y, int length) {
 
 /* Full-scale 12-bit content for the transform corners. Kind 0 is a sawtooth rising from the
    top-left of every CTU, kind 1 a two-level pattern that follows the sign of the second DST-VII
-   basis in both directions, and kind 2 fine two-level detail at 4x4 scale. Kind 3 drives rate control to its highest QP' at 16 sixteenths. A noise CTU in column 0 puts
-   the slice ahead of its plan, and columns 1 and 3 on carry the two-level tile x0 y0 ^ x1 y1, whose
-   15 Hadamard AC terms have equal magnitude, the largest complexity a 4x4 block can reach. Column
-   2 is flat so that column 3 still fits the budget. */
+   basis in both directions, and kind 2 fine two-level detail at 4x4 scale. Kind 3 drives rate
+   control to its highest QP' at 16 sixteenths in a picture five CTUs wide. Columns 0 to 2 are
+   noise and columns 3 on carry the two-level tile x0 y0 ^ x1 y1, whose 15 Hadamard AC terms have
+   equal magnitude, the largest complexity a 4x4 block can reach. If CTU 0 is coded it puts the
+   slice ahead of its plan, and if it falls back it raises the fallback term, while CTUs 1 and 2
+   still count at their expected bits, so CTU 3 is raised to QP_MAX. The budget of five CTUs has
+   room for one coded noise CTU at most, which leaves room for the tile in at least one row at
+   every depth and format. */
 int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
   int id = image_new(width, height, depth);
   if (id < 0) return -1;
@@ -242,7 +246,7 @@ int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
         } else {
           int column = x / (component ? 8 : 16);
           int tile = ((x & y & 1) ^ ((x >> 1) & (y >> 1) & 1)) ? top : 0;
-          value = column == 0 ? (int)(state & (uint32_t)top) : column == 2 ? 1 << (depth - 1) : tile;
+          value = column < 3 ? (int)(state & (uint32_t)top) : tile;
         }
         images[id].plane[component][(size_t)y * plane_w + x] = (uint16_t)value;
       }

@@ -1169,8 +1169,9 @@ endtask
 // Every depth and format, at the lowest QP' with 48 sixteenths and at the highest with 16, on
 // widths that are not multiples of 16. The sources at the lowest QP' are picked so that the model
 // codes CTUs normally at QP' 0, which textured content would spend in fallback. At the highest
-// the complexity estimate alone stays 3 below QP_MAX, so the rate-control pattern runs the slice
-// ahead of its plan first and then codes a CTU normally at QP_MAX.
+// the complexity estimate alone stays 3 below QP_MAX, so the rate-control pattern opens each
+// slice with three noise CTUs and then codes a tile CTU normally at QP_MAX. The high frames are
+// five CTUs wide, because a wider budget lets a second noise CTU be coded and the tile fall back.
 task automatic test_dq_depths();
   string sources[] = '{
       "gradient_256x64_10",
@@ -1180,7 +1181,7 @@ task automatic test_dq_depths();
       "flat_64x32_8",
       ""
   };
-  int widths[] = '{88, 72, 104, 88, 72, 104};
+  int widths[] = '{88, 72, 72, 88, 72, 72};
   int x0[] = '{0, 16, 32, 48, 0, 0};
   int y0[] = '{0, 8, 0, 16, 0, 0};
   foreach (sources[i]) begin

@@ -121,8 +121,6 @@ while they are still counted as failed.
   Rate control settles each CTU's QP before search, ranks with the lambda of that QP and has no
   floor below the base QP. The blank third row of the text image alone caps the mean near 94.9%,
   and the 4-CTU flat image stays near 50% with every tool.
-- `dq_depths` no longer reaches QP_MAX under the new rate control (QP' 50 of 51 at 8 bits). Its
-  slices equal the model, and its stimulus is not refitted to the new rule.
 - Without the floor a CTU can be coded at QP' 0. A CTU of low-level noise there can pass the
   coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
   (Design review, case R3-2).
