@@ -438,8 +438,10 @@ Area and timing
 We synthesize each unit of the top at MAX_WIDTH 3840 with ``syn/synth.tcl`` and time it with
 ``syn/sta.tcl`` at the slow corner before placement, with 30% of the period as port delay on each
 side, as ``make synth`` does. Area is in square micrometres with the macros. A module that repeats
-is synthesized once and read as a black box where it is instanced, and the figures of a unit that
-holds black boxes include them. The whole design has not been synthesized in one run, so the table
+is synthesized once and read as a black box where it is instanced, and so are the trellis engines,
+the 4x4 loop and the other blocks of decide and reconstruct, which ran past the time limit of a
+run when they were mapped inside their stages. The figures of a unit that holds black boxes
+include them. The whole design has not been synthesized in one run, so the table
 mixes versions, and the last column says which RTL each row was measured on.
 
 .. list-table::

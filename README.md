@@ -94,10 +94,10 @@ on one machine.
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
-| whole-design synthesis | completes in one run | not completed after four attempts. The fourth, on the version before this one, completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run | `make synth` |
+| whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
 | mutants killed | 30, at most two waived | 31 rows: 24 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 and M39 survive. A later `dv/mutants/run.sh sched` kills all four sched rows, M39 by the readback runs of `unit-sched` | `make mutants`, `dv/mutants/run.sh sched` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_seq` (setup +634 ps, hold +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on the version before this one, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_frame_ctx` stopped in clock tree synthesis at the hold buffer limit. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` stops in clock tree synthesis. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -133,13 +133,18 @@ while they are still counted as failed.
   (+108.9 ps), as do decide's distortion and cost units, but the search, decide and reconstruct
   stages, reconstruct's TU trellis and the 4x4 loop are not timed on this RTL. The inverse transform measures 404,587 cells and +230 ps, the forward 398,407 and
   +264 ps.
-- `make synth` has not completed on the whole design after four attempts (`synth-bly_decide_stage`,
-  `synth-bly_recon_stage`). The last completed every other unit in one invocation, and both stages
-  reached the 7,200 s limit of a run in their technology mapping (doc/architecture.rst, Area and
-  timing).
-- `make pnr` has laid out six units at 1280. `bly_frame_ctx` stops in clock tree synthesis
-  (`pnr-bly_frame_ctx`) because the hold repair of its register outputs reaches the flow's buffer
-  limit (530 buffers). The gate-level check from X has not been run.
+- `make synth` has not completed on the whole design after five attempts (`synth-bly_decide_stage`,
+  `synth-bly_recon_stage`). The fourth completed every other unit in one invocation, and both
+  stages reached the 7,200 s limit of a run in their technology mapping. The fifth synthesizes the
+  trellis engines, the 4x4 loop and the other blocks of both stages first and reads them as black
+  boxes. It was still running at this landing. It takes each such module with the parameters of
+  its declaration, so decide's forward transform, which is instanced without the inverse spacing,
+  is counted as the one that has it.
+- `make pnr` has laid out eight units at 1280. `bly_frame_ctx` meets routing and timing since its
+  hold repair aims at a 5 ps margin rather than 15 ps. `bly_line_store` stops in clock tree
+  synthesis (`pnr-bly_line_store`, first attempt): the hold repair inserts 4,898 buffers and
+  reaches the flow's limit with the write data of its line RAM macros still 17.2 ps short of the
+  15 ps margin. The gate-level check from X has not been run.
 - `mutants`: M14 survives, equivalent by reasoning, with its eqy proof undecided within the row
   limit. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
 - `signoff-coverage`: coverage has not been measured since the storage change.
