@@ -801,11 +801,29 @@ kill, so it was never counted.
      - did not build, so it left before the table was committed
      - not built
 
-M14 has no configuration yet. eqy gives its upsampler 256 partitions, which do not finish within
-the row limit. A Yosys script of the equiv passes was tried on ``bly_mip`` with its unpacked
-arrays kept as named flops. When ``equiv_struct`` may merge the clip multiplexers, it pairs the
-two compares, which differ at zero, and those 16 pairs stay unproven. When the clip is left out
-of the merge, ``equiv_induct`` did not finish in 9 minutes.
+M14 is proved equivalent by the Yosys script ``dv/mutants/eqy/M14.ys``, because eqy gives the
+upsampler of ``bly_mip`` 256 partitions, which do not finish within the row limit. The script reads
+``bly_mip`` with its default parameters and its unpacked arrays kept as named flops, so that
+``equiv_make`` pairs the reduced blocks and the products of both designs. The outer clip
+multiplexers of lines 244 and 247 are mapped to ``$_MUX_`` gates, and ``equiv_struct`` merges those
+gates forward only. A backward merge of them would pair the ``<`` and ``<=`` compares, which differ
+at zero, and leave 16 pairs that cannot be proven. The rest merges, the reduced flops and the
+upsampler included, and of 62,748 ``$equiv`` cells only the 192 at the clip outputs are left (16
+outputs of 12 bits). ``equiv_simple -seq 0`` proves them within one cycle, with the flops as free
+inputs, because both clips give zero at zero. The script finds the clip by its source lines and
+stops on a wrong count of multiplexers, so it must follow the row when its line moves. A run of
+``bash dv/mutants/run.sh M14`` with ``JOBS=1`` took 691 s, of which the proof took 186 s and 330 MB,
+and gave the verdict equivalent.
+
+We checked that the proof is not vacuous. On a scratch copy with ``'1`` for ``'0`` in the clip of
+line 244 the same script leaves those 192 cells unproven and fails.
+
+Note that a backward merge of two flops assumes that both designs hold equal values in them, and
+the proof then shows that every paired flop and output stays equal from any common state. This is
+the same assumption as the missing base case of ``equiv_induct``, which the script does not use.
+It does not weaken the result here. ``reduced`` and the output block have no reset, so even two
+copies of the original differ until they are written, and no equivalence check of this block can
+do without a common start.
 
 
 Known limits
