@@ -816,7 +816,10 @@ stops on a wrong count of multiplexers, so it must follow the row when its line 
 and gave the verdict equivalent.
 
 We checked that the proof is not vacuous. On a scratch copy with ``'1`` for ``'0`` in the clip of
-line 244 the same script leaves those 192 cells unproven and fails.
+line 244 the same script leaves those 192 cells unproven and fails. On a copy with the M14 change
+and the rounding bit dropped from the vertical averaging of line 294, it proves the 192 clip cells
+and fails on 1,536 cells of the output block (128 samples of 12 bits), so the merged part is
+compared as well.
 
 Note that a backward merge of two flops assumes that both designs hold equal values in them, and
 the proof then shows that every paired flop and output stays equal from any common state. This is
