@@ -482,8 +482,7 @@ Registers and resets
 ~~~~~~~~~~~~~~~~~~~~
 
 Every register and field of the Interface specification is reached from the top through the APB
-host. The table lists what each one is checked for and by which test. ``registers_edges`` is in
-the known issues, so what only it checks is not yet shown by a passing run.
+host. The table lists what each one is checked for and by which test.
 
 .. list-table::
    :header-rows: 1
@@ -847,14 +846,11 @@ Known limits
   because the specification does not say at which edge the warning cycle refuses it.
 - ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
   ``SHADOW_VALID`` rises and every check reads it later.
-- The register and reset tests were last run from a testbench build whose larger C++ group was
-  compiled at ``-O1`` (``OPT_FAST=-O1``), because builds at the Makefile's ``-Os`` have been
-  killed out of memory on the shared machine. ``registers``, ``registers_full``,
-  ``shadow_commit``, ``apb_reset``, ``apb_reset_sof``, ``core_reset-1``, ``overrun``,
-  ``overrun_skew``, ``input_errors``, ``mip_refused``, ``short_frames``, ``corners``,
-  ``stall_last_beat`` and ``slot_drop`` passed on it. That build predates the fix of
-  ``registers_edges`` and the entry of ``commit_last_cycle`` in the list of known tests, so
-  neither has been run to its end.
+- Two errors of ``registers_edges`` came from the test, not the design. Its reads after a W1C or
+  a counter clear placed one edge before the event completed one edge after it, and so returned
+  the value from before the event, as the register timing of the Interface specification gives
+  it. Those reads are now placed at ``K + 3``, the first edge at which a read sees both the event
+  and a write one edge after it.
 - Counter saturation at 0xFFFF_FFFF, the same saturation of the fill counters and the wrap of
   ``FRAME_NUMBER`` from 0xFFFF_FFFF to 0 are not tested at the top. No port can preset a counter
   or the frame number, and that many events or frames do not fit in a simulation.

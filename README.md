@@ -69,9 +69,14 @@ make -k lint elab test
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
 whose own tests pass, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. This version's `.ci/run` on a clean clone with an empty HOME took 94 minutes on an 8-core machine
-with `JOBS=4` in its environment, shared with a synthesis and a layout run for its first 40
-minutes, and closed with 88 passed and 18 failed, every failure a known issue.
+result under `build/results/`. On a clean clone with an empty HOME and `JOBS=4` in its
+environment, `.ci/run` took 108 minutes on an 8-core machine shared with a second CI run, a
+synthesis and two testbench builds, and closed with 93 passed and 14 failed, every failure a known
+issue. That run was of the version before this one, which differs only in the M14 proof and these
+documents. This version's run, started with a compiler cache filled by the first, closed the same
+way, with M14 proved. The mutant rows against `unit-recon` take about 11 minutes each, and the
+row against `run-top-chroma_lead` builds the whole top-level testbench, so on two cores the run
+may come close to its 120-minute limit.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
@@ -95,7 +100,7 @@ on one machine.
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
-| mutants killed | 30, at most two waived | 31 rows: 24 killed (M38 by `chroma_lead`), M09, M10 and M24 proved equivalent by eqy, M05 and M11 waived, M14 and M39 survive. A later `dv/mutants/run.sh sched` kills all four sched rows, M39 by the readback runs of `unit-sched` | `make mutants`, `dv/mutants/run.sh sched` |
+| mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was not evaluated, because its baseline build of the top-level testbench passed the row's 1,800 s limit | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` stops in clock tree synthesis. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
@@ -125,8 +130,6 @@ while they are still counted as failed.
   coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
   (Design review, case R3-2). `rc_floor` codes the case at the top and fails with six fallback
   CTUs in every slice, against at most one, while its slices equal the model.
-- `registers_edges` runs to its end since a testbench fault was fixed, with two errors not yet
-  traced: IRQ_STATUS bit 2 and the NO_SOF_LINE counter read 0 where 1 is expected.
 - Timing at 480 MHz is not closed for the whole design. The input unit (+232.7 ps) and the
   transpose store (+276.7 ps) now meet it in single-unit runs without the generic abc pass, and
   neither has been timed since inside a `make synth` run. The entropy front end meets it
@@ -145,8 +148,10 @@ while they are still counted as failed.
   synthesis (`pnr-bly_line_store`, first attempt): the hold repair inserts 4,898 buffers and
   reaches the flow's limit with the write data of its line RAM macros still 17.2 ps short of the
   15 ps margin. The gate-level check from X has not been run.
-- `mutants`: M14 survives, equivalent by reasoning, with its eqy proof undecided within the row
-  limit. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
+- `mutants`: M38 runs against `chroma_lead`, and its baseline builds the whole top-level testbench
+  within the row limit of 1,800 s. In this version's CI runs on the shared machine that build ran
+  out of time, so M38 was not evaluated and the check fails. The CI run of the last landing
+  killed it. M05 and M11 are waived in `dv/mutants/waivers.tsv`.
 - `signoff-coverage`: coverage has not been measured since the storage change.
 - The transpose stores are flop register files of 16 banks, 7,155 square micrometres each by the
   store's own synthesis, and the five transforms hold ten of them.
