@@ -882,7 +882,7 @@ Known limits
   on the slices, from the second CTU of the first row, as a search or decide that keeps to DC
   must. On the stages with the second-release search all three pass on seed 3. Under the rate
   control that settles the QP before search, the model's decisions on seed 1 hold no 16x16 CU of
-  the group around mode 34 at any depth, and of seeds 1 to 30 only 3, 12 and 30 pass every check
+  the group around mode 34 at any depth, and of seeds 1 to 30 only 3 and 12 pass every check
   of the model's decisions at all three depths. We counted this on the C model with the
   testbench's image generator, outside the make targets. The check is therefore close to its
   limit, and a change to search, decide or rate control can break it again on an unchanged seed.
