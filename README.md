@@ -73,8 +73,8 @@ result under `build/results/`. On a clean clone with an empty HOME and `JOBS=4` 
 environment, `.ci/run` took 108 minutes on an 8-core machine shared with a second CI run, a
 synthesis and two testbench builds, and closed with 93 passed and 14 failed, every failure a known
 issue. That run was of the version before this one, which differs only in the M14 proof and these
-documents. This version's run, started with a compiler cache filled by the first, closed the same
-way, with M14 proved. The mutant rows against `unit-recon` take about 11 minutes each, and the
+documents. This version's run, started with a compiler cache filled by the first, took 80 minutes
+and closed the same way, with M14 proved. The mutant rows against `unit-recon` take about 11 minutes each, and the
 row against `run-top-chroma_lead` builds the whole top-level testbench, so on two cores the run
 may come close to its 120-minute limit.
 
