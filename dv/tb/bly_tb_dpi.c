@@ -162,6 +162,13 @@ int bly_tb_image_view(int source, int width, int height, int x0, int y0, int dep
   return id;
 }
 
+/* One xorshift step of the generators' random state. */
+static void next_random(uint32_t *state) {
+  *state ^= *state << 13;
+  *state ^= *state >> 17;
+  *state ^= *state << 5;
+}
+
 int bly_tb_image_noise(int width, int height, int depth, int seed) {
   int id = image_new(width, height, depth);
   if (id < 0) return -1;
@@ -169,9 +176,7 @@ int bly_tb_image_noise(int width, int height, int depth, int seed) {
   for (int component = 0; component < 3; component++) {
     size_t count = (size_t)plane_width(&images[id], component) * plane_height(&images[id], component);
     for (size_t i = 0; i < count; i++) {
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
+      next_random(&state);
       images[id].plane[component][i] = state & ((1u << depth) - 1);
     }
   }
@@ -191,9 +196,7 @@ int bly_tb_image_flat_noise(int width, int height, int depth, int flat_columns, 
     int flat_w = flat_columns * (component ? 8 : 16);
     for (int y = 0; y < plane_height(&images[id], component); y++)
       for (int x = 0; x < plane_w; x++) {
-        state ^= state << 13;
-        state ^= state >> 17;
-        state ^= state << 5;
+        next_random(&state);
         int offset = (int)(state % (uint32_t)(2 * amplitude + 1)) - amplitude;
         images[id].plane[component][(size_t)y * plane_w + x] =
             (uint16_t)(x < flat_w ? middle : middle + offset);
@@ -255,9 +258,7 @@ int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
     for (int y = 0; y < plane_height(&images[id], component); y++)
       for (int x = 0; x < plane_w; x++) {
         int value;
-        state ^= state << 13;
-        state ^= state >> 17;
-        state ^= state << 5;
+        next_random(&state);
         if (kind == 0) {
           value = (((x & 15) + (y & 15)) * top) / 30;
         } else if (kind == 1) {
@@ -303,9 +304,7 @@ int bly_tb_image_angles(int width, int height, int depth, int seed) {
         int row = (int)py / 16;
         int zone = (column + seed) % 5;
         double value;
-        state ^= state << 13;
-        state ^= state >> 17;
-        state ^= state << 5;
+        next_random(&state);
         if (zone == 0 || zone == 4) {
           double period = zone == 0 ? 7.0 : 14.0;
           double radius = sqrt((px - centre_x) * (px - centre_x) + (py - centre_y) * (py - centre_y));
