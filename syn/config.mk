@@ -45,5 +45,6 @@ export PLACE_DENSITY    = 0.55
 # The bin buffer's register-file read addresses missed hold at the fast corner by 2.7 ps without a
 # margin for the repair. The frame contexts have some 300 short flop-to-flop paths into their
 # latched banks, and a 15 ps margin on every one of them ran the hold repair out of buffers, so
-# that unit repairs to 5 ps.
-export HOLD_SLACK_MARGIN = $(if $(filter bly_frame_ctx,$(BLY_PNR_TOP)),5,15)
+# that unit repairs to 5 ps. The line store ran out of buffers the same way in clock tree synthesis
+# on the write data of its line RAM macros, so it repairs to 5 ps too.
+export HOLD_SLACK_MARGIN = $(if $(filter bly_frame_ctx bly_line_store,$(BLY_PNR_TOP)),5,15)
