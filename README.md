@@ -69,14 +69,12 @@ make -k lint elab test
 
 `.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
 whose own tests pass, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. On a clean clone with an empty HOME and `JOBS=4` in its
-environment, `.ci/run` took 108 minutes on an 8-core machine shared with a second CI run, a
-synthesis and two testbench builds, and closed with 93 passed and 14 failed, every failure a known
-issue. That run was of the version before this one, which differs only in the M14 proof and these
-documents. This version's run, started with a compiler cache filled by the first, took 80 minutes
-and closed the same way, with M14 proved. The mutant rows against `unit-recon` take about 11 minutes each, and the
-row against `run-top-chroma_lead` builds the whole top-level testbench, so on two cores the run
-may come close to its 120-minute limit.
+result under `build/results/`. On a clean clone with an empty HOME,
+`CI=true taskset -c 6,7 bash .ci/run` took 79 minutes on two cores of a shared 8-core machine and
+closed with 94 passed and 13 failed, every failure a known issue. Lint took 2 minutes, elaboration
+8.5, tests 31.5 (the cold top-level testbench build 19 of them) and the mutants 37, with every row
+of the table evaluated and M38 killed in a 6-minute row. That run was of the version before this
+one, which differs only in the layout configuration of the line store and these documents.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
@@ -102,7 +100,7 @@ on one machine.
 | whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
 | mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was not evaluated, because its baseline build of the top-level testbench passed the row's 1,800 s limit | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` stops in clock tree synthesis. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` misses hold after two attempts, best routed with no violation at setup +827.6 ps and hold -17.3 ps. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -144,10 +142,12 @@ while they are still counted as failed.
   its declaration, so decide's forward transform, which is instanced without the inverse spacing,
   is counted as the one that has it.
 - `make pnr` has laid out eight units at 1280. `bly_frame_ctx` meets routing and timing since its
-  hold repair aims at a 5 ps margin rather than 15 ps. `bly_line_store` stops in clock tree
-  synthesis (`pnr-bly_line_store`, first attempt): the hold repair inserts 4,898 buffers and
-  reaches the flow's limit with the write data of its line RAM macros still 17.2 ps short of the
-  15 ps margin. The gate-level check from X has not been run.
+  hold repair aims at a 5 ps margin rather than 15 ps. `bly_line_store` misses hold after two
+  attempts (`pnr-bly_line_store`). The first stopped in clock tree synthesis at the hold buffer
+  limit. The second, with the 5 ps margin, routes with no violation and setup +827.6 ps, but the
+  write data of its line RAM macros misses hold by 17.3 ps at the fast corner, against the macro's
+  50 ps library hold time and the 50 ps clock uncertainty. The gate-level check from X has not
+  been run.
 - `mutants`: M38 runs against `chroma_lead`, and its baseline builds the whole top-level testbench
   within the row limit of 1,800 s. In this version's CI runs on the shared machine that build ran
   out of time, so M38 was not evaluated and the check fails. The CI run of the last landing
