@@ -728,8 +728,9 @@ Sign-off checks
    * - ``make mutants``
      - the one-line faults of ``dv/mutants/mutants.tsv``, each applied to a copy of the tree and
        run against the test the table names
-     - every fault is killed by a failing check, an assertion or the cycle watchdog. A build error
-       or a time-out is no kill
+     - every row is evaluated, and every fault is killed by a failing check, an assertion or the
+       cycle watchdog or is proved equivalent, with at most two waived. A build error or a
+       time-out is no kill
 
 These are deliberate test bugs. The rows of ``dv/mutants/mutants.tsv`` come from three draws by
 ``dv/mutants/draw.sh``, each with a fixed seed, and each fault is the first operator of a fixed list

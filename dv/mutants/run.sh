@@ -55,13 +55,17 @@ bounded() {
   return $code
 }
 
+# A stopped check still reports, and its unfinished rows count as failed to evaluate.
 stop() {
   local file
+  trap - TERM INT
   for file in "$work"/*/pid; do
     [ -f "$file" ] && kill -TERM -- "-$(cat "$file")" 2>/dev/null
   done
+  [ ${#rows[@]} -gt 0 ] && report >"$work/report.txt" && cat "$work/report.txt"
   exit 143
 }
+rows=()
 trap stop TERM INT
 
 # The first line of the logs that matches, with the commands that make echoes left out.
@@ -216,6 +220,59 @@ mutant() {
   printf '%s\t%s\n' "$(($(date +%s) - start))" "$verdict" >"$dir/result"
 }
 
+# REPORT
+killed=0 equivalent=0 waived=0 survived=0 not_built=0 broken=0
+report() {
+  local row field id verdict seconds outcome detail
+  printf '%-4s %-24s %-18s %6s  %s\n' row test outcome seconds detail
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r -a field <<<"$row"
+    if [ "${field[0]}" = unparsed ]; then
+      printf '%-4s %-24s %-18s %6s  %s\n' - - "failed to evaluate" - "table line ${field[1]} unparsed"
+      broken=$((broken + 1))
+      continue
+    fi
+    id=${field[0]}
+    seconds=-
+    verdict="broken no result, the row did not finish"
+    if [ -f "$work/$id/result" ]; then
+      IFS=$'\t' read -r seconds verdict <"$work/$id/result"
+    fi
+    detail=${verdict#* }
+    case ${verdict%% *} in
+      killed) outcome=killed; killed=$((killed + 1)) ;;
+      equivalent) outcome="proved equivalent"; equivalent=$((equivalent + 1)) ;;
+      survived)
+        if grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
+          outcome=waived; waived=$((waived + 1))
+          detail="$detail, waived in dv/mutants/waivers.tsv"
+        else
+          outcome=survived; survived=$((survived + 1))
+        fi
+        ;;
+      not-built)
+        outcome="not built"; not_built=$((not_built + 1))
+        detail="the baseline builds and the mutant does not: $detail"
+        ;;
+      *) outcome="failed to evaluate"; broken=$((broken + 1)) ;;
+    esac
+    printf '%-4s %-24s %-18s %6s  %s\n' "$id" "${field[6]}" "$outcome" "$seconds" "$detail"
+  done
+  echo
+  echo "killed $killed, proved equivalent $equivalent, waived $waived, survived $survived," \
+    "not built $not_built, failed to evaluate $broken, of ${#rows[@]} rows"
+
+  # At most two survivors may be waived, each with its reason in dv/mutants/waivers.tsv.
+  local verdict_line="mutants pass"
+  if [ $survived -gt 0 ] || [ $broken -gt 0 ] || [ $waived -gt 2 ]; then
+    verdict_line="mutants fail:"
+    [ $survived -eq 0 ] || verdict_line+=" $survived survived unwaived,"
+    [ $broken -eq 0 ] || verdict_line+=" $broken not evaluated,"
+    [ $waived -le 2 ] || verdict_line+=" $waived waived where at most 2 may be,"
+    verdict_line=${verdict_line%,}
+  fi
+  echo "$verdict_line"
+}
 # ROW SELECTION
 # Top-level rows start first and rows with a proof next, because they take longest.
 mapfile -t rows < <(awk -F '\t' -v picks="$*" '
@@ -256,59 +313,6 @@ while IFS= read -r row; do
 done < <(order)
 wait
 
-# REPORT
-killed=0 equivalent=0 waived=0 survived=0 not_built=0 broken=0
-report() {
-  local row field id verdict seconds outcome detail
-  printf '%-4s %-24s %-18s %6s  %s\n' row test outcome seconds detail
-  for row in "${rows[@]}"; do
-    IFS=$'\t' read -r -a field <<<"$row"
-    if [ "${field[0]}" = unparsed ]; then
-      printf '%-4s %-24s %-18s %6s  %s\n' - - "failed to evaluate" - "table line ${field[1]} unparsed"
-      broken=$((broken + 1))
-      continue
-    fi
-    id=${field[0]}
-    seconds=-
-    verdict="broken no result, the row's job did not finish"
-    if [ -f "$work/$id/result" ]; then
-      IFS=$'\t' read -r seconds verdict <"$work/$id/result"
-    fi
-    detail=${verdict#* }
-    case ${verdict%% *} in
-      killed) outcome=killed; killed=$((killed + 1)) ;;
-      equivalent) outcome="proved equivalent"; equivalent=$((equivalent + 1)) ;;
-      survived)
-        if grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
-          outcome=waived; waived=$((waived + 1))
-          detail="$detail, waived in dv/mutants/waivers.tsv"
-        else
-          outcome=survived; survived=$((survived + 1))
-        fi
-        ;;
-      not-built)
-        outcome="not built"; not_built=$((not_built + 1))
-        detail="the baseline builds and the mutant does not: $detail"
-        ;;
-      *) outcome="failed to evaluate"; broken=$((broken + 1)) ;;
-    esac
-    printf '%-4s %-24s %-18s %6s  %s\n' "$id" "${field[6]}" "$outcome" "$seconds" "$detail"
-  done
-  echo
-  echo "killed $killed, proved equivalent $equivalent, waived $waived, survived $survived," \
-    "not built $not_built, failed to evaluate $broken, of ${#rows[@]} rows"
-
-  # At most two survivors may be waived, each with its reason in dv/mutants/waivers.tsv.
-  local verdict_line="mutants pass"
-  if [ $survived -gt 0 ] || [ $broken -gt 0 ] || [ $waived -gt 2 ]; then
-    verdict_line="mutants fail:"
-    [ $survived -eq 0 ] || verdict_line+=" $survived survived unwaived,"
-    [ $broken -eq 0 ] || verdict_line+=" $broken not evaluated,"
-    [ $waived -le 2 ] || verdict_line+=" $waived waived where at most 2 may be,"
-    verdict_line=${verdict_line%,}
-  fi
-  echo "$verdict_line"
-}
 report >"$work/report.txt"
 cat "$work/report.txt"
 [ "$(tail -n 1 "$work/report.txt")" = "mutants pass" ]

@@ -67,8 +67,9 @@ The test command is:
 make -k lint elab test
 ```
 
-`.ci/run` installs what the checks need, calls it and then runs `make mutants` for the units
-whose own tests pass, and closes with a line `N passed, N failed`. Every check leaves a log and a
+`.ci/run` installs the apt and pip packages the checks need, checks that the simulators, Yosys,
+slang and the solvers of the machine are on the path, calls it and then runs `make mutants` over
+the whole table, and closes with a line `N passed, N failed`. Every check leaves a log and a
 result under `build/results/`. On a clean clone with an empty HOME,
 `CI=true taskset -c 6,7 bash .ci/run` took 79 minutes on two cores of a shared 8-core machine and
 closed with 94 passed and 13 failed, every failure a known issue. Lint took 2 minutes, elaboration
