@@ -828,6 +828,63 @@ It does not weaken the result here. ``reduced`` and the output block have no res
 copies of the original differ until they are written, and no equivalence check of this block can
 do without a common start.
 
+Mutant runs
+~~~~~~~~~~~
+
+``make mutants`` runs every row of the table through ``dv/mutants/run.sh``, each row as one job and
+``MUTANT_PARALLEL`` rows at a time. ``.ci/run`` sets it to two on a machine of up to four cores and
+to half the cores above that. A row first needs a passing baseline of its test on the unchanged
+tree. We take it from the result that ``make test`` left in ``build/results/`` when that check
+passed and the result is newer than every file of the tree that a test reads. Otherwise the test
+is run on a copy of the tree. The row then applies its change to a copy of its own and builds and
+runs the test there, in that copy's build folder.
+
+A top-level row still builds the whole top-level testbench for its mutant. Verilator writes the
+testbench's C++ as one group of files per job of ``JOBS``, and ``.ci/run`` exports
+``OBJCACHE=ccache``, so a row built with the ``JOBS`` of ``make test`` recompiles only the groups
+that its change touches and takes the others from the cache. For M38, Verilator's output differs
+from the original in 2 of 184 C++ files, and of the two fast and two slow groups at ``JOBS=2`` the
+row recompiled one of each. A group is still one compiler run, of about 3.7 GB for the larger
+fast group. The cold build (``make run-top-chroma_lead JOBS=2``) took 1,565 s on a shared machine,
+about 23 minutes of it in the C++ compiler, with the larger fast group last. A top-level row
+therefore has a limit of 2,700 s (``MUTANT_TOP_TIMEOUT``) where a unit row has 1,800 s
+(``MUTANT_TIMEOUT``). The whole check has 3,600 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - when
+     - effect on the check
+   * - killed
+     - the test fails with a message of the testbench, an assertion or the cycle watchdog
+     - none
+   * - proved equivalent
+     - the test passes and the row's proof in ``dv/mutants/eqy/`` completes
+     - none
+   * - waived
+     - the test passes and the row is listed in ``dv/mutants/waivers.tsv``
+     - fails when more than two rows are waived
+   * - survived
+     - the test passes with no waiver, and with no proof or one that is undecided, fails or runs
+       out of time
+     - fails
+   * - not built
+     - the mutant does not build while the baseline of its test passed, so the row must leave the
+       table
+     - none
+   * - failed to evaluate
+     - the baseline does not pass, the run times out or crashes, the test fails without a
+       failure message, the line is gone, the change does not apply, the table line has not nine
+       fields, or the check is stopped before the row ends
+     - fails
+
+``make mutants`` prints each row with its outcome, its time and the message that decided it, then
+the count of each outcome. On a scratch table with a copy of M01 and a limit of 5 s, the row was
+counted as failed to evaluate, once for its mutant's run and once for its baseline's run, and the
+check failed. M38 was killed in 610 s in a run of its own (``run.sh M38`` with ``JOBS=2``), with
+its baseline taken from ``make run-top-chroma_lead``.
+
 
 Known limits
 ------------
