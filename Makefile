@@ -161,8 +161,7 @@ signoff:
 	@$(CHECK) signoff-mutants 7200 $(MAKE) --no-print-directory mutants; true
 	@$(SUMMARY) $(SIGNOFF_CHECKS)
 
-# The closing count of every check of lint, elab, test and sign-off.
-# The checks of .ci/run: lint, elaboration, tests and the mutants of the units whose tests pass.
+# The closing count of the checks of .ci/run: lint, elaboration, tests and the whole mutant table.
 summary:
 	@$(SUMMARY) $(if $(SHIPPED),$(LINT_CHECKS) $(ELAB_CHECKS),lint-lists elab-lists) $(TEST_CHECKS) \
 	  mutants
