@@ -68,32 +68,35 @@ stop() {
 rows=()
 trap stop TERM INT
 
-# The first line of the logs that matches, with the commands that make echoes left out.
+# The first line of the logs that matches, with the commands that make echoes left out. grep -m1
+# ends the pipe early, so its status is not used.
 evidence() {
   local dir=$1 pattern=$2
   { cat "$dir/run.log"; find "$dir/build" -name '*.log' -exec cat {} + 2>/dev/null; } |
     grep -vE '^(%Warning|[[:space:]]|verilator|c\+\+|ccache|gcc|g\+\+|make|ar |PYTHON|python|cd |/|FAIL  )' |
     grep -m1 -E "$pattern" | cut -c1-100
+  return 0
 }
 
 # A run is passed, killed, not built or broken. Only a message of the testbench, an assertion or
 # a check counts as a kill. A time-out, a crash or a failure without such a message is broken.
 classify() {
-  local dir=$1 code=$2 seconds=$3 line
+  local dir=$1 code=$2 seconds=$3 crash build kill
   if [ "$code" -eq 0 ]; then
     echo "pass"
-  elif [ "$code" -eq 124 ] || [ "$code" -eq 137 ] ||
-    grep -qs 'time-out' "$dir"/build/results/*.result; then
+    return
+  fi
+  crash=$(evidence "$dir" 'Segmentation fault|core dumped|Bus error|Illegal instruction|Floating point exception|internal compiler error|Killed|No space left|Cannot allocate memory|bad_alloc|Internal Error')
+  build=$(evidence "$dir" '%Error: Exiting due to|%Error(-[A-Z0-9_]+)?: [^ ]+:[0-9]+:[0-9]+:|\.(c|cc|cpp|h):[0-9]+:[0-9]+: error:|undefined reference|ld returned')
+  kill=$(evidence "$dir" 'BLY_TB FAIL|%Fatal|%Error|Assertion failed|[Ww]atchdog|[Mm]ismatch|\bFAIL\b|[0-9]+ errors')
+  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ] || grep -qs 'time-out' "$dir"/build/results/*.result; then
     echo "broken time-out after $seconds s"
-  elif line=$(evidence "$dir" 'Segmentation fault|core dumped|Bus error|Illegal instruction|Floating point exception|internal compiler error|Killed|No space left|Cannot allocate memory|bad_alloc|Internal Error') &&
-    [ -n "$line" ]; then
-    echo "broken crash: $line"
-  elif line=$(evidence "$dir" '%Error: Exiting due to|%Error(-[A-Z0-9_]+)?: [^ ]+:[0-9]+:[0-9]+:|\.(c|cc|cpp|h):[0-9]+:[0-9]+: error:|undefined reference|ld returned') &&
-    [ -n "$line" ] || grep -qs '^fail' "$dir/build/results/top-build.result"; then
-    echo "build ${line:-top-build failed}"
-  elif line=$(evidence "$dir" 'BLY_TB FAIL|%Fatal|%Error|Assertion failed|[Ww]atchdog|[Mm]ismatch|\bFAIL\b|[0-9]+ errors') &&
-    [ -n "$line" ]; then
-    echo "fail $line"
+  elif [ -n "$crash" ]; then
+    echo "broken crash: $crash"
+  elif [ -n "$build" ] || grep -qs '^fail' "$dir/build/results/top-build.result"; then
+    echo "build ${build:-top-build failed}"
+  elif [ -n "$kill" ]; then
+    echo "fail $kill"
   else
     echo "broken exit code $code with no failure message"
   fi
