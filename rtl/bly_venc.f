@@ -108,11 +108,12 @@ rtl/xform/bly_inv_xform.sv
 rtl/xform/bly_inv_xform4.sv
 rtl/xform/bly_mts_former.sv
 rtl/xform/bly_mts_former4.sv
+rtl/xform/bly_mts_group_store.sv
 rtl/xform/bly_mts_select.sv
 rtl/xform/bly_xform_transpose.sv
 rtl/xform/bly_xform_delay.sv
 rtl/xform/bly_xform_framer.sv
 rtl/xform/bly_xform_rows.sv
-rtl/xform/bly_xform_sums.sv
+rtl/xform/bly_xform_sines.sv
 rtl/xform/bly_xform_tree.sv
 rtl/bly_venc_top.sv

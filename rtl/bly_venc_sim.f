@@ -26,3 +26,4 @@ rtl/search/bly_search_checker.sv
 rtl/search/bly_search_lane_checker.sv
 rtl/search/bly_search_lists_checker.sv
 rtl/xform/bly_xform_checker.sv
+rtl/xform/bly_mts_former_checker.sv

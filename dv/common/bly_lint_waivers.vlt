@@ -25,8 +25,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/quant/bly_trellis_pkg.sv"
 // The widths of the full tool set package serve bly_mts_select, which no stage instances yet.
 lint_off -rule UNUSEDPARAM -file "*rtl/xform/bly_tools_pkg.sv"
 
-// The accumulator width serves bly_mts_former and bly_xform_sums, which no stage instances yet,
-// because the rebuilt transforms no longer accumulate their column pass.
-lint_off -rule UNUSEDPARAM -file "*rtl/xform/bly_xform_pkg.sv" -match "*XFORM_ACC_W*"
 // The engine takes only the size from the TU record that its step returns.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/quant/bly_trellis_engine.sv" -match "*step_tu*"

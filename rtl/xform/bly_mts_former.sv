@@ -3,8 +3,6 @@ module bly_mts_former
   import bly_pkg::*;
   import bly_xform_pkg::*;
   import bly_tools_pkg::*;
-  import bly_ec_bin_pkg::SCAN4_X;
-  import bly_ec_bin_pkg::SCAN4_Y;
 (
     input logic clk,
     input logic rst_n,
@@ -26,100 +24,41 @@ module bly_mts_former
 );
 
   localparam int KERNELS = 3;
-  localparam int ROW_STAGES = FWD_PASS_STAGES;  // latency of bly_xform_rows
-  localparam int STAGES = ROW_STAGES + 3;  // operands, products, row group sums
-  localparam int SLOTS = LANES;
-  localparam int GROUPS = 16;
+  localparam int TU_W = $bits(bly_mts_tu_t);
 
-  typedef logic signed [XFORM_ACC_W-1:0] acc_t;
-  typedef logic signed [KERNEL_COEF_W-1:0] weight_t;
-  typedef logic signed [COEF_W-1:0] coef_t;
-
-  typedef struct packed {
-    logic        first;
-    logic        last;
-    logic [3:0]  beat;
-    bly_mts_tu_t tu;
-  } sideband_t;
-
-  // BEAT FRAMING
-  logic [4:0] in_count;
-  logic [4:0] in_index;
-  logic       in_last;
-
-  assign in_index = stage_former_first ? 5'd0 : in_count;
-  assign in_last  = (in_index + 5'd1 == xform_beats(stage_former_tu.log2_size_m2));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_count <= '0;
-    end else if (stage_former_valid) begin
-      in_count <= in_last ? 5'd0 : in_index + 5'd1;
-    end
+  if (MTS_FORMER_LEAD != 2 * FWD_PASS_STAGES + 1) begin : g_latency_check
+    $error("MTS_FORMER_LEAD is %0d, the passes and the group store give %0d", MTS_FORMER_LEAD,
+           2 * FWD_PASS_STAGES + 1);
   end
 
-  // The hold registers are shared by consecutive TUs, so the ready rule of bly_fwd_xform applies
-  // unchanged. The readout of a TU takes as many cycles as its input beats.
-  logic [5:0] spacing;
+  // BEAT FRAMING AND TU SPACING
+  // The groups of a TU leave over as many cycles as it has beats, so the spacing rule of a
+  // transform with two stores in series keeps the outputs of two TUs apart.
+  bly_xform_tu_t   in_tu;
+  bly_xform_beat_t in_beat;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spacing <= '0;
-    end else if (stage_former_valid && in_last) begin
-      spacing <= {xform_beats(stage_former_tu.log2_size_m2), 1'b0};
-    end else if (spacing != 6'd0) begin
-      spacing <= spacing - 6'd1;
-    end
-  end
+  assign in_tu.log2_size_m2 = stage_former_tu.log2_size_m2;
+  assign in_tu.hor = KERNEL_DCT2;
+  assign in_tu.ver = KERNEL_DCT2;
+  assign in_tu.depth = stage_former_tu.depth;
 
-  assign former_stage_ready = (spacing <= {xform_beats(stage_former_tu.log2_size_m2), 1'b0});
-
-  // SIDEBAND
-  localparam int SIDEBAND_W = $bits(sideband_t);
-
-  sideband_t                  in_sideband;
-  logic                       valid_pipe   [STAGES];
-  logic      [SIDEBAND_W-1:0] sideband_bits[STAGES];
-  sideband_t                  sideband_pipe[STAGES];
-
-  assign in_sideband.first = stage_former_first;
-  assign in_sideband.last  = in_last;
-  assign in_sideband.beat  = in_index[3:0];
-  assign in_sideband.tu    = stage_former_tu;
-
-  bly_xform_delay #(
-      .STAGES(STAGES),
-      .WIDTH (SIDEBAND_W)
-  ) u_delay (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .pass_delay_valid   (stage_former_valid),
-      .pass_delay_sideband(in_sideband),
-      .delay_pass_valid   (valid_pipe),
-      .delay_pass_sideband(sideband_bits)
+  bly_xform_framer #(
+      .SPACING_SHIFT(1)
+  ) u_framer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage_framer_valid(stage_former_valid),
+      .stage_framer_first(stage_former_first),
+      .stage_framer_tu   (in_tu),
+      .framer_stage_ready(former_stage_ready),
+      .framer_pass_beat  (in_beat)
   );
 
-  always_comb begin
-    for (int stage = 0; stage < STAGES; stage++)
-    sideband_pipe[stage] = sideband_t'(sideband_bits[stage]);
-  end
-
-  // ROW PASS
-  // One pass per horizontal kernel on the same beat. The kernel input of each is a constant, so
-  // synthesis keeps only the products that the kernel uses.
-  bly_xform_beat_t                         row_beat;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    row_valid   [KERNELS];
-  bly_xform_beat_t                         row_out_beat[KERNELS];  // the delay line carries it
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed     [LANES-1:0][COEF_W-1:0] row_data    [KERNELS];
-
-  assign row_beat.first = stage_former_first;
-  assign row_beat.last = in_last;
-  assign row_beat.tu.log2_size_m2 = stage_former_tu.log2_size_m2;
-  assign row_beat.tu.hor = KERNEL_DCT2;
-  assign row_beat.tu.ver = KERNEL_DCT2;
-  assign row_beat.tu.depth = stage_former_tu.depth;
+  // ROW PASSES
+  // One pass per horizontal kernel on the same beat, each with its kernel tied off.
+  logic                                    rows_valid[KERNELS];
+  bly_xform_beat_t                         rows_beat [KERNELS];
+  logic signed     [LANES-1:0][COEF_W-1:0] rows_data [KERNELS];
 
   for (genvar kernel = 0; kernel < KERNELS; kernel++) begin : g_rows
     bly_xform_rows #(
@@ -130,200 +69,156 @@ module bly_mts_former
         .clk             (clk),
         .rst_n           (rst_n),
         .pass_rows_valid (stage_former_valid),
-        .pass_rows_beat  (row_beat),
+        .pass_rows_beat  (in_beat),
         .pass_rows_kernel(bly_kernel_e'(kernel)),
         .pass_rows_shift (fwd_shift_first(stage_former_tu.depth, stage_former_tu.log2_size_m2)),
         .pass_rows_data  (stage_former_residual),
-        .rows_pass_valid (row_valid[kernel]),
-        .rows_pass_beat  (row_out_beat[kernel]),
-        .rows_pass_data  (row_data[kernel])
+        .rows_pass_valid (rows_valid[kernel]),
+        .rows_pass_beat  (rows_beat[kernel]),
+        .rows_pass_data  (rows_data[kernel])
     );
   end
 
-  // COLUMN OPERANDS
-  // The operands of a horizontal kernel feed every pair that starts from it, and the weights of a
-  // vertical kernel every pair that ends in it. Multiplier (s, l) serves output row s of column l
-  // at 16 points, and the smaller sizes pair the slots as bly_xform_sums adds them.
+  // TRANSPOSE STORES
   /* verilator lint_off UNUSEDSIGNAL */
-  sideband_t rows_sideband;  // each stage reads only some fields
+  logic                                    turn_valid[KERNELS];  // the passes run in step
+  bly_xform_beat_t                         turn_beat [KERNELS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic rows_valid;
-  logic signed [COEF_W-1:0] operand_s1[KERNELS][LANES][SLOTS];
-  weight_t weight_s1[KERNELS][LANES][SLOTS];
+  logic signed     [LANES-1:0][COEF_W-1:0] turn_data [KERNELS];
 
-  assign rows_valid    = valid_pipe[ROW_STAGES-1];
-  assign rows_sideband = sideband_pipe[ROW_STAGES-1];
+  for (genvar kernel = 0; kernel < KERNELS; kernel++) begin : g_turn
+    bly_xform_transpose u_turn (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .pass_transpose_valid(rows_valid[kernel]),
+        .pass_transpose_beat (rows_beat[kernel]),
+        .pass_transpose_data (rows_data[kernel]),
+        .transpose_pass_valid(turn_valid[kernel]),
+        .transpose_pass_beat (turn_beat[kernel]),
+        .transpose_pass_data (turn_data[kernel])
+    );
+  end
+
+  // TU RECORDS
+  // The record follows the beats through the row passes, waits beside the transpose stores while
+  // its TU drains and follows the columns through the column passes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  record_rows_valid[FWD_PASS_STAGES];
+  logic                  record_cols_valid[FWD_PASS_STAGES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [TU_W-1:0] record_rows      [FWD_PASS_STAGES];
+  logic       [TU_W-1:0] record_cols      [FWD_PASS_STAGES];
+  logic                  turn_start;
+  bly_mts_tu_t           drain_record;
+  bly_mts_tu_t           turn_record;
+
+  bly_xform_delay #(
+      .STAGES(FWD_PASS_STAGES),
+      .WIDTH (TU_W)
+  ) u_record_rows (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (stage_former_valid),
+      .pass_delay_sideband(stage_former_tu),
+      .delay_pass_valid   (record_rows_valid),
+      .delay_pass_sideband(record_rows)
+  );
+
+  assign turn_start  = rows_valid[0] && rows_beat[0].last;
+  assign turn_record = turn_start ? bly_mts_tu_t'(record_rows[FWD_PASS_STAGES-1]) : drain_record;
 
   always_ff @(posedge clk) begin
-    if (rows_valid) begin
-      for (int kernel = 0; kernel < KERNELS; kernel++) begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          weight_t weight16;
-          weight_t weight8  [2];
-          weight_t weight4  [4];
-          weight16 = kernel_coef(bly_kernel_e'(kernel), SIZE_16, 4'(slot), rows_sideband.beat);
-          for (int half = 0; half < 2; half++) begin
-            weight8[half] = kernel_coef(
-              bly_kernel_e'(kernel),
-              SIZE_8,
-              4'(2 * (slot % 4) + half),
-              4'({rows_sideband.beat[2:0], 1'b0} + 4'(slot / 4))
-            );
-          end
-          for (int quarter = 0; quarter < 4; quarter++) begin
-            weight4[quarter] =
-                kernel_coef(bly_kernel_e'(kernel), SIZE_4, 4'(quarter), 4'(slot / 4));
-          end
-          for (int lane = 0; lane < LANES; lane++) begin
-            case (rows_sideband.tu.log2_size_m2)
-              SIZE_16: begin
-                operand_s1[kernel][lane][slot] <= $signed(row_data[kernel][lane]);
-                weight_s1[kernel][lane][slot]  <= weight16;
-              end
-              SIZE_8: begin
-                operand_s1[kernel][lane][slot] <= (slot < 8) ? $signed(
-                    row_data[kernel][lane%8+8*(slot/4)]
-                ) : '0;
-                weight_s1[kernel][lane][slot] <= (slot < 8) ? weight8[lane/8] : '0;
-              end
-              default: begin
-                operand_s1[kernel][lane][slot] <= (slot % 4 == 0) ? $signed(
-                    row_data[kernel][lane%4+slot]
-                ) : '0;
-                weight_s1[kernel][lane][slot] <= (slot % 4 == 0) ? weight4[lane/4] : '0;
-              end
-            endcase
-          end
-        end
-      end
-    end
+    if (turn_start) drain_record <= bly_mts_tu_t'(record_rows[FWD_PASS_STAGES-1]);
   end
+
+  bly_xform_delay #(
+      .STAGES(FWD_PASS_STAGES),
+      .WIDTH (TU_W)
+  ) u_record_cols (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass_delay_valid   (turn_valid[0]),
+      .pass_delay_sideband(turn_record),
+      .delay_pass_valid   (record_cols_valid),
+      .delay_pass_sideband(record_cols)
+  );
 
   // COLUMN PASSES
-  /* verilator lint_off UNUSEDSIGNAL */
-  sideband_t sideband_s2;
-  sideband_t sideband_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      capture;
-  acc_t      rounding;
-  acc_t      total       [MTS_PAIRS][LANES][SLOTS];
+  // The DCT-II rows take a DCT-II column pass. The DST-VII and DCT-VIII rows each take one sine
+  // network, which gives the DST-VII and DCT-VIII columns from the same products.
+  logic                                    cols_valid;
+  bly_xform_beat_t                         cols_beat;
+  logic signed     [LANES-1:0][COEF_W-1:0] cols_data [KERNELS][KERNELS];  // horizontal, vertical
 
-  assign sideband_s2 = sideband_pipe[STAGES-2];
-  assign sideband_s3 = sideband_pipe[STAGES-1];
-  assign capture = valid_pipe[STAGES-1] && sideband_s3.last;
-  assign rounding = acc_t'(1) <<< (fwd_shift_second(sideband_s3.tu.log2_size_m2) - SHIFT_W'(1));
+  bly_xform_rows #(
+      .INVERSE(1'b0),
+      .IN_W   (COEF_W),
+      .OUT_W  (COEF_W)
+  ) u_cols_dct2 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pass_rows_valid (turn_valid[KERNEL_DCT2]),
+      .pass_rows_beat  (turn_beat[KERNEL_DCT2]),
+      .pass_rows_kernel(KERNEL_DCT2),
+      .pass_rows_shift (fwd_shift_second(turn_beat[KERNEL_DCT2].tu.log2_size_m2)),
+      .pass_rows_data  (turn_data[KERNEL_DCT2]),
+      .rows_pass_valid (cols_valid),
+      .rows_pass_beat  (cols_beat),
+      .rows_pass_data  (cols_data[KERNEL_DCT2][KERNEL_DCT2])
+  );
 
-  for (genvar pair = 0; pair < MTS_PAIRS; pair++) begin : g_pair
-    localparam int HOR = int'(mts_hor(bly_mts_t'(pair)));
-    localparam int VER = int'(mts_ver(bly_mts_t'(pair)));
+  for (genvar kernel = 1; kernel < KERNELS; kernel++) begin : g_cols_sine
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic            sines_valid;  // in step with the DCT-II pass
+    bly_xform_beat_t sines_beat;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      bly_xform_sums u_sums (
-          .clk                      (clk),
-          .lane_sums_operand_s1 (operand_s1[HOR][lane]),
-          .lane_sums_weight_s1  (weight_s1[VER][lane]),
-          .lane_sums_valid_s1   (valid_pipe[STAGES-3]),
-          .lane_sums_valid_s2   (valid_pipe[STAGES-2]),
-          .lane_sums_size_s2    (sideband_s2.tu.log2_size_m2),
-          .lane_sums_valid_s3   (valid_pipe[STAGES-1]),
-          .lane_sums_first_s3   (sideband_s3.first),
-          .lane_sums_rounding_s3(rounding),
-          .sums_lane_total      (total[pair][lane])
-      );
+    bly_xform_sines #(
+        .IN_W(COEF_W)
+    ) u_cols (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .pass_sines_valid(turn_valid[kernel]),
+        .pass_sines_beat (turn_beat[kernel]),
+        .pass_sines_shift(fwd_shift_second(turn_beat[kernel].tu.log2_size_m2)),
+        .pass_sines_data (turn_data[kernel]),
+        .sines_pass_valid(sines_valid),
+        .sines_pass_beat (sines_beat),
+        .sines_pass_dst7 (cols_data[kernel][KERNEL_DST7]),
+        .sines_pass_dct8 (cols_data[kernel][KERNEL_DCT8])
+    );
+  end
+
+  // Pairs that the columns never form stay zero.
+  for (genvar kernel = 1; kernel < KERNELS; kernel++) begin : g_cols_unused
+    assign cols_data[KERNEL_DCT2][kernel] = '0;
+    assign cols_data[kernel][KERNEL_DCT2] = '0;
+  end
+
+  logic signed [MTS_PAIRS-1:0][LANES-1:0][COEF_W-1:0] pair_data;
+
+  always_comb begin
+    for (int pair = 0; pair < MTS_PAIRS; pair++) begin
+      pair_data[pair] = cols_data[mts_hor(bly_mts_t'(pair))][mts_ver(bly_mts_t'(pair))];
     end
   end
 
-  // HOLD REGISTERS
-  // Depth d of output lane o holds position o of the d-th group to leave. A 16x16 TU keeps output
-  // row y in slot y, an 8x8 TU rows 2s and 2s + 1 in slot s, and a 4x4 TU its rows in slot 0.
-  acc_t hold[MTS_PAIRS][GROUP_SAMPLES][GROUPS];
-  logic reading;
-
-  always_ff @(posedge clk) begin
-    if (capture) begin
-      for (int pair = 0; pair < MTS_PAIRS; pair++) begin
-        for (int position = 0; position < GROUP_SAMPLES; position++) begin
-          for (int depth = 0; depth < GROUPS; depth++) begin
-            logic [3:0] x16;
-            logic [3:0] y16;
-            logic [2:0] x8;
-            logic [2:0] y8;
-            x16 = {SCAN4_X[GROUPS-1-depth], SCAN4_X[position]};
-            y16 = {SCAN4_Y[GROUPS-1-depth], SCAN4_Y[position]};
-            x8  = {1'((3 - depth % 4) / 2), SCAN4_X[position]};
-            y8  = {1'((3 - depth % 4) % 2), SCAN4_Y[position]};
-            case (sideband_s3.tu.log2_size_m2)
-              SIZE_16: hold[pair][position][depth] <= total[pair][x16][y16];
-              SIZE_8: hold[pair][position][depth] <= total[pair][{y8[0], x8}][{2'b00, y8[2:1]}];
-              default:
-              hold[pair][position][depth] <= total[pair][{SCAN4_Y[position], SCAN4_X[position]}][0];
-            endcase
-          end
-        end
-      end
-    end else if (reading) begin
-      for (int pair = 0; pair < MTS_PAIRS; pair++) begin
-        for (int position = 0; position < GROUP_SAMPLES; position++) begin
-          for (int depth = 0; depth < GROUPS - 1; depth++) begin
-            hold[pair][position][depth] <= hold[pair][position][depth+1];
-          end
-        end
-      end
-    end
-  end
-
-  // READOUT CONTROL
-  logic        [3:0] read_group;
-  bly_mts_tu_t       hold_tu;
-  logic        [3:0] hold_shift;
-  logic        [3:0] group_last;
-
-  assign group_last = 4'(xform_beats(hold_tu.log2_size_m2) - 5'd1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reading    <= 1'b0;
-      read_group <= '0;
-    end else if (capture) begin
-      reading    <= 1'b1;
-      read_group <= 4'(xform_beats(sideband_s3.tu.log2_size_m2) - 5'd1);
-    end else if (reading) begin
-      reading    <= (read_group != 4'd0);
-      read_group <= read_group - 4'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capture) begin
-      hold_tu    <= sideband_s3.tu;
-      hold_shift <= fwd_shift_second(sideband_s3.tu.log2_size_m2);
-    end
-  end
-
-  // SHIFT AND CLIP
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) former_stage_valid <= 1'b0;
-    else former_stage_valid <= reading;
-  end
-
-  always_ff @(posedge clk) begin
-    if (reading) begin
-      former_stage_first <= (read_group == group_last);
-      former_stage_last  <= (read_group == 4'd0);
-      former_stage_group <= read_group;
-      former_stage_tu    <= hold_tu;
-      for (int pair = 0; pair < MTS_PAIRS; pair++) begin
-        for (int position = 0; position < GROUP_SAMPLES; position++) begin
-          acc_t shifted;
-          shifted = hold[pair][position][0] >>> hold_shift;
-          if (shifted > acc_t'(XFORM_COEF_MAX))
-            former_stage_coef[pair][position] <= coef_t'(XFORM_COEF_MAX);
-          else if (shifted < acc_t'(XFORM_COEF_MIN))
-            former_stage_coef[pair][position] <= coef_t'(XFORM_COEF_MIN);
-          else former_stage_coef[pair][position] <= coef_t'(shifted);
-        end
-      end
-    end
-  end
+  // GROUP STORE
+  bly_mts_group_store u_groups (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pass_store_valid (cols_valid),
+      .pass_store_first (cols_beat.first),
+      .pass_store_last  (cols_beat.last),
+      .pass_store_size  (cols_beat.tu.log2_size_m2),
+      .pass_store_tu    (bly_mts_tu_t'(record_cols[FWD_PASS_STAGES-1])),
+      .pass_store_coef  (pair_data),
+      .store_stage_valid(former_stage_valid),
+      .store_stage_first(former_stage_first),
+      .store_stage_last (former_stage_last),
+      .store_stage_group(former_stage_group),
+      .store_stage_tu   (former_stage_tu),
+      .store_stage_coef (former_stage_coef)
+  );
 
 endmodule

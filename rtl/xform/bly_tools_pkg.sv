@@ -11,6 +11,17 @@ package bly_tools_pkg;
   localparam int MTS_SUM_W = COEF_W + 8;  // 256 magnitudes of up to 2^15
   localparam int MTS_COST_W = MTS_SUM_W + 1;
 
+  // LATENCIES
+  // Counts from the last residual beat of a TU to its first group. bly_mts_former adds the beats of
+  // the TU, which its transpose stores take in, to a row pass, a column pass, the group store write
+  // and the output register.
+  localparam int MTS_FORMER_LEAD = 11;
+  localparam int MTS_FORMER4_LATENCY = 5;
+
+  function automatic int mts_former_latency(input logic [1:0] log2_size_m2);
+    return MTS_FORMER_LEAD + (1 << (2 * int'(log2_size_m2)));
+  endfunction
+
   typedef logic signed [GROUP_SAMPLES-1:0][COEF_W-1:0] bly_coef_group_t;
 
   // one coefficient group of every MTS pair, pair 0 at index 0

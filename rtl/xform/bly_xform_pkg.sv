@@ -7,8 +7,6 @@ package bly_xform_pkg;
   localparam int LANES = 16;  // samples per beat of every unit in this package
   localparam int RESID_W = SAMPLE_W + 1;
   localparam int KERNEL_COEF_W = 8;
-  localparam int PRODUCT_W = COEF_W + KERNEL_COEF_W - 1;
-  localparam int XFORM_ACC_W = PRODUCT_W + 4;  // sum of 16 products
   localparam int XFORM_COEF_MAX = (1 << (COEF_W - 1)) - 1;
   localparam int XFORM_COEF_MIN = -(1 << (COEF_W - 1));
   localparam int XFORM_TERM_W = COEF_W + KERNEL_COEF_W + 2;  // forward column product

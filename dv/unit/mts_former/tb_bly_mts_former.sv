@@ -8,7 +8,7 @@ module tb_bly_mts_former;
   localparam int MAX_TUS = 2048;
   localparam int MAX_SAMPLES = 256;
   localparam int MAX_GROUPS = 16;
-  localparam int LATENCY = FWD_PASS_STAGES + 5;  // last beat to first group
+  localparam int LONGEST_LATENCY = mts_former_latency(SIZE_16);
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic clk = 1'b0;
@@ -128,7 +128,8 @@ module tb_bly_mts_former;
         groups = groups_of(index);
         if (cycles != expected_cycle.pop_front()) begin
           $display("ERROR TU %0d group %0d: out at cycle %0d, not %0d after the last beat", index,
-                   groups - 1 - depth_index, cycles, LATENCY + depth_index);
+                   groups - 1 - depth_index, cycles,
+                   mts_former_latency(vectors[index].tu.log2_size_m2) + depth_index);
           errors++;
         end
         if (out_tu != vectors[index].tu || int'(out_group) != groups - 1 - depth_index ||
@@ -213,7 +214,8 @@ module tb_bly_mts_former;
         for (int depth_index = 0; depth_index < groups_of(index); depth_index++) begin
           expected_index.push_back(index);
           expected_depth.push_back(depth_index);
-          expected_cycle.push_back(cycles + 1 + LATENCY + depth_index);
+          expected_cycle.push_back(cycles + 1 + mts_former_latency(vectors[index].tu.log2_size_m2) +
+                                   depth_index);
         end
       end
       @(negedge clk);
@@ -256,7 +258,7 @@ module tb_bly_mts_former;
       send_tu(index, (index > reset_index + 2) ? 30 : 0,
               vectors[index].size * vectors[index].size / LANES, 1'b1);
     end
-    repeat (LATENCY + MAX_GROUPS + 4) @(negedge clk);
+    repeat (LONGEST_LATENCY + MAX_GROUPS + 4) @(negedge clk);
     if (expected_index.size() != 0) begin
       $display("ERROR %0d groups never came out", expected_index.size());
       errors++;

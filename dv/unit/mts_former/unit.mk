@@ -1,9 +1,12 @@
 # Five-pair forward transform at 4, 8 and 16 points and every bit depth against the Python model.
 MTS_FORMER_UNIT_DIR   := $(BUILD)/unit/mts_former
 MTS_FORMER_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/xform/bly_tools_pkg.sv \
-                         rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv rtl/xform/bly_xform_delay.sv \
+                         rtl/mem/bly_mem_pkg.sv rtl/mem/bly_sram_1r1w.sv rtl/xform/bly_xform_delay.sv \
                          rtl/xform/bly_xform_tree.sv rtl/xform/bly_xform_rows.sv \
-                         rtl/xform/bly_xform_sums.sv rtl/xform/bly_mts_former.sv
+                         rtl/xform/bly_xform_framer.sv rtl/xform/bly_xform_transpose.sv \
+                         rtl/xform/bly_xform_sines.sv rtl/xform/bly_mts_group_store.sv \
+                         rtl/xform/bly_mts_former.sv rtl/xform/bly_xform_checker.sv \
+                         rtl/xform/bly_mts_former_checker.sv
 MTS_FORMER_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_bly_mts_former \
                          -Mdir $(MTS_FORMER_UNIT_DIR)/obj -o Vtb_bly_mts_former -Wno-fatal \
                          --x-assign unique --x-initial unique
