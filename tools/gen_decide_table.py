@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import pathlib
+import re
 import sys
 
 SLOT_CYCLES = 448
@@ -37,6 +38,23 @@ def groups_of(log2_size_m2):
     return 1 << (2 * log2_size_m2)
 
 
+# The former latencies are those of bly_tools_pkg, read from the package so that the two never part.
+def former_latencies(root):
+    text = (root / "rtl/xform/bly_tools_pkg.sv").read_text()
+    values = {}
+    for name in ("MTS_FORMER_LEAD", "MTS_FORMER4_LATENCY"):
+        match = re.search(rf"localparam int {name} = (\d+);", text)
+        if not match:
+            raise SystemExit(f"error: no {name} in rtl/xform/bly_tools_pkg.sv")
+        values[name] = int(match.group(1))
+    return values
+
+
+# Last residual beat to the first group: the beats of the TU on top of the lead in bly_mts_former.
+def former_latency(latencies, log2_size_m2):
+    return latencies["MTS_FORMER_LEAD"] + groups_of(log2_size_m2)
+
+
 def quads_of(log2_size_m2):
     return groups_of(log2_size_m2) * GROUP_POSITIONS // STEP_POSITIONS
 
@@ -46,20 +64,21 @@ def round_to_slot(count, slot):
 
 
 class Tu:
-    def __init__(self, name, path, path_index, log2_size_m2, chroma, request, last_group):
+    def __init__(self, name, path, path_index, log2_size_m2, chroma, request, last_beat, latency):
         self.name = name
         self.path = path
         self.path_index = path_index
         self.log2_size_m2 = log2_size_m2
         self.chroma = chroma
         self.request = request
-        self.last_group = last_group
+        self.last_beat = last_beat  # into the former that makes the TU's groups
         self.groups = groups_of(log2_size_m2)
-        self.first_group = last_group - (self.groups - 1)
+        self.first_group = last_beat + latency
+        self.last_group = self.first_group + self.groups - 1
         slots = FEED_SLOTS[path]
         self.feed_slot = path_index % len(slots)
         self.engine, self.slot = slots[self.feed_slot]
-        self.choice = last_group + SELECT_LATENCY
+        self.choice = self.last_group + SELECT_LATENCY
         self.first_quad = round_to_slot(self.choice + CHOICE_TO_QUAD, self.slot)
         self.last_quad = self.first_quad + 2 * (quads_of(log2_size_m2) - 1)
         self.trace_first = self.last_quad + TRACE_LEAD
@@ -79,17 +98,21 @@ class Tu:
 
 
 # SCHEDULE OF THE WORST CASE
-def build_tus():
+# The large lane's beats enter bly_mts_former at fixed counts, and each 4x4 TU enters
+# bly_mts_former4 as one beat.
+def build_tus(latencies):
     tus = []
+    large = lambda size: former_latency(latencies, size)
+    small = latencies["MTS_FORMER4_LATENCY"]
     for m in range(6):
-        tus.append(Tu(f"chroma {m}", PATH_8X8, m, 1, 1, 24 + 4 * m, 53 + 4 * m))
-    for c, (request, last) in enumerate([(24, 101), (49, 117), (74, 136)]):
-        tus.append(Tu(f"16x16 candidate {c}", PATH_16X16, c, 2, 0, request, last))
+        tus.append(Tu(f"chroma {m}", PATH_8X8, m, 1, 1, 24 + 4 * m, 37 + 4 * m, large(1)))
+    for c, (request, last_beat) in enumerate([(24, 73), (49, 89), (74, 108)]):
+        tus.append(Tu(f"16x16 candidate {c}", PATH_16X16, c, 2, 0, request, last_beat, large(2)))
     for j in range(12):
-        last = 152 + 4 * j if j < 8 else [187, 194, 201, 208][j - 8]
-        tus.append(Tu(f"8x8 {j}", PATH_8X8, 6 + j, 1, 0, 99 + 7 * j, last))
+        last_beat = 136 + 4 * j if j < 8 else [171, 178, 185, 192][j - 8]
+        tus.append(Tu(f"8x8 {j}", PATH_8X8, 6 + j, 1, 0, 99 + 7 * j, last_beat, large(1)))
     for i in range(48):
-        tus.append(Tu(f"4x4 {i}", PATH_4X4, i, 0, 0, 48 + 3 * i, 63 + 3 * i))
+        tus.append(Tu(f"4x4 {i}", PATH_4X4, i, 0, 0, 48 + 3 * i, 58 + 3 * i, small))
     return tus
 
 
@@ -189,15 +212,23 @@ def check(tus):
     for count, users in sorted(large.items()):
         expect(len(users) == 1, f"large lane former gives two groups at {count}")
 
+    # the ready rule of bly_mts_former: a TU of B' beats ends at least 2B - B' and B' counts
+    # after the last beat of the TU of B beats before it
+    lane = sorted((tu for tu in tus if tu.path != PATH_4X4), key=lambda tu: tu.last_beat)
+    for previous, tu in zip(lane, lane[1:]):
+        gap = max(2 * previous.groups - tu.groups, tu.groups)
+        expect(tu.last_beat - previous.last_beat >= gap,
+               f"{tu.name}: last beat {tu.last_beat} within {gap} of {previous.name}")
+
     # counts of the chapter Search and decide with every tool
-    chapter_inverse = [128, 133, 136, 141, 144, 149, 296, 313, 332]
-    chapter_inverse += [227 + 4 * j + (1 if j % 2 == 0 else 0) for j in range(8)]
-    chapter_inverse += [262, 269, 276, 283]
+    chapter_inverse = [130, 135, 138, 143, 146, 151, 310, 327, 346]
+    chapter_inverse += [229 + 4 * j + (1 if j % 2 == 0 else 0) for j in range(8)]
+    chapter_inverse += [264, 271, 278, 285]
     for tu, count in zip(tus, chapter_inverse):
         expect(tu.inverse == count, f"{tu.name}: inverse count {tu.inverse}, chapter {count}")
-    expect(tus[6].trace_last == 289, "16x16 candidate 0 does not end its traceback at 289")
-    expect((tus[8].trace_first, tus[8].trace_last) == (295, 325),
-           "16x16 candidate 2 does not trace back at 295 to 325")
+    expect(tus[6].trace_last == 303, "16x16 candidate 0 does not end its traceback at 303")
+    expect((tus[8].trace_first, tus[8].trace_last) == (309, 339),
+           "16x16 candidate 2 does not trace back at 309 to 339")
     slot_cycles = sum(2 * quads_of(tu.log2_size_m2) for tu in tus)
     expect(slot_cycles == 1344, f"slot cycles in all {slot_cycles}, chapter 1,344")
     for tu in tus:
@@ -390,7 +421,7 @@ def main():
     args = parser.parse_args()
     root = pathlib.Path(args.root)
 
-    tus = build_tus()
+    tus = build_tus(former_latencies(root))
     errors, notes, spacing = check(tus)
     if args.list:
         print("tu                   path engine slot request last choice quad trace inverse")

@@ -65,21 +65,20 @@ module bly_xform_sines
     return term;
   endfunction
 
+  function automatic int term_coef(input term_t term);
+    if (!term.used) return 0;
+    return term.negative ? -int'(term.magnitude) : int'(term.magnitude);
+  endfunction
+
   // Both sets must equal the package kernels, DCT-VIII through the mirror identity.
   function automatic bit terms_match_kernels();
     for (int size_code = 0; size_code < 3; size_code++) begin
       for (int k = 0; k < (4 << size_code); k++) begin
         for (int n = 0; n < (4 << size_code); n++) begin
-          term_t dst7;
-          term_t dct8;
-          int dst7_coef;
-          int dct8_coef;
-          dst7 = sine_term(0, size_code, k, n);
-          dct8 = sine_term(1, size_code, k, n);
-          dst7_coef = dst7.negative ? -int'(dst7.magnitude) : int'(dst7.magnitude);
-          dct8_coef = dct8.negative ? -int'(dct8.magnitude) : int'(dct8.magnitude);
-          if (dst7_coef != int'(kernel_coef(KERNEL_DST7, 2'(size_code), 4'(k), 4'(n))) ||
-              dct8_coef != int'(kernel_coef(KERNEL_DCT8, 2'(size_code), 4'(k), 4'(n))))
+          if (term_coef(sine_term(0, size_code, k, n)) !=
+                  int'(kernel_coef(KERNEL_DST7, 2'(size_code), 4'(k), 4'(n))) ||
+              term_coef(sine_term(1, size_code, k, n)) !=
+                  int'(kernel_coef(KERNEL_DCT8, 2'(size_code), 4'(k), 4'(n))))
             return 1'b0;
         end
       end
@@ -101,9 +100,7 @@ module bly_xform_sines
       for (int size_code = 0; size_code < 3; size_code++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           for (int slot = 0; slot < LANES; slot++) begin
-            term_t term;
-            term = sine_term(kernel, size_code, lane, slot);
-            if (term.used && term.negative) begin
+            if (term_coef(sine_term(kernel, size_code, lane, slot)) < 0) begin
               table_out[kernel][size_code][lane] = table_out[kernel][size_code][lane] + 5'd1;
             end
           end
