@@ -120,7 +120,9 @@ each lane and clipped to the largest value of the frame's bit depth.
 The first beat of every frame carries ``tuser[0]`` on the luma stream, and the first chroma beat of
 the frame carries ``tuser[0]`` on the chroma stream. Each stream restarts its line count on its own
 marker, so a short or broken frame on one stream never shifts the lines of the next frame on the
-other. ``tuser`` is ignored on every other beat of a line.
+other. A marker counts on every beat that carries it, also inside a line. The line in progress on
+that stream is then dropped with no line event, and the marked beat is the first beat of line 0 of
+the new frame.
 
 The input never stalls the ISP. Both ``tready`` outputs are low while the video core is in reset or
 in its warning cycle, rise one cycle after the core reset is released and then stay high in every

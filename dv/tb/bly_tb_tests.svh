@@ -1801,7 +1801,10 @@ initial begin
       "angular_edges",
       "mts_pairs_12",
       "search_modes",
-      "rc_floor"
+      "rc_floor",
+      "tuser_midline",
+      "registers_gaps",
+      "reset_traffic"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
