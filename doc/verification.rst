@@ -302,6 +302,15 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - two frames cut in their first row, the time base jumped by two hours between them, then two
        normal frames
      - both normal frames taken and coded, no frame dropped, four contexts released
+   * - ``tuser_midline``
+     - three 128 x 64 frames at 10 bits in 4:2:0, each stopped inside a luma line (line 0 after 10
+       beats, line 37 after 20, line 63 after 30), with the next frame's luma marker two edges
+       after the last beat. Chroma of the stopped frame holds only whole lines, none for line 0
+     - the marked beat opens the next frame, the stopped frame keeps the rows ready before the
+       marker (0, 2 and 3) and the restarted frame is coded whole and equal to the model, no line
+       event for the dropped partial line, ``FRAME_SHORT`` counted at ``t + 3`` with its status bit
+       and the interrupt, the entry of a frame closed in its first row released at ``t + 3`` and
+       counted in ``FRAME_DONE``, every other error counter at zero
    * - ``core_reset-<seed>``
      - ``rst_n`` alone in mid-slot for 4 to 12 cycles, then an APB read and a start of frame offered
        in the first cycle after release, with no new commit
@@ -316,6 +325,15 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        the edge that accepts a start of frame
      - the frame is either refused or coded whole with its configuration, and the next frame is
        coded
+   * - ``reset_traffic``
+     - ``preset_n`` alone with beat 20 of a slice on the bus and a read held through the reset,
+       then ``rst_n`` alone with a slice on the bus and an access completing on every second edge
+       from the first edge after ``rst_n`` falls to the tenth after it rises, then a frame
+     - the slice and the rest of the frame sent unbroken after ``preset_n``, the held read
+       completing at the fifth edge after release with the reset value, counters counting only the
+       slots after release, ``irq`` low. Through ``rst_n`` no wait state and the written data, ``irq``
+       kept, the open slice abandoned with no cut, drop or ``FRAME_DONE`` counted, counters and frame
+       number kept, the next frame coded
    * - ``reset_mip_table``
      - MIP frames before and after ``rst_n`` alone and ``preset_n`` alone in mid-frame, a MIP table
        write while the core is in reset
@@ -408,6 +426,16 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        at the fifth edge after release with the pending bank, short lines at the reset width, the
        fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
        dropped slot
+   * - ``registers_gaps``
+     - both resets released together with reads at the fifth, seventh and ninth edges after
+       release, refused MIP writes, payload and budget counter clears at ``K - 1``, ``K`` and
+       ``K + 1`` of a slot, reads of ``LAST_SLICE`` and ``SLICE_SENT`` one and two edges after
+       their change, a luma and a chroma line with no marker that end on the same edge
+     - ``STATUS`` 0 until ``SHADOW_VALID`` is seen at the ninth edge, every register at its reset
+       value, the wait state and ``pslverr`` of a MIP write refused for its strobes or for
+       ``ENABLE``, the fill counters holding the slot's amount after a clear at ``K - 1`` or ``K``
+       and zero after one at ``K + 1``, ``LAST_SLICE`` changed at ``slot_start`` and ``SLICE_SENT``
+       at ``slot_start + 1``, the second ``EXTRA_LINE`` of one edge counted at ``K + 1``
    * - ``overrun``
      - 128-wide rows at 80 cycles a line, once from the first line in 4:2:0 and once from the third
        row in 4:0:0, each followed by a frame at the normal pace
@@ -420,6 +448,12 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        open when the first beat of chroma line 24 is accepted, then a frame at the normal pace
      - row 0 coded and the frame closed there, overrun, frame short, long line and late row
        counters, ``NO_SOF_LINE`` for every line whose ``tlast`` follows the overrun, the interrupt,
+       the next frame equal to the model
+   * - ``overrun_chroma``
+     - a 64 x 64 frame in 4:2:0 whose chroma line 15 is 3,000 beats too long, so row 1 is not ready
+       when the first beat of luma line 48 is accepted, then a frame at the normal pace
+     - row 0 coded and the frame closed at that beat, ``OVERRUN`` counted at ``x + 3``, frame
+       short, the long chroma line counted as ``NO_SOF_LINE`` and not ``LINE_LONG``, the interrupt,
        the next frame equal to the model
    * - ``corners_tools``
      - with every tool on: 12-bit full-scale detail at QP' 75, text at QP' 30 with no row above,
@@ -621,6 +655,20 @@ in ``input_errors``, ``registers_full``, ``chroma_lead``, ``overrun`` and ``over
 ``short_frames``, ``FALLBACK`` in ``commit_last_cycle`` and ``registers_edges``, the slice counters
 in ``stall_last_beat``, ``slot_drop`` and ``registers_edges``, and ``SLICE_SENT`` and
 ``FRAME_DONE`` in most tests.
+
+The following rules of the Interface specification are not checked from the top, each for its
+reason:
+
+- counter and fill counter saturation and the ``FRAME_NUMBER`` wrap, which need 2^32 events or
+  frames. ``unit-ctrl`` checks them on forced values,
+- two frames closed at one edge and released one edge apart, and a release in the cycle of a start
+  of frame, because the testbench cannot yet place a release on a chosen edge. The scoreboard
+  accepts either outcome within 8 edges of a release,
+- three events of one kind waiting at once, and events lost beyond that,
+- a marker inside a chroma line. ``chroma_short`` sends one and checks the next frames, but not
+  that the partial chroma line raises no line event,
+- ``OVERRUN`` and ``FRAME_SHORT`` on their edge ``K`` when a luma beat overruns (``overrun``
+  counts them only), and events of the core that fall inside a ``preset_n`` reset.
 
 The port timing of both resets is checked by a monitor in every test, edge by edge from each
 change of the reset input, once the first reset has been released. With ``rst_n`` low,

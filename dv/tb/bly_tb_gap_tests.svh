@@ -145,7 +145,7 @@ task automatic test_registers_gaps();
   at_cycle(fall + 6);
   rst_n = 1;
   preset_n = 1;
-  core_restart(fall + RESET_EDGES);
+  core_restart(fall + longint'(RESET_EDGES));
   open_frame = null;
   enabled = 0;
   next_frame_number = 0;
@@ -228,7 +228,7 @@ task automatic test_registers_gaps();
     x = line.sof_at + 31;
     fork
       run(line);
-      read_at(x + 3 + 2 + index, counter_address(EVENT_EXTRA_LINE), index == 0 ? 1 : 4, '1,
+      read_at(x + 5 + longint'(index), counter_address(EVENT_EXTRA_LINE), index == 0 ? 1 : 4, '1,
               index == 0 ? "EXTRA_LINE two edges after K" : "EXTRA_LINE two edges after K + 1");
     join
     if (line.luma_end[0] != x || line.chroma_end[0] != x)
@@ -342,7 +342,7 @@ task automatic test_reset_traffic();
       if (irq !== 1'b1) report_error($sformatf("irq fell in cycle %0d of the core reset", cycle));
     end
   join
-  core_restart(fall + RESET_EDGES);
+  core_restart(fall + longint'(RESET_EDGES));
   open_frame = null;
   wait_sent(frame);
   repeat (64) @(negedge clk);
@@ -363,7 +363,71 @@ task automatic test_reset_traffic();
   print_counters("at the end");
 endtask
 
+// CHROMA BEHIND LUMA
+// Chroma line 15 is 3,000 beats too long, so row 1 is not ready when the first beat of luma line
+// 48 reaches the half that row 1 holds. That beat overruns and closes the frame with row 0 coded.
+// The long chroma line ends after the overrun, so it counts as a line with no frame.
+task automatic test_overrun_chroma();
+  bly_tb_frame frame = make_frame("chroma-behind", "texture_256x64_10", 64, 64, 10);
+  longint unsigned overrun_edge;
+  int no_frame_lines;
+  frame.chroma_short_line = 15;
+  frame.chroma_short_beats = frame.width / 2 + 3000;
+  configure(frame);
+  apb.write(REG_IRQ_ENABLE, 1 << EVENT_OVERRUN);
+  frame.sof_at = cycle + 40;
+  overrun_edge = frame.sof_at + frame.line_start(48);
+  launch(frame);
+  fork
+    begin
+      read_at(overrun_edge + 3, counter_address(EVENT_OVERRUN), 0, '1, "OVERRUN before its K");
+      read_at(overrun_edge + 5, counter_address(EVENT_OVERRUN), 1, '1, "OVERRUN two edges after K");
+    end
+    begin
+      at_cycle(overrun_edge + 1);
+      close_frame(frame, overrun_edge);
+      open_frame = null;
+    end
+  join
+  wait_sent(frame);
+  if (frame.chroma_end[15] <= overrun_edge || frame.luma_end[47] >= overrun_edge)
+    report_error($sformatf(
+                 "stimulus: chroma line 15 ended at edge %0d and luma line 47 at %0d, overrun planned at %0d",
+                 frame.chroma_end[15],
+                 frame.luma_end[47],
+                 overrun_edge
+                 ));
+  drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+  if (frame.rows_expected != 1)
+    report_error($sformatf("%0d rows ready before the overrun, expected 1", frame.rows_expected));
+  no_frame_lines = lines_after(frame, overrun_edge);
+  expect_counter(EVENT_OVERRUN, 1);
+  expect_counter(EVENT_FRAME_SHORT, 1);
+  expect_counter(EVENT_LINE_LONG, 0);
+  expect_counter(EVENT_NO_SOF_LINE, no_frame_lines);
+  expect_counter(EVENT_SLICE_SENT, 1);
+  expect_counter(EVENT_FRAME_DONE, 1);
+  expect_counter(EVENT_ROW_LATE, rows_late);
+  if (irq !== 1'b1) report_error("irq low after the chroma overrun");
+  print_counters("after the chroma overrun");
+
+  frame = make_frame("resync", "texture_256x64_10", 64, 64, 10, 16, 0);
+  run_and_drain(frame);
+  expect_counter(EVENT_OVERRUN, 1);
+  expect_counter(EVENT_SLICE_SENT, 5);
+  expect_counter(EVENT_FRAME_DONE, 2);
+  if (slices_checked != 5) report_error($sformatf("%0d slices checked, expected 5", slices_checked));
+endtask
+
 // TEST SELECTION
+initial begin
+  wait (test_started);
+  if (test_name == "overrun_chroma") begin
+    test_overrun_chroma();
+    finish_test();
+  end
+end
+
 initial begin
   wait (test_started);
   if (test_name == "tuser_midline") begin

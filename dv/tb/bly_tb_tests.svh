@@ -1804,7 +1804,8 @@ initial begin
       "rc_floor",
       "tuser_midline",
       "registers_gaps",
-      "reset_traffic"
+      "reset_traffic",
+      "overrun_chroma"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
