@@ -1,8 +1,4 @@
-// TUSER INSIDE A LINE
-// Frame A stops after some beats of luma line y, and the marker of frame B comes two edges after
-// the last of them, so the marked beat falls inside line y of A. B is a whole frame from that beat
-// on. Chroma of A holds only whole lines: y is odd, so its chroma line is already complete, or y
-// is 0 and A sends no chroma at all.
+// SLOT LOOKUP
 task automatic wait_slot(bly_tb_frame frame, int row, output bly_tb_slot slot);
   slot = null;
   while (slot == null) begin
@@ -12,6 +8,11 @@ task automatic wait_slot(bly_tb_frame frame, int row, output bly_tb_slot slot);
   end
 endtask
 
+// TUSER INSIDE A LINE
+// Frame A stops after some beats of luma line y, and the marker of frame B comes two edges after
+// the last of them, so the marked beat falls inside line y of A. B is a whole frame from that beat
+// on. Chroma of A holds only whole lines: y is odd, so its chroma line is already complete, or y
+// is 0 and A sends no chroma at all.
 task automatic test_tuser_midline();
   int cut_lines[] = '{0, 37, 63};
   int cut_beats[] = '{10, 20, 30};
