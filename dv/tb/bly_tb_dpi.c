@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "bly_model.h"
+#include "bly_model_int.h"
 #ifndef BLY_TB_NO_DECODER
 #include "bly_decoder.h"
 #endif
@@ -279,51 +280,168 @@ int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
   return id;
 }
 
-/* Directional content for the mode search. Each CTU column takes one of five zones by its index
-   and the seed: rings around a centre in the picture, whose local direction turns through every
-   angle, straight waves at an angle that changes with the CTU row, a plane ramp, a flat level with
-   mild noise, and rings of twice the period. Chroma follows luma at half the resolution. */
-int bly_tb_image_angles(int width, int height, int depth, int seed) {
+/* Content that forces the mode classes of the search test by construction. Each target CU is
+   the model's own prediction of its mode from a textured boundary, so the search finds that mode
+   at zero cost and every other mode at a high one, and decide keeps the CU at its size because it
+   codes no residual. A target CTU follows a carrier CTU of random horizontal lines, which gives
+   its left boundary. A 16x16 target reads the row above, so it is placed only where that row is
+   unavailable. Smaller targets sit below the first 8 lines of a textured CTU and read nothing
+   outside the picture's own samples. Where the row above is available, the last three whole CTU
+   columns carry waves along the 45 degree diagonal, so a 16x16 CU below the first row is
+   predicted at mode 34 from the reconstruction above. Chroma has random horizontal lines, so the
+   horizontal chroma mode is exact in every CTU with a left neighbour. */
+enum { TARGET_16, TARGET_8, TARGET_4 };
+
+typedef struct {
+  int kind;
+  int modes[4]; /* 16x16 mode, or the modes of quadrants 2 and 3, or of blocks 12 to 15 */
+} mode_target_t;
+
+static const mode_target_t mode_targets[] = {
+    {TARGET_16, {MODE_PLANAR}},
+    {TARGET_16, {MODE_DC}},
+    {TARGET_16, {2}},
+    {TARGET_16, {18}},
+    {TARGET_8, {34, MODE_PLANAR}},
+    {TARGET_8, {2, MODE_DC}},
+    {TARGET_8, {18, MODE_PLANAR}},
+    {TARGET_4, {34, 18, MODE_PLANAR, MODE_DC}},
+    {TARGET_4, {2, 18, 34, MODE_PLANAR}},
+    {TARGET_4, {18, MODE_DC, 34, MODE_PLANAR}},
+};
+#define MODE_TARGET_COUNT ((int)(sizeof(mode_targets) / sizeof(mode_targets[0])))
+
+static int random_level(uint32_t *state, int middle, int amplitude) {
+  next_random(state);
+  return middle - amplitude + (int)(*state % (uint32_t)(2 * amplitude + 1));
+}
+
+/* Writes one predicted CU into the CTU being built and into the padded plane. */
+static void place_cu(bly_ctu_pos_t *pos, uint16_t *ctu, int x0, int y0, int size, int mode) {
+  int16_t prediction[CTU_SIZE * CTU_SIZE];
+  bly_predict(pos, 0, 0, ctu, CTU_SIZE, x0, y0, size, mode, prediction);
+  for (int y = 0; y < size; y++)
+    for (int x = 0; x < size; x++) ctu[(y0 + y) * CTU_SIZE + x0 + x] = (uint16_t)prediction[y * size + x];
+}
+
+int bly_tb_image_modes(int width, int height, int depth, int inter_row_en, int seed) {
   static const double pi = 3.14159265358979;
   int id = image_new(width, height, depth);
   if (id < 0) return -1;
-  double top = (double)((1 << depth) - 1);
-  double middle = top / 2;
-  double amplitude = top * 0.35;
-  uint32_t state = 0x27d4eb2fu ^ (uint32_t)seed;
-  double centre_x = width * 0.25 + (seed * 13) % 32;
-  double centre_y = height * 0.5 + (seed * 5) % 8;
-  for (int component = 0; component < 3; component++) {
-    int plane_w = plane_width(&images[id], component);
-    int scale = component ? 2 : 1;
-    for (int y = 0; y < plane_height(&images[id], component); y++)
-      for (int x = 0; x < plane_w; x++) {
-        double px = x * scale + (scale - 1) * 0.5;
-        double py = y * scale + (scale - 1) * 0.5;
-        int column = (int)px / 16;
-        int row = (int)py / 16;
-        int zone = (column + seed) % 5;
-        double value;
-        next_random(&state);
-        if (zone == 0 || zone == 4) {
-          double period = zone == 0 ? 7.0 : 14.0;
-          double radius = sqrt((px - centre_x) * (px - centre_x) + (py - centre_y) * (py - centre_y));
-          value = middle + amplitude * cos(2 * pi * radius / period);
-        } else if (zone == 1) {
-          double angle = pi * ((row * 5 + column * 3 + seed) % 16) / 16.0;
-          double along = px * cos(angle) + py * sin(angle);
-          value = middle + amplitude * cos(2 * pi * along / 9.0);
-        } else if (zone == 2) {
-          double slope_x = ((column + seed) % 3 - 1) * top / 48.0;
-          double slope_y = ((row + column) % 3 - 1) * top / 64.0;
-          value = middle + slope_x * ((int)px % 32 - 16) + slope_y * ((int)py % 32 - 16);
-        } else {
-          value = middle + (double)((int)(state % 9) - 4) * top / 256.0;
-        }
-        if (value < 0) value = 0;
-        if (value > top) value = top;
-        images[id].plane[component][(size_t)y * plane_w + x] = (uint16_t)(value + 0.5);
+  image_t *image = &images[id];
+  int columns = (width + 15) / 16;
+  int rows = (height + 15) / 16;
+  int whole_columns = width / 16;
+  int whole_rows = height / 16;
+  int middle = 1 << (depth - 1);
+  int amplitude = (int)(0.4 * (1 << depth));
+  uint32_t state = 0x61c88647u ^ (uint32_t)seed;
+
+  /* padded planes seen through the model's frame */
+  bly_frame_t frame;
+  memset(&frame, 0, sizeof(frame));
+  frame.width = 16 * columns;
+  frame.height = 16 * rows;
+  frame.columns = columns;
+  frame.rows = rows;
+  frame.padded_width = 16 * columns;
+  frame.padded_height = 16 * rows;
+  frame.bit_depth = depth;
+  frame.chroma_420 = 1;
+  frame.inter_row_en = inter_row_en;
+  for (int c = 0; c < 3; c++) {
+    size_t samples = (size_t)(frame.padded_width >> (c ? 1 : 0)) * (frame.padded_height >> (c ? 1 : 0));
+    frame.original[c] = malloc(samples * sizeof(uint16_t));
+    for (size_t i = 0; i < samples; i++) frame.original[c][i] = (uint16_t)middle;
+    frame.recon[c] = frame.original[c];
+  }
+  uint16_t *luma = frame.original[0];
+  int stride = frame.padded_width;
+
+  /* chroma lines */
+  for (int c = 1; c < 3; c++)
+    for (int y = 0; y < frame.padded_height / 2; y++) {
+      int level = random_level(&state, middle, amplitude);
+      for (int x = 0; x < frame.padded_width / 2; x++)
+        frame.original[c][(size_t)y * (stride / 2) + x] = (uint16_t)level;
+    }
+
+  /* diagonal waves */
+  int band = inter_row_en && whole_columns >= 5 && whole_rows >= 2 ? whole_columns - 3 : whole_columns;
+  next_random(&state);
+  double period = 10.0 + (state % 6);
+  next_random(&state);
+  double phase = 2 * pi * (state % 64) / 64.0;
+  for (int y = 0; y < 16 * whole_rows; y++)
+    for (int x = 16 * band; x < 16 * whole_columns; x++)
+      luma[(size_t)y * stride + x] =
+          (uint16_t)(middle + amplitude * 0.9 * cos(2 * pi * (x + y) / period + phase) + 0.5);
+
+  /* targets in a seeded order, the least placed allowed kind first */
+  int order[MODE_TARGET_COUNT];
+  int placed[MODE_TARGET_COUNT];
+  for (int i = 0; i < MODE_TARGET_COUNT; i++) {
+    order[i] = i;
+    placed[i] = 0;
+  }
+  for (int i = MODE_TARGET_COUNT - 1; i > 0; i--) {
+    next_random(&state);
+    int j = (int)(state % (uint32_t)(i + 1));
+    int swap = order[i];
+    order[i] = order[j];
+    order[j] = swap;
+  }
+  for (int row = 0; row < whole_rows; row++) {
+    int above = row > 0 && inter_row_en;
+    for (int column = 0; column + 1 < band; column += 2) {
+      int whole = !above && column < 6;
+      int choice = -1;
+      for (int i = 0; i < MODE_TARGET_COUNT; i++) {
+        const mode_target_t *target = &mode_targets[order[i]];
+        if ((target->kind == TARGET_16) != whole) continue;
+        if (choice < 0 || placed[order[i]] < placed[choice]) choice = order[i];
       }
+      placed[choice]++;
+      const mode_target_t *target = &mode_targets[choice];
+
+      /* carrier */
+      for (int y = 0; y < 16; y++) {
+        int level = random_level(&state, middle, amplitude);
+        for (int x = 0; x < 16; x++)
+          luma[(size_t)(16 * row + y) * stride + 16 * column + x] = (uint16_t)level;
+      }
+
+      /* target CTU */
+      uint16_t ctu[CTU_SIZE * CTU_SIZE];
+      for (int i = 0; i < CTU_SIZE * CTU_SIZE; i++) ctu[i] = (uint16_t)random_level(&state, middle, amplitude);
+      bly_ctu_pos_t pos;
+      memset(&pos, 0, sizeof(pos));
+      pos.frame = &frame;
+      pos.row = row;
+      pos.column = column + 1;
+      pos.above_available = above;
+      pos.left_available = 1;
+      if (target->kind == TARGET_16) {
+        place_cu(&pos, ctu, 0, 0, 16, target->modes[0]);
+      } else if (target->kind == TARGET_8) {
+        place_cu(&pos, ctu, 0, 8, 8, target->modes[0]);
+        place_cu(&pos, ctu, 8, 8, 8, target->modes[1]);
+      } else {
+        for (int block = 0; block < 4; block++)
+          place_cu(&pos, ctu, 8 + 4 * (block & 1), 8 + 4 * (block >> 1), 4, target->modes[block]);
+      }
+      for (int y = 0; y < 16; y++)
+        memcpy(&luma[(size_t)(16 * row + y) * stride + 16 * (column + 1)], &ctu[y * 16],
+               16 * sizeof(uint16_t));
+    }
+  }
+
+  for (int c = 0; c < 3; c++) {
+    int shift = c ? 1 : 0;
+    for (int y = 0; y < plane_height(image, c); y++)
+      memcpy(&image->plane[c][(size_t)y * plane_width(image, c)],
+             &frame.original[c][(size_t)y * (stride >> shift)], plane_width(image, c) * sizeof(uint16_t));
+    free(frame.original[c]);
   }
   return id;
 }
@@ -509,6 +627,15 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
       case 9:
         facts |= 1 << (8 * (size_bit >> 1) + mode_class(mode));
         break;
+      case 14:
+        facts |= size_bit;
+        break;
+      case 15:
+        if (coded) facts |= 1 << (5 * (size_bit >> 1) + ctu->mts_index[block]);
+        break;
+      case 16:
+        if (mode & 0x80) facts |= 1 << (2 * (size_bit >> 1) + ((mode & 0x40) != 0));
+        break;
       default: return -1;
     }
   }
@@ -522,7 +649,10 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
    level, 9 the classes of its luma modes at each size, in bit 8 s + class with s 0 for 4x4, 1 for
    8x8 and 2 for 16x16, and 10 its chroma mode. Fields 5 to 9 are 0 and field 10 is -1 for a
    fallback CTU. Fields 11 to 13 hold the coder cycles, the context-coded bins and the bound of the
-   normal coding, also for a fallback CTU, so that the reason for a fallback can be named. */
+   normal coding, also for a fallback CTU, so that the reason for a fallback can be named. Field 14
+   holds the sizes of its CUs, 15 the MTS pairs of its luma CUs with a nonzero level in bit
+   5 s + pair, and 16 its MIP CUs in bit 2 s, plus 1 when transposed. They are 0 for a fallback
+   CTU. */
 int bly_tb_model_ctu(int id, int row, int column, int field) {
   encoding_t *encoding = encoding_get(id);
   if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
@@ -545,7 +675,10 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
     case 6:
     case 7:
     case 8:
-    case 9: return ctu->fallback ? 0 : cu_facts(ctu, field);
+    case 9:
+    case 14:
+    case 15:
+    case 16: return ctu->fallback ? 0 : cu_facts(ctu, field);
     case 10: return ctu->fallback ? -1 : ctu->chroma_mode;
     case 11: return ctu->coder_cycles;
     case 12: return ctu->context_bins;

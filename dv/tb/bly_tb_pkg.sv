@@ -36,6 +36,9 @@ package bly_tb_pkg;
   localparam int MODEL_CTU_CODER_CYCLES = 11;  // C of the normal coding
   localparam int MODEL_CTU_CONTEXT_BINS = 12;  // of the normal coding
   localparam int MODEL_CTU_NORMAL_BOUND = 13;  // U(k) of the normal coding
+  localparam int MODEL_CTU_CU_SIZES = 14;  // bit 0 a 4x4 CU, bit 1 8x8, bit 2 16x16
+  localparam int MODEL_CTU_MTS_SIZES = 15;  // bit 5 size + pair, on a luma CU with a nonzero level
+  localparam int MODEL_CTU_MIP_KINDS = 16;  // bit 2 size, plus 1 when transposed
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;
@@ -152,10 +155,11 @@ package bly_tb_pkg;
     input int kind,
     input int seed
   );
-  import "DPI-C" function int bly_tb_image_angles(
+  import "DPI-C" function int bly_tb_image_modes(
     input int width,
     input int height,
     input int depth,
+    input int inter_row_en,
     input int seed
   );
   import "DPI-C" function void bly_tb_image_cut_chroma_line(

@@ -1015,10 +1015,11 @@ task automatic test_mts_pairs_12();
 endtask
 
 // SECOND-RELEASE SEARCH
-// Directional frames compared with the model's decisions of the stages' own tool set. Once the
-// stages run the whole search, the model's trace must show planar, DC and the angle groups around
-// modes 2, 18 and 34 at every CU size, angular CUs in the first row of slices and a chroma mode
-// other than DC, so that a search or decide that keeps to DC fails either here or on the slices.
+// Frames built for the mode search, compared with the model's decisions of the stages' own tool
+// set. The model's trace must show planar, DC and the angle groups around modes 2, 18 and 34 at
+// every CU size, angular CUs in the first row of slices and a chroma mode other than DC, so that a
+// search or decide that keeps to DC fails either here or on the slices. The image places each of
+// these CUs as the model's own prediction from a textured boundary, so every seed holds them.
 
 localparam int MODE_CLASS_PLANAR = 0;
 localparam int MODE_CLASS_DC = 1;
@@ -1069,11 +1070,21 @@ endfunction
 function automatic void cover_modes(bly_tb_frame frame);
   int classes = model_mode_classes(frame, 0, frame.rows_expected - 1);
   int chroma = model_chroma_modes(frame);
+  int cu_sizes = model_mask(frame, MODEL_CTU_CU_SIZES);
+  int mts_sizes = model_mask(frame, MODEL_CTU_MTS_SIZES);
+  int mip_kinds = model_mask(frame, MODEL_CTU_MIP_KINDS);
   string sizes[] = '{"4x4", "8x8", "16x16"};
-  foreach (sizes[size])
+  foreach (sizes[size]) begin
+    if (cu_sizes[size]) $display("BLY_TB cover CU %s", sizes[size]);
     for (int mode_class = 0; mode_class < 8; mode_class++)
       if (classes[8*size+mode_class])
         $display("BLY_TB cover luma %s %s", sizes[size], mode_class_name(mode_class));
+    for (int pair = 0; pair < 5; pair++)
+      if (frame.mts_en && mts_sizes[5*size+pair])
+        $display("BLY_TB cover MTS %s pair %0d", sizes[size], pair);
+    if (mip_kinds[2*size]) $display("BLY_TB cover MIP %s plain", sizes[size]);
+    if (mip_kinds[2*size+1]) $display("BLY_TB cover MIP %s transposed", sizes[size]);
+  end
   for (int mode = 0; mode < 5; mode++)
     if (chroma[mode]) $display("BLY_TB cover chroma %s", chroma_mode_name(mode));
   if ((model_mode_classes(frame, 0, frame.inter_row_en ? 0 : frame.rows_expected - 1) &
@@ -1082,7 +1093,8 @@ function automatic void cover_modes(bly_tb_frame frame);
 endfunction
 
 // Two frames at the depth of +depth, one 4:2:0 and one 4:0:0, with widths that are not
-// multiples of 16, the row above and dependent quantization each on in one of them.
+// multiples of 16, the row above and dependent quantization each on in one of them. The 16x16 CU
+// near mode 34 needs the row above, and the other classes are placed in both frames.
 task automatic test_search_modes();
   int depth = 8;
   int classes = 0;
@@ -1095,11 +1107,13 @@ task automatic test_search_modes();
   for (int format = 0; format < 2; format++) begin
     int width = widths[(index+format)%3];
     int height = format ? 40 : 48;
-    bly_tb_frame frame = new($sformatf("search-modes-%0d-%s", depth, format ? "400" : "420"),
-                             bly_tb_image_angles(width, height, depth, seed), width, height);
+    bit inter_row_en = (index + format) % 2 == 0;
+    int image = bly_tb_image_modes(width, height, depth, int'(inter_row_en), seed);
+    bly_tb_frame frame = new($sformatf("search-modes-%0d-%s", depth, format ? "400" : "420"), image,
+                             width, height);
     frame.depth = depth;
     frame.chroma_420 = format == 0;
-    frame.inter_row_en = (index + format) % 2 == 0;
+    frame.inter_row_en = inter_row_en;
     frame.dq_en = !frame.inter_row_en;
     frame.bpp16 = depth == 12 && format == 0 ? 40 : 32;
     frame.base_qp = 32 + 12 * index;
@@ -1754,6 +1768,14 @@ initial begin
 end
 
 initial begin
+  wait (test_started);
+  if (test_name == "decide_worst") begin
+    test_decide_worst();
+    finish_test();
+  end
+end
+
+initial begin
   static
   string
   known[] = '{
@@ -1801,7 +1823,8 @@ initial begin
       "angular_edges",
       "mts_pairs_12",
       "search_modes",
-      "rc_floor"
+      "rc_floor",
+      "decide_worst"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
