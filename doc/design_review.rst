@@ -46,7 +46,9 @@ covers it, or says that it does not exist yet.
      - high
      - Every trellis engine steps two coefficients per cycle, 16x16 candidates are transformed
        first, and each stage's schedule is written before its RTL and asserted.
-     - unit-trellis for the engine. The worst-case decide schedule is open, see T4
+     - unit-trellis for the engine. The top-level test ``decide_worst`` codes 12-bit noise with
+       every tool at 1 and 3 bpp and asserts 448 cycles per CTU in every stage. It fails until
+       decide prices every candidate and tool, and the worst-case decide schedule is open, see T4
    * - A2
      - At 3840 wide with an input line time of 6,730 cycles, rows are ready every P + 160 cycles, so
        search of row n+1 and reconstruct of row n meet on the single-port line store at drifting

@@ -446,16 +446,26 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - from the model's decisions, each of the five MTS pairs on a luma CU with a nonzero level in
        each frame
    * - ``search_modes-8``, ``-10``, ``-12``
-     - with the stages' tool set and MIP and MTS off, two directional frames at the test's depth
-       (``bly_tb_image_angles``: rings, straight waves at a different angle in every CTU row, plane
-       ramps and flat areas), one in 4:2:0 and 48 lines high, one in 4:0:0 and 40 lines high, at
-       widths of 168, 200 or 232. The row above and dependent quantization are each on in one
-       frame. QP' is 32, 44 or 56 by depth, at 32 sixteenths (40 for the 12-bit 4:2:0 frame). The
-       tests run on seed 3, which places the rings and picks the zones and wave angles
+     - with the stages' tool set and MIP and MTS off, two frames at the test's depth built for the
+       mode search (``bly_tb_image_modes``), one in 4:2:0 and 48 lines high, one in 4:0:0 and 40
+       lines high, at widths of 168, 200 or 232. The row above and dependent quantization are each
+       on in one frame. QP' is 32, 44 or 56 by depth, at 32 sixteenths (40 for the 12-bit 4:2:0
+       frame). Each target CU is the model's own prediction of its mode from a boundary of random
+       lines or noise, so the search finds it at no cost and decide keeps its size. 16x16 targets
+       of planar, DC and modes 2 and 18 sit in rows with no row above, 8x8 and 4x4 targets in the
+       lower half of a noise CTU, and with the row above three CTU columns carry waves along the
+       45 degree diagonal for a 16x16 CU near mode 34. Chroma is random horizontal lines. The seed
+       draws the levels, the order of the targets and the period of the waves
      - from the model's decisions over both frames, planar and DC CUs and angular CUs of the
        groups around modes 2, 18 and 34 at each of 4x4, 8x8 and 16x16, an angular CU in a row with
        no row above, and a chroma mode other than DC. The slices and the reconstruction must
        equal the model's, so a search or decide that keeps to DC fails
+   * - ``decide_worst``
+     - with every tool on (MIP, MTS, dependent quantization, 4:2:0) and the model's decisions with
+       every tool, 128 x 32 12-bit white noise at 16 sixteenths with no row above, then at 48
+       sixteenths with the row above, QP' 60
+     - every slice and CTU equal to the model's, and exactly one slot of 448 cycles for each CTU of
+       the frame in each of the five stages (case A1 of the design review)
    * - ``rc_floor``
      - 256 x 32 and 640 x 32 at 12 bits in 4:2:0, 32 sixteenths and QP' 56. Each slice opens with
        three flat CTUs, and uniform noise of up to 6 LSB either way fills the rest
@@ -697,8 +707,9 @@ The testbench records them as follows:
 - The reset tasks count resets placed while a stage holds a token, and ``registers_full`` reports
   its accesses in the first cycle after each reset once they have passed their checks.
 - After every frame that ``run_and_drain`` sends, the testbench reads the model's decision record
-  of each normally coded CTU and prints a ``BLY_TB cover`` line for every luma mode class at each
-  CU size and every chroma mode that it finds. The lines come from the model, so they count only
+  of each normally coded CTU and prints a ``BLY_TB cover`` line for every CU size, every luma mode
+  class at each CU size, every chroma mode, every MTS pair on a luma TU of each size with a nonzero
+  level (when MTS is on) and plain and transposed MIP CUs of each size that it finds. The lines come from the model, so they count only
   in a passing test, whose slices equal the model's.
 
 Sign-off checks
@@ -880,12 +891,15 @@ Known limits
   decisions hold DC CUs only. Each failed on exactly its 14 mode checks, with every slice and
   every CTU equal to the model's. With ``+model_tools=25`` the same stages fail ``search_modes-8``
   on the slices, from the second CTU of the first row, as a search or decide that keeps to DC
-  must. On the stages with the second-release search all three pass on seed 3. Under the rate
-  control that settles the QP before search, the model's decisions on seed 1 hold no 16x16 CU of
-  the group around mode 34 at any depth, and of seeds 1 to 30 only 3 and 12 pass every check
-  of the model's decisions at all three depths. We counted this on the C model with the
-  testbench's image generator, outside the make targets. The check is therefore close to its
-  limit, and a change to search, decide or rate control can break it again on an unchanged seed.
+  must. Under the rate control that settles the QP before search, the directional image that the
+  test used before held every class at all three depths only on seeds 3 and 12 of 1 to 30, so the
+  test now builds each class into its image. We coded the test's frames with the C model and the
+  testbench's image generator on seeds 1 to 320 at each depth, outside the make targets, and every
+  seed held every class. Without the row above, a 16x16 target reads a constant top row, so the
+  16x16 CU near mode 34 comes only from the frame with the row above. The first two or three
+  target CTUs of every row without the row above are 16x16 targets, because later in a slice the
+  adapted significance contexts can make the trellis code nonzero levels for a residual of zero
+  (see the known issues), and decide then splits the CTU.
 - Every test loads the fitted test weights of ``dv/tests/cases`` over APB before its first frame.
   No stage reads its MIP table copy yet, so the MIP table tests check the copies through the
   write monitors and not through MIP predictions.
