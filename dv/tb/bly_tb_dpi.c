@@ -285,7 +285,8 @@ int bly_tb_image_pattern(int width, int height, int depth, int kind, int seed) {
    at zero cost and every other mode at a high one, and decide keeps the CU at its size because it
    codes no residual. A target CTU follows a carrier CTU of random horizontal lines, which gives
    its left boundary. A 16x16 target reads the row above, so it is placed only where that row is
-   unavailable. Smaller targets sit below the first 8 lines of a textured CTU and read nothing
+   unavailable, and in the first three pairs of the row, because later in a slice the adapted
+   contexts can lead the trellis to code levels for a residual of zero. Smaller targets sit below the first 8 lines of a textured CTU and read nothing
    outside the picture's own samples. Where the row above is available, the last three whole CTU
    columns carry waves along the 45 degree diagonal, so a 16x16 CU below the first row is
    predicted at mode 34 from the reconstruction above. Chroma has random horizontal lines, so the
@@ -316,12 +317,13 @@ static int random_level(uint32_t *state, int middle, int amplitude) {
   return middle - amplitude + (int)(*state % (uint32_t)(2 * amplitude + 1));
 }
 
-/* Writes one predicted CU into the CTU being built and into the padded plane. */
+/* Writes one predicted CU into the CTU being built. */
 static void place_cu(bly_ctu_pos_t *pos, uint16_t *ctu, int x0, int y0, int size, int mode) {
   int16_t prediction[CTU_SIZE * CTU_SIZE];
   bly_predict(pos, 0, 0, ctu, CTU_SIZE, x0, y0, size, mode, prediction);
   for (int y = 0; y < size; y++)
-    for (int x = 0; x < size; x++) ctu[(y0 + y) * CTU_SIZE + x0 + x] = (uint16_t)prediction[y * size + x];
+    for (int x = 0; x < size; x++)
+      ctu[(y0 + y) * CTU_SIZE + x0 + x] = (uint16_t)prediction[y * size + x];
 }
 
 int bly_tb_image_modes(int width, int height, int depth, int inter_row_en, int seed) {
@@ -350,7 +352,8 @@ int bly_tb_image_modes(int width, int height, int depth, int inter_row_en, int s
   frame.chroma_420 = 1;
   frame.inter_row_en = inter_row_en;
   for (int c = 0; c < 3; c++) {
-    size_t samples = (size_t)(frame.padded_width >> (c ? 1 : 0)) * (frame.padded_height >> (c ? 1 : 0));
+    int shift = c ? 1 : 0;
+    size_t samples = (size_t)(frame.padded_width >> shift) * (frame.padded_height >> shift);
     frame.original[c] = malloc(samples * sizeof(uint16_t));
     for (size_t i = 0; i < samples; i++) frame.original[c][i] = (uint16_t)middle;
     frame.recon[c] = frame.original[c];
@@ -367,7 +370,8 @@ int bly_tb_image_modes(int width, int height, int depth, int inter_row_en, int s
     }
 
   /* diagonal waves */
-  int band = inter_row_en && whole_columns >= 5 && whole_rows >= 2 ? whole_columns - 3 : whole_columns;
+  int band = whole_columns;
+  if (inter_row_en && whole_columns >= 5 && whole_rows >= 2) band = whole_columns - 3;
   next_random(&state);
   double period = 10.0 + (state % 6);
   next_random(&state);
@@ -413,7 +417,8 @@ int bly_tb_image_modes(int width, int height, int depth, int inter_row_en, int s
 
       /* target CTU */
       uint16_t ctu[CTU_SIZE * CTU_SIZE];
-      for (int i = 0; i < CTU_SIZE * CTU_SIZE; i++) ctu[i] = (uint16_t)random_level(&state, middle, amplitude);
+      for (int i = 0; i < CTU_SIZE * CTU_SIZE; i++)
+        ctu[i] = (uint16_t)random_level(&state, middle, amplitude);
       bly_ctu_pos_t pos;
       memset(&pos, 0, sizeof(pos));
       pos.frame = &frame;
@@ -440,7 +445,8 @@ int bly_tb_image_modes(int width, int height, int depth, int inter_row_en, int s
     int shift = c ? 1 : 0;
     for (int y = 0; y < plane_height(image, c); y++)
       memcpy(&image->plane[c][(size_t)y * plane_width(image, c)],
-             &frame.original[c][(size_t)y * (stride >> shift)], plane_width(image, c) * sizeof(uint16_t));
+             &frame.original[c][(size_t)y * (stride >> shift)],
+             plane_width(image, c) * sizeof(uint16_t));
     free(frame.original[c]);
   }
   return id;
