@@ -421,7 +421,7 @@ Tools and releases
 ------------------
 
 The MIP, MTS and dependent quantization switches of the frame context select the steps above that
-apply. The RTL implements a subset of them, and the model is configured to follow it. Two subsets
+apply. The RTL implements a subset of them, and the model is configured to follow it. Three subsets
 are defined.
 
 The first release:
@@ -441,3 +441,15 @@ The second release keeps all of the first except the search and the candidates:
 
 The model selects the second release with ``BLY_MODEL_TOOLS_SECOND_RELEASE``.
 With a chroma list of one mode the chroma choice is DC and is not priced.
+
+The third release keeps all of the second and adds MIP to the search:
+
+- with ``mip_en`` set, search also runs step 4 of section Luma mode sets, so the MIP modes of the
+  block size enter the ranking with their ``JS`` and can fill any of the three candidates,
+- decide still prices only the first luma candidate of each block with DCT-II, and that candidate
+  can be a MIP mode, which is predicted, priced with its ``b(m)`` and coded like any other,
+- MTS stays off in search and decide, so a frame with ``mts_en`` set is priced and coded with
+  pair 0 on every TU, as in the second release.
+
+A frame with ``mip_en`` clear is coded exactly as in the second release. The model selects the
+third release with ``BLY_MODEL_TOOLS_THIRD_RELEASE``.

@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "bly_model.h"
+#include "bly_model_int.h"
 #ifndef BLY_TB_NO_DECODER
 #include "bly_decoder.h"
 #endif
@@ -328,6 +329,131 @@ int bly_tb_image_angles(int width, int height, int depth, int seed) {
   return id;
 }
 
+/* MIP TARGETS */
+/* The kinds of CTU that bly_tb_image_mip builds. Target CUs are the exact MIP prediction of
+   one mode from the original references that search sees, so their Hadamard cost is zero and the
+   mode leads its block's list. The other CUs are noise, which gives the targets rich boundaries
+   and keeps the CTU from being coded whole. */
+enum {
+  MIP_CTU_NOISE,
+  MIP_CTU_EDGE,  /* 4x4 CUs 1 to 3 and the 8x8 CU of quadrant 2, for the left picture edge */
+  MIP_CTU_WHOLE, /* one 16x16 CU */
+  MIP_CTU_PAIR8, /* 8x8 CUs in quadrants 1 and 3 */
+  MIP_CTU_PAIR4, /* 4x4 CUs in quadrants 1 and 3 */
+  MIP_CTU_ALL8,  /* 8x8 CUs in every quadrant */
+  MIP_CTU_ALL4   /* 4x4 CUs everywhere */
+};
+
+static const int mip_layouts[2][8] = {
+    {MIP_CTU_EDGE, MIP_CTU_WHOLE, MIP_CTU_PAIR8, MIP_CTU_PAIR4, MIP_CTU_EDGE, MIP_CTU_WHOLE,
+     MIP_CTU_PAIR8, MIP_CTU_PAIR4},
+    {MIP_CTU_EDGE, MIP_CTU_ALL4, MIP_CTU_ALL8, MIP_CTU_WHOLE, MIP_CTU_NOISE, MIP_CTU_ALL4,
+     MIP_CTU_ALL8, MIP_CTU_WHOLE}};
+
+static int mip_matrix_count(int size) { return size == 4 ? 16 : size == 8 ? 8 : 6; }
+
+/* Overwrites one CU of the CTU copy and of the picture with the prediction of a MIP mode. */
+static void mip_target(bly_frame_t *frame, const bly_ctu_pos_t *pos, uint16_t *ctu, int x0, int y0,
+                       int size, int matrix, int transpose) {
+  int16_t prediction[CTU_SIZE * CTU_SIZE];
+  int code = MODE_MIP | (transpose ? MODE_TRANSPOSE : 0) | (matrix % mip_matrix_count(size));
+  bly_predict(pos, 0, 0, ctu, CTU_SIZE, x0, y0, size, code, prediction);
+  for (int y = 0; y < size; y++)
+    for (int x = 0; x < size; x++) {
+      uint16_t value = (uint16_t)prediction[y * size + x];
+      ctu[(y0 + y) * CTU_SIZE + x0 + x] = value;
+      frame->original[0][(size_t)(pos->row * CTU_SIZE + y0 + y) * frame->padded_width +
+                         pos->column * CTU_SIZE + x0 + x] = value;
+    }
+}
+
+/* Pictures whose CTUs follow one of the layouts above by column, for frames coded with MIP on
+   and no row above. Odd CTU rows swap plain and transposed targets, and the matrices change with
+   the CTU and the seed. Luma noise spans a quarter of the range. Width and height are multiples
+   of 16. */
+int bly_tb_image_mip(int width, int height, int depth, int layout, int seed) {
+  if (width % CTU_SIZE || height % CTU_SIZE || layout < 0 || layout > 1) return -1;
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  image_t *image = &images[id];
+  int middle = 1 << (depth - 1);
+  int spread = 1 << (depth - 2);
+  uint32_t state = 0x6a09e667u ^ (uint32_t)seed;
+  for (int component = 0; component < 3; component++) {
+    size_t count = (size_t)plane_width(image, component) * plane_height(image, component);
+    int amplitude = component ? spread / 8 : spread / 2;
+    for (size_t i = 0; i < count; i++) {
+      next_random(&state);
+      image->plane[component][i] =
+          (uint16_t)(middle - amplitude / 2 + (int)(state % (uint32_t)amplitude));
+    }
+  }
+
+  bly_frame_t frame;
+  memset(&frame, 0, sizeof(frame));
+  frame.width = width;
+  frame.height = height;
+  frame.columns = width / CTU_SIZE;
+  frame.rows = height / CTU_SIZE;
+  frame.padded_width = width;
+  frame.padded_height = height;
+  frame.bit_depth = depth;
+  frame.mip_en = 1;
+  frame.mip_table = mip_table;
+  frame.original[0] = image->plane[0];
+  frame.recon[0] = image->plane[0];
+  for (int row = 0; row < frame.rows; row++)
+    for (int column = 0; column < frame.columns; column++) {
+      bly_ctu_pos_t pos;
+      memset(&pos, 0, sizeof(pos));
+      pos.frame = &frame;
+      pos.row = row;
+      pos.column = column;
+      pos.left_available = column > 0;
+      uint16_t ctu[CTU_SIZE * CTU_SIZE];
+      for (int y = 0; y < CTU_SIZE; y++)
+        for (int x = 0; x < CTU_SIZE; x++)
+          ctu[y * CTU_SIZE + x] =
+              image->plane[0][(size_t)(row * CTU_SIZE + y) * width + column * CTU_SIZE + x];
+      int kind = mip_layouts[layout][column % 8];
+      int flip = row & 1;
+      int matrix = 3 * column + 5 * row + seed;
+      switch (kind) {
+        case MIP_CTU_EDGE:
+          for (int block = 1; block < 4; block++)
+            mip_target(&frame, &pos, ctu, 4 * (block & 1), 4 * (block >> 1), 4, matrix + block,
+                       (block & 1) ^ flip);
+          mip_target(&frame, &pos, ctu, 0, 8, 8, matrix, 1 ^ flip);
+          break;
+        case MIP_CTU_WHOLE:
+          mip_target(&frame, &pos, ctu, 0, 0, 16, matrix, flip);
+          break;
+        case MIP_CTU_PAIR8:
+          mip_target(&frame, &pos, ctu, 8, 0, 8, matrix, flip);
+          mip_target(&frame, &pos, ctu, 8, 8, 8, matrix + 1, 1 ^ flip);
+          break;
+        case MIP_CTU_PAIR4:
+        case MIP_CTU_ALL4:
+          for (int block = 0; block < 16; block++) {
+            int quadrant = block >> 2;
+            if (kind == MIP_CTU_PAIR4 && !(quadrant & 1)) continue;
+            int x0 = 8 * (quadrant & 1) + 4 * (block & 1);
+            int y0 = 8 * (quadrant >> 1) + 4 * ((block >> 1) & 1);
+            mip_target(&frame, &pos, ctu, x0, y0, 4, matrix + block, (block & 1) ^ flip);
+          }
+          break;
+        case MIP_CTU_ALL8:
+          for (int quadrant = 0; quadrant < 4; quadrant++)
+            mip_target(&frame, &pos, ctu, 8 * (quadrant & 1), 8 * (quadrant >> 1), 8,
+                       matrix + quadrant, (quadrant & 1) ^ flip);
+          break;
+        default:
+          break;
+      }
+    }
+  return id;
+}
+
 /* MODEL AND DECODER */
 static void encoding_free(encoding_t *encoding) {
   free(encoding->ctus);
@@ -509,6 +635,12 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
       case 9:
         facts |= 1 << (8 * (size_bit >> 1) + mode_class(mode));
         break;
+      case 14:
+        if (mode & 0x80) facts |= 1 << (size == 16 ? 20 : size == 8 ? 16 + quadrant : block);
+        break;
+      case 15:
+        if (mode & 0x80) facts |= 1 << (2 * (size_bit >> 1) + ((mode >> 6) & 1));
+        break;
       default: return -1;
     }
   }
@@ -522,7 +654,10 @@ static int cu_facts(const bly_model_ctu_t *ctu, int field) {
    level, 9 the classes of its luma modes at each size, in bit 8 s + class with s 0 for 4x4, 1 for
    8x8 and 2 for 16x16, and 10 its chroma mode. Fields 5 to 9 are 0 and field 10 is -1 for a
    fallback CTU. Fields 11 to 13 hold the coder cycles, the context-coded bins and the bound of the
-   normal coding, also for a fallback CTU, so that the reason for a fallback can be named. */
+   normal coding, also for a fallback CTU, so that the reason for a fallback can be named. Field 14
+   has bit b set for each MIP CU, with b the block number of the CU (4x4 0 to 15, 8x8 16 to 19,
+   16x16 20), and field 15 has bit 2 s + t for a MIP CU of size s, plain (t 0) or transposed (t 1).
+   Both are 0 for a fallback CTU. */
 int bly_tb_model_ctu(int id, int row, int column, int field) {
   encoding_t *encoding = encoding_get(id);
   if (!encoding || row < 0 || row >= encoding->rows || column < 0 || column >= encoding->columns)
@@ -545,7 +680,9 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
     case 6:
     case 7:
     case 8:
-    case 9: return ctu->fallback ? 0 : cu_facts(ctu, field);
+    case 9:
+    case 14:
+    case 15: return ctu->fallback ? 0 : cu_facts(ctu, field);
     case 10: return ctu->fallback ? -1 : ctu->chroma_mode;
     case 11: return ctu->coder_cycles;
     case 12: return ctu->context_bins;

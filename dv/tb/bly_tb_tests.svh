@@ -1801,7 +1801,9 @@ initial begin
       "angular_edges",
       "mts_pairs_12",
       "search_modes",
-      "rc_floor"
+      "rc_floor",
+      "search_mip",
+      "search_mip_schedule"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin

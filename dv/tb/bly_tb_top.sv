@@ -292,5 +292,6 @@ module bly_tb_top;
   `include "bly_tb_tests.svh"
   `include "bly_tb_register_tests.svh"
   `include "bly_tb_mip_tests.svh"
+  `include "bly_tb_search_mip_tests.svh"
 
 endmodule
