@@ -40,7 +40,7 @@ function automatic string mip_kind_names(int kinds);
   string names = "";
   for (int kind = 0; kind < 6; kind++)
     if (kinds[kind])
-      names = {names, names == "" ? "" : ", ", sizes[kind/2], kind % 2 ? " transposed" : " plain"};
+      names = {names, names == "" ? "" : ", ", sizes[kind/2], kind % 2 != 0 ? " transposed" : " plain"};
   return names == "" ? "none" : names;
 endfunction
 
@@ -69,7 +69,7 @@ task automatic test_search_mip();
   foreach (depths[i])
     for (int format = 0; format < 2; format++) begin
       bly_tb_frame frame = mip_target_frame(
-          $sformatf("search-mip-%0d-%s", depths[i], format ? "400" : "420"), MIP_LAYOUT_KINDS,
+          $sformatf("search-mip-%0d-%s", depths[i], format != 0 ? "400" : "420"), MIP_LAYOUT_KINDS,
           64, depths[i], format == 0);
       int kinds;
       configure(frame);
@@ -128,9 +128,9 @@ task automatic test_search_mip_schedule();
   int blocks = 0;
   list_watch = 1;
   for (int format = 0; format < 2; format++) begin
-    int depth = format ? 8 : 12;
+    int depth = format != 0 ? 8 : 12;
     bly_tb_frame frame = mip_target_frame(
-        $sformatf("search-mip-schedule-%0d-%s", depth, format ? "400" : "420"),
+        $sformatf("search-mip-schedule-%0d-%s", depth, format != 0 ? "400" : "420"),
         MIP_LAYOUT_BLOCKS, 128, depth, format == 0);
     configure(frame);
     run_and_drain(frame);
