@@ -1828,7 +1828,9 @@ initial begin
       "registers_gaps",
       "reset_traffic",
       "overrun_chroma",
-      "decide_worst"
+      "decide_worst",
+      "search_mip",
+      "search_mip_schedule"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
