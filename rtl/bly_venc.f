@@ -101,6 +101,7 @@ rtl/search/bly_block_pred.sv
 rtl/search/bly_satd.sv
 rtl/search/bly_search_lane.sv
 rtl/search/bly_search_lists.sv
+rtl/search/bly_search_mip_cost.sv
 rtl/search/bly_search_copy.sv
 rtl/search/bly_search_stage.sv
 rtl/xform/bly_fwd_xform.sv

@@ -18,7 +18,7 @@ package bly_tb_pkg;
   localparam int CHROMA_LEAD = 4;  // chroma marker ahead of the luma marker that it pairs with
 
   // encoder tool sets of the C model
-  localparam int MODEL_TOOLS_STAGES = 'h19;  // regular search, DQ, decide on the first candidate
+  localparam int MODEL_TOOLS_STAGES = 'h1B;  // regular and MIP search, DQ, decide on the first candidate
   localparam int MODEL_TOOLS_ALL = 15;  // search, MIP, MTS and dependent quantization
 
   // facts of a CTU decision that the model reports

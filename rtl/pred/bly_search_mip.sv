@@ -286,7 +286,10 @@ module bly_search_mip
   localparam dot_t ROUNDING = dot_t'(32);
 
   logic dots_valid;
+  // The reuse flag is not needed past the operands.
+  /* verilator lint_off UNUSEDSIGNAL */
   tag_t dots_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   dot_t dots       [OUTPUT_LANES];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,7 +14,12 @@ module bly_search_checker
     input logic           [             3:0] ref_chroma,
     input logic                              search_decide_cand_valid,
     input bly_cand_list_t                    search_decide_cand_list,
-    input logic                              search_rc_complexity_valid
+    input logic                              search_rc_complexity_valid,
+    input logic                              mip_en,
+    input logic                              mip_table_read,
+    input logic                              mip_valid,
+    input logic                              mip_job_valid,
+    input logic                              mip_satd_valid
 );
 
   localparam int COMPLEXITY_FIRST = 3;
@@ -22,6 +27,15 @@ module bly_search_checker
   localparam int LUMA_REF_COUNT = 17;  // last left luma sample registered at 16
   localparam int CHROMA_REF_COUNT = 25;  // last chroma left sample registered at 24
   localparam int SATD_DONE_COUNT = 254;  // last result at 253, in the lists at 255
+  localparam int MIP_READ_FIRST = 28;
+  localparam int MIP_READS_8X8 = 76;  // one row every four cycles from here
+  localparam int MIP_READS_4X4 = 140;  // one row every 16 cycles from here
+  localparam int MIP_READ_LAST = 395;
+  localparam int MIP_SAMPLE_FIRST = 34;
+  localparam int MIP_SAMPLE_LAST = 401;
+  localparam int MIP_JOB_FIRST = 45;  // first job of the first 16x16 group at the Hadamard unit
+  localparam int MIP_JOB_LAST = 412;  // block 15, so its list word is written at 421
+  localparam int MIP_RESULT_LAST = 417;
 
   // WRITE COUNTS
   a_slot_length :
@@ -61,6 +75,42 @@ module bly_search_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       busy && count >= SLOT_COUNT_W'(SATD_DONE_COUNT) |-> !satd_valid);
 
+  // MIP LANE
+  // The table is read 80 times a slot in its byte order, and the last job's list word is written
+  // nine cycles after the job reaches the Hadamard unit.
+  function automatic logic mip_read_expected(input logic [SLOT_COUNT_W-1:0] value);
+    if (value < SLOT_COUNT_W'(MIP_READ_FIRST) || value > SLOT_COUNT_W'(MIP_READ_LAST)) return 1'b0;
+    if (value < SLOT_COUNT_W'(MIP_READS_8X8)) return 1'b1;
+    if (value < SLOT_COUNT_W'(MIP_READS_4X4)) return value[1:0] == 2'(MIP_READS_8X8 % 4);
+    return value[3:0] == 4'(MIP_READS_4X4 % 16);
+  endfunction
+
+  a_mip_table_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mip_table_read == (busy && mip_read_expected(count)));
+
+  a_mip_samples_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mip_valid |-> busy && count >= SLOT_COUNT_W'(MIP_SAMPLE_FIRST) &&
+      count <= SLOT_COUNT_W'(MIP_SAMPLE_LAST));
+
+  a_mip_last_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && count == SLOT_COUNT_W'(MIP_SAMPLE_LAST) |-> mip_valid);
+
+  a_mip_jobs_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mip_job_valid |-> busy && count >= SLOT_COUNT_W'(MIP_JOB_FIRST) &&
+      count <= SLOT_COUNT_W'(MIP_JOB_LAST));
+
+  a_mip_last_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && count == SLOT_COUNT_W'(MIP_JOB_LAST) |-> mip_job_valid);
+
+  a_mip_lists_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mip_satd_valid |-> busy && count <= SLOT_COUNT_W'(MIP_RESULT_LAST));
+
   // CANDIDATE LISTS
   function automatic logic list_sorted(input bly_cand_list_t list);
     for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
@@ -74,10 +124,10 @@ module bly_search_checker
       search_decide_cand_list
   ));
 
-  // The MIP lane is not instanced, so every listed mode is a regular one.
+  // With MIP off the MIP jobs are empty, so every listed mode is a regular one.
   a_list_regular :
   assert property (@(posedge clk) disable iff (!rst_n)
-      search_decide_cand_valid |-> !search_decide_cand_list[0].mode.mip &&
+      search_decide_cand_valid && !mip_en |-> !search_decide_cand_list[0].mode.mip &&
       !search_decide_cand_list[1].mode.mip && !search_decide_cand_list[2].mode.mip);
 
 endmodule
@@ -95,5 +145,10 @@ bind bly_search_stage bly_search_checker u_search_checker (
     .ref_chroma                (ref_chroma),
     .search_decide_cand_valid  (search_decide_cand_valid),
     .search_decide_cand_list   (search_decide_cand_list),
-    .search_rc_complexity_valid(search_rc_complexity_valid)
+    .search_rc_complexity_valid(search_rc_complexity_valid),
+    .mip_en                    (frame_ctx.mip_en),
+    .mip_table_read            (mip_table_read),
+    .mip_valid                 (mip_valid),
+    .mip_job_valid             (mip_job_valid),
+    .mip_satd_valid            (mip_satd_valid)
 );

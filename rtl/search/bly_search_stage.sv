@@ -315,8 +315,191 @@ module bly_search_stage
   assign search_rc_complexity_valid = at_count(SEARCH_COMPLEXITY_COUNT);
   assign search_rc_complexity = complexity_total;
 
+  // MIP BOUNDARIES
+  // From count 24 one block per cycle in the work order 20, 16 to 19, 0 to 15 is substituted, its
+  // sides averaged two cycles later and loaded in the cycle after that, so block 20 loads at 27 and
+  // block 15 at 47.
+  localparam int MIP_GATHER_FIRST = NBR_READY_COUNT;
+  localparam int MIP_START_COUNT = MIP_GATHER_FIRST + 3;
+
+  logic mip_gather_valid;
+  logic [BLOCK_ID_W-1:0] mip_gather_block;
+  bly_pred_req_t mip_gather_req;
+  logic [1:0][BLOCK_ID_W-1:0] mip_gather_block_pipe;
+  logic mip_plain_valid;
+  // Only the size of the geometry and the sides of the reference are used. The smoothed
+  // reference and the request are not needed for MIP.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bly_block_geom_t mip_gather_geometry;
+  bly_ref_t mip_plain;
+  bly_pred_req_t mip_plain_req;
+  bly_ref_t mip_smoothed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mip_gather_valid = slot_active && count >= SLOT_COUNT_W'(MIP_GATHER_FIRST) &&
+      count < SLOT_COUNT_W'(MIP_GATHER_FIRST + NUM_BLOCKS);
+  assign mip_gather_block = order_block(WORK_ORDER_W'(count - SLOT_COUNT_W'(MIP_GATHER_FIRST)));
+  assign mip_gather_geometry = block_geometry(mip_gather_block);
+
+  always_comb begin
+    mip_gather_req = '0;
+    mip_gather_req.log2_size_m2 = mip_gather_geometry.log2_size_m2;
+    mip_gather_req.mode.mip = 1'b1;
+    mip_gather_req.depth = frame_ctx.depth;
+  end
+
+  always_ff @(posedge clk) begin
+    if (mip_gather_valid) mip_gather_block_pipe[0] <= mip_gather_block;
+    mip_gather_block_pipe[1] <= mip_gather_block_pipe[0];
+  end
+
+  bly_ref_gather u_mip_gather (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pred_gather_valid    (mip_gather_valid),
+      .pred_gather_req      (mip_gather_req),
+      .pred_gather_ref      (run_reference(
+          mip_gather_block, run_rows, run_columns, left_column, nbr_search_above
+      )),
+      .pred_gather_avail    (luma_availability(mip_gather_block, token)),
+      .gather_pred_valid    (mip_plain_valid),
+      .gather_pred_req      (mip_plain_req),
+      .gather_pred_ref      (mip_smoothed),
+      .gather_pred_ref_plain(mip_plain)
+  );
+
+  // A 4x4 side averages pairs into two samples, an 8x8 side pairs into four and a 16x16 side
+  // groups of four into four.
+  function automatic bly_sample_t side_mean(input bly_sample_t [REF_SIDE-1:0] side,
+                                            input logic wide, input int index);
+    logic [SAMPLE_W+1:0] sum;
+    if (wide) begin
+      sum = (SAMPLE_W + 2)'(side[4*index]) + (SAMPLE_W + 2)'(side[4*index+1]) +
+          (SAMPLE_W + 2)'(side[4*index+2]) + (SAMPLE_W + 2)'(side[4*index+3]) + (SAMPLE_W + 2)'(2);
+      return bly_sample_t'(sum >> 2);
+    end
+    sum = (SAMPLE_W + 2)'(side[2*index]) + (SAMPLE_W + 2)'(side[2*index+1]) + (SAMPLE_W + 2)'(1);
+    return bly_sample_t'(sum >> 1);
+  endfunction
+
+  logic mip_boundary_valid;
+  logic [BLOCK_ID_W-1:0] mip_boundary_block;
+  bly_sample_t [3:0] mip_boundary_top;
+  bly_sample_t [3:0] mip_boundary_left;
+  bly_sample_t [CTU_SIZE-1:0] mip_side_top;
+  bly_sample_t [CTU_SIZE-1:0] mip_side_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mip_boundary_valid <= 1'b0;
+    else mip_boundary_valid <= mip_plain_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (mip_plain_valid) begin
+      mip_boundary_block <= mip_gather_block_pipe[1];
+      for (int index = 0; index < 4; index++) begin
+        mip_boundary_top[index] <= side_mean(
+            mip_plain.above, mip_gather_block_pipe[1] == BLOCK_ID_W'(BLOCK_16X16), index
+        );
+        mip_boundary_left[index] <= side_mean(
+            mip_plain.left, mip_gather_block_pipe[1] == BLOCK_ID_W'(BLOCK_16X16), index
+        );
+      end
+      mip_side_top <= mip_plain.above[CTU_SIZE-1:0];
+      mip_side_left <= mip_plain.left[CTU_SIZE-1:0];
+    end
+  end
+
+  // MIP LANE
+  logic mip_table_read;
+  logic [MIP_ROW_ADDR_W-1:0] mip_table_row;
+  logic [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] mip_table_weights;
+  // The pass runs at fixed counts, so its busy flag is read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mip_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic mip_valid;
+  logic [1:0] mip_size;
+  logic [5:0] mip_output;
+  logic [3:0] mip_matrix;
+  bly_sample_t [31:0] mip_samples;
+
+  bly_search_mip u_mip (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .search_mip_depth         (frame_ctx.depth),
+      .search_mip_boundary_valid(mip_boundary_valid),
+      .search_mip_block         (mip_boundary_block),
+      .search_mip_top           (mip_boundary_top),
+      .search_mip_left          (mip_boundary_left),
+      .search_mip_start         (at_count(MIP_START_COUNT)),
+      .mip_table_read           (mip_table_read),
+      .mip_table_row            (mip_table_row),
+      .table_mip_weights        (mip_table_weights),
+      .busy                     (mip_busy),
+      .mip_search_valid         (mip_valid),
+      .mip_search_size          (mip_size),
+      .mip_search_output        (mip_output),
+      .mip_search_matrix        (mip_matrix),
+      .mip_search_samples       (mip_samples)
+  );
+
+  logic mip_job_valid;
+  logic mip_job_size8;
+  bly_search_job_t mip_job;
+  logic signed [3:0][15:0][RESID_W-1:0] mip_residual;
+
+  bly_search_mip_cost u_mip_cost (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rst_warn                 (rst_warn),
+      .stage_cost_slot          (seq_search_slot),
+      .stage_cost_mip_en        (frame_ctx.mip_en),
+      .stage_cost_original_valid(original_valid),
+      .stage_cost_original_word (original_word),
+      .stage_cost_original      (copy_samples),
+      .stage_cost_boundary_valid(mip_boundary_valid),
+      .stage_cost_boundary_block(mip_boundary_block),
+      .stage_cost_boundary_top  (mip_side_top),
+      .stage_cost_boundary_left (mip_side_left),
+      .mip_cost_valid           (mip_valid),
+      .mip_cost_size            (mip_size),
+      .mip_cost_output          (mip_output),
+      .mip_cost_matrix          (mip_matrix),
+      .mip_cost_samples         (mip_samples),
+      .cost_satd_valid          (mip_job_valid),
+      .cost_satd_size8          (mip_job_size8),
+      .cost_satd_job            (mip_job),
+      .cost_satd_residual       (mip_residual)
+  );
+
+  // MIP HADAMARD UNIT
+  // The DC sums serve only the complexity, which the predictor lane's unit measures.
+  logic mip_satd_valid;
+  bly_search_job_t mip_satd_job;
+  logic [3:0][SATD_W-1:0] mip_satd_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0][SATD_W-1:0] mip_satd_dc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bly_satd #(
+      .TAG_W($bits(bly_search_job_t)),
+      .RESIDUAL_W(RESID_W),
+      .SUM_W(SATD_W)
+  ) u_mip_satd (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .stage_satd_valid   (mip_job_valid),
+      .stage_satd_size8   (mip_job_size8),
+      .stage_satd_tag     (mip_job),
+      .stage_satd_residual(mip_residual),
+      .satd_stage_valid   (mip_satd_valid),
+      .satd_stage_tag     (mip_satd_job),
+      .satd_stage_sum     (mip_satd_sum),
+      .satd_stage_dc      (mip_satd_dc)
+  );
+
   // CANDIDATE LISTS
-  // The MIP lane is not instanced, so its list stays empty and the merge passes the regular list.
   bly_search_lists u_lists (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -324,9 +507,9 @@ module bly_search_stage
       .stage_lists_slot      (seq_search_slot),
       .stage_lists_qp        (rc_search_qp),
       .stage_lists_chroma_420(frame_ctx.chroma_420),
-      .satd_lists_valid      ({1'b0, satd_valid && !satd_complexity}),
-      .satd_lists_job        ({bly_search_job_t'('0), satd_job}),
-      .satd_lists_sum        ({{4{SATD_W'(0)}}, satd_sum}),
+      .satd_lists_valid      ({mip_satd_valid, satd_valid && !satd_complexity}),
+      .satd_lists_job        ({mip_satd_job, satd_job}),
+      .satd_lists_sum        ({mip_satd_sum, satd_sum}),
       .lane_lists_angle_read (angle_read),
       .lane_lists_angle_block(angle_block),
       .lists_lane_angle      (angle),
@@ -337,11 +520,6 @@ module bly_search_stage
   );
 
   // MIP TABLE COPY
-  // The MIP lane is its only reader and is not instanced yet, so the copy is loaded but not read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MIP_ROW_BYTES-1:0][MIP_WEIGHT_W-1:0] mip_lane_weights;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   bly_mip_table u_mip_table (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -350,9 +528,9 @@ module bly_search_stage
       .ctrl_mip_wr_valid  (ctrl_mip_wr_valid),
       .ctrl_mip_wr_addr   (ctrl_mip_wr_addr),
       .ctrl_mip_wr_data   (ctrl_mip_wr_data),
-      .pred_table_read    (1'b0),
-      .pred_table_row     ('0),
-      .table_pred_weights (mip_lane_weights)
+      .pred_table_read    (mip_table_read),
+      .pred_table_row     (mip_table_row),
+      .table_pred_weights (mip_table_weights)
   );
 
 endmodule

@@ -9,6 +9,7 @@ SEARCH_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/mem/bly_mem_p
                      rtl/pred/bly_pred.sv rtl/pred/bly_pred_checker.sv rtl/search/bly_satd.sv \
                      rtl/search/bly_search_lane.sv rtl/search/bly_search_lane_checker.sv \
                      rtl/search/bly_search_lists.sv rtl/search/bly_search_lists_checker.sv \
+                     rtl/pred/bly_search_mip.sv rtl/search/bly_search_mip_cost.sv \
                      rtl/search/bly_search_copy.sv rtl/search/bly_search_stage.sv \
                      rtl/search/bly_search_checker.sv
 SEARCH_UNIT_C     := $(filter-out %_main.c,$(wildcard dv/model/*.c)) dv/unit/search/search_ref.c
