@@ -94,9 +94,11 @@ covers it, or says that it does not exist yet.
    * - A8
      - Search's MIP work of 47,104 MACs at 105 per cycle needs 449 cycles.
      - high
-     - MIP in search runs at 128 MACs per cycle, fed first 48 weights per cycle and after W1 one
-       64-byte row held for up to 16 cycles.
-     - unit-pred runs the search MIP lane alone. It is not yet instanced in search.
+     - MIP in search runs at 128 MACs per cycle on a byte-order table copy read one 64-byte row at
+       a time and held for up to 16 cycles (W1). This replaced the 48 weights per cycle of the
+       first fix.
+     - unit-pred runs the search MIP lane alone, unit-search the stage with it against the C
+       model, and the search checker asserts its table reads and its last reduced sample at 401.
    * - A9
      - Decide's 63 MIP candidates need 6,144 weight reads, 512 cycles at 12 per cycle.
      - high
@@ -485,9 +487,11 @@ covers it, or says that it does not exist yet.
      - The search MIP schedule was open. One size after the other it ends at 407, and with 16x16
        last the twelve 16x16 predictions are upsampled and measured after the lists are final.
      - high
-     - The lane reads 16x16 at counts 24 to 71, 8x8 at 72 to 135 and 4x4 from 136 to 391.
+     - The lane reads 16x16 at counts 28 to 75, 8x8 at 76 to 139 and 4x4 from 140 to 395, after
+       the boundary of block 20 is loaded at 27.
      - unit-pred checks the order, the 80 reads, the 368 output cycles and the latency of the
-       lane. The search checker does not yet assert it, because the MIP lane is not in search.
+       lane. The search checker asserts every read count, the last reduced sample at 401 and the
+       last MIP Hadamard result at 417.
    * - W3
      - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
        16x16 predictions end at 95 and the trellis runs pass the cost deadline.
@@ -861,7 +865,7 @@ covers it, or says that it does not exist yet.
      - high
      - ``bly_search_mip_cost`` keeps an original store of its own, written with the lane's at
        counts 2 to 7.
-     - not yet: ``bly_search_mip_cost`` is not built
+     - unit-search with MIP on, every 8x8 MIP cost equal to the model's
    * - H1-2
      - The subtraction cycle moves every result one count later, and the text did not say when
        the step 2 and step 3 requests of block 20 read ``a1`` and ``a2``.

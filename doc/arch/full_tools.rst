@@ -11,8 +11,8 @@ with the four-position step.
 
 Every count below belongs to the worst case: 4:2:0, MIP, MTS and dependent quantization on, three
 candidates for every block and for chroma, 12-bit samples. No count depends on a sample value, a
-QP or a candidate's mode. The search stage runs the predictor lane and the lists of this chapter,
-and the Search and decide stages chapter gives its schedule as built. Decide keeps the schedule of
+QP or a candidate's mode. The search stage runs the predictor lane, the MIP lane and the lists of
+this chapter, and the Search and decide stages chapter gives its schedule as built. Decide keeps the schedule of
 the first release, on the first candidate of each block.
 
 Search predictor lane
@@ -155,9 +155,10 @@ The lane does 188 jobs, exactly the 12,032 samples of 15 modes at three levels a
 modes on two components, divided by 64.
 
 Against the first-release search, the lane adds three ``bly_pred`` instances, the gathers (about
-13 kbit of flops) and the list set, and the MIP lane will add its ``bly_search_mip_cost``, a second
-``bly_satd`` and the second list set. The first-release stage measured 206,862 cells with one
-predictor and one Hadamard unit (``make run-synth-bly_search_stage``). The stage with the lane has
+13 kbit of flops) and the list set, and the MIP lane adds ``bly_search_mip``, its
+``bly_search_mip_cost``, a second ``bly_satd`` and the second list set. The first-release stage
+measured 206,862 cells with one predictor and one Hadamard unit
+(``make run-synth-bly_search_stage``). The stage with the lane has
 not been synthesized.
 
 Search MIP lane
@@ -196,9 +197,24 @@ one job per cycle at 16x16 and 8x8 and one every two cycles at 4x4. The reduced 
 written 32 samples per cycle and read for four predictions per cycle. A transposed mode is put back
 in sample order by the read address.
 
-The last group's eight jobs run at counts 402 to 409, with the two transposes of a quadrant four
-jobs apart. Block 0 is final in the MIP list at 415 and block 15 at 418, so the readout at 421 has
-six cycles to spare.
+A group's eight jobs are issued in the eight cycles after its last reduced sample, the plain
+transpose first and then the transposed one, each over the four quadrants or 8x8 blocks in order.
+A job reads all 16 banks (the group's word) in its issue cycle and registers the selected reduced
+samples with the block's boundary. It is upsampled in the next cycle, and the originals are read
+from the unit's own store in the same cycle. The residual is registered in the third cycle, so a
+job issued at ``t`` reaches ``bly_satd`` at ``t + 3`` and its list word is written at ``t + 12``.
+
+The last group's eight jobs are issued at counts 402 to 409 and reach ``bly_satd`` at 405 to 412,
+with the two transposes of a quadrant four jobs apart. Block 0 is final in the MIP list at 418 and
+block 15 at 421, so the readout of block 0 at 421 has three cycles to spare. The first 16x16
+group's jobs are issued at 42 to 49. With MIP off in the frame context the pass and the jobs run at
+the same counts, and every job is marked empty, so the MIP list stays empty.
+
+The boundaries come from one ``bly_ref_gather`` that substitutes one block per count from 24 in
+the work order 20, 16 to 19, 0 to 15, from the reference runs, the original left column and the
+row above. The stage averages each side two cycles later and loads ``bly_search_mip`` one cycle
+after that, so block 20 loads at 27 and block 15 at 47. The cost unit keeps the substituted sides
+of blocks 16 to 20 (the first ``N`` samples of each) for the upsampling.
 
 Search lists
 """"""""""""
@@ -663,9 +679,9 @@ choice of the fewest register-file macros.
      - written, per cycle
      - read, per cycle
    * - search original stores, lane and MIP cost unit
-     - 4 x 768 and 2 x 768 each
+     - 4 x 768 and 2 x 768 in the lane, 4 x 768 in the cost unit
      - flops
-     - one quadrant or chroma block at counts 2 to 7, into both
+     - one quadrant or chroma block at counts 2 to 7, the luma words into both
      - one Hadamard job of its own unit
    * - search list banks, regular and MIP
      - 8 banks of 5 x 120
@@ -805,7 +821,10 @@ The stage checkers assert the counts of the tables above:
   updated twice within three cycles, and the angle register of block 20 holds ``a1`` from 182
   and ``a2`` from 219,
 - the candidate buffer is read at most once per cycle,
-- the MIP list of block 0 is final by count 421, and the decision record by 447.
+- the search MIP table is read at exactly the counts of the Search MIP lane table, the last
+  reduced sample is at 401, MIP jobs reach their ``bly_satd`` from 45 to 412 and the last MIP
+  Hadamard result is at 417, so the MIP list of block 0 is final by 418 and of block 15 by 421,
+- the decision record is final by 447.
 
 Verification plan
 """""""""""""""""
@@ -866,8 +885,16 @@ Verification plan
      - pass: 216 CTUs, 4,536 lists equal to the model in mode and cost, and the chroma lists
        equal. Every seed has mixed 4x4 jobs and ``a1`` and ``a2`` at 2 and at 34. The last regular
        update is at 255, a gather waits at most 2 cycles at 4x4 and 4 at chroma, and an instance
-       holds at most three full gathers. The MIP cost unit is not built, so the MIP list stays
-       empty
+       holds at most three full gathers. This test runs with MIP off
+   * - ``unit-search``
+     - the search stage with both lanes against the C model's search with MIP on: seeds 1 to 4 of
+       5 x 3 CTUs at 8, 10 and 12 bits with random weights, and two directed 12-bit frames (seeds 5
+       and 6) of full-scale checkerboards with weights of -128 and 127. Every fifth CTU takes a
+       frame context with MIP off. The MIP list of every block is also compared before the merge
+       with the model's three best MIP modes
+     - pass: 90 CTUs, 1,890 merged lists and 1,890 MIP lists equal to the model in mode and cost.
+       Every run lists plain and transposed MIP modes at all three sizes, and MIP modes reach the
+       merged lists in every run
 
 ``bly_mts_select`` was synthesized alone with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` at
 the slow corner (``make run-synth-bly_mts_select`` and ``make run-sta-bly_mts_select``, with a file

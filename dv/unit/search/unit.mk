@@ -1,11 +1,13 @@
 # Search stage against the C model on fixed seeds, and the shapes of its four-map plane RAM.
 SEARCH_UNIT_DIR   := $(BUILD)/unit/search
 SEARCH_UNIT_SEEDS := 1 2 3 4
+SEARCH_UNIT_DIRECTED := 5 6
 SEARCH_UNIT_RTL   := rtl/bly_pkg.sv rtl/xform/bly_xform_pkg.sv rtl/mem/bly_mem_pkg.sv \
                      rtl/xform/bly_tools_pkg.sv rtl/search/bly_search_pkg.sv \
                      $(wildcard rtl/mem/bly_sram*.sv) $(wildcard rtl/mem/model/*.sv) \
                      rtl/mem/bly_plane_ram.sv rtl/mem/bly_wide_plane_ram.sv \
                      rtl/pred/bly_ref_gather.sv rtl/pred/bly_mip.sv rtl/pred/bly_mip_table.sv \
+                     rtl/pred/bly_mip_table_checker.sv \
                      rtl/pred/bly_pred.sv rtl/pred/bly_pred_checker.sv rtl/search/bly_satd.sv \
                      rtl/search/bly_search_lane.sv rtl/search/bly_search_lane_checker.sv \
                      rtl/search/bly_search_lists.sv rtl/search/bly_search_lists_checker.sv \
@@ -37,4 +39,9 @@ unit-search:
 	  $(SEARCH_UNIT_DIR)/stage/Vtb_bly_search +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +seed=$$seed | tee $(SEARCH_UNIT_DIR)/stage_$$seed.log; \
 	  grep -q '^PASS' $(SEARCH_UNIT_DIR)/stage_$$seed.log || exit 1; \
+	done
+	@for seed in $(SEARCH_UNIT_DIRECTED); do \
+	  $(SEARCH_UNIT_DIR)/stage/Vtb_bly_search +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed +directed=1 | tee $(SEARCH_UNIT_DIR)/directed_$$seed.log; \
+	  grep -q '^PASS' $(SEARCH_UNIT_DIR)/directed_$$seed.log || exit 1; \
 	done
