@@ -184,7 +184,7 @@ SYN_PARTS   := bly_fwd_xform bly_inv_xform bly_recon_trellis_tu bly_recon_trelli
                bly_recon_frow4 bly_recon_prep4 bly_decide_trellis
 SYN_BLOCKS  := bly_recon_loop4 bly_recon_fallback bly_recon_rates bly_decide_rate \
                bly_decide_residual bly_decide_distortion bly_decide_cost bly_decide_predict \
-               bly_cand_buffer bly_decision_buffer
+               bly_cand_buffer bly_decision_buffer bly_search_mip bly_search_mip_cost
 SYN_UNITS   := $(TOP_UNITS)
 SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_BLOCKS) $(SYN_UNITS)
 SYN_CHECKS  := $(addprefix synth-,$(SYN_ALL) $(TOP)) $(addprefix sta-,$(SYN_ALL)) synth-summary

@@ -33,13 +33,17 @@ The register header for software is `sw/bly_venc_regs.h`.
 
 ## What works
 
-The RTL runs end to end with the second-release tool set, which the C model follows in its
-hardware mode (Encoder algorithm, Tools and releases):
+The RTL runs end to end with the third-release tool set, the second release with MIP in search,
+which the C model follows in its hardware mode (Encoder algorithm, Tools and releases):
 
 - both input streams with line and frame checks, the ping-pong row buffer, and fetch with edge
   replication into a banked copy of the CTU buffer in each of search, decide and reconstruct,
 - the regular search at 64 samples per cycle: planar, DC, the 33 angles with the coarse-then-refine
   angle search and the four chroma modes, three candidates per block,
+- the MIP lane of search: every matrix of every block in both transposes from the search stage's
+  own table copy, upsampled and measured by a second Hadamard unit into a MIP list that is merged
+  with the regular one, so search proposes MIP candidates as the model's third-release mode does
+  (`make unit-search`),
 - decide's price of the first luma candidate of every block in its own mode, with the partition
   choice of 16x16, 8x8 and 4x4 CUs, and the first chroma candidate taken unpriced,
 - decide's price of every TU from the squared error of its dequantized coefficients, with no
@@ -113,8 +117,7 @@ while they are still counted as failed.
   model: `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`, `corners_tools`,
   `mip_corner`, `mip_sizes`, `angular_edges`, `mts_pairs_12`. Reconstruct builds every tool and
   matches the model in `make unit-recon_modes`.
-- Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`,
-  `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`,
+- Modules built for the every-tool decide and not instanced yet: `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`,
   `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
 - `measure-slot-fill` misses 95% on the C model after two attempts, and `measure-slot-fill-400`
