@@ -88,7 +88,8 @@ classify() {
   fi
   crash=$(evidence "$dir" 'Segmentation fault|core dumped|Bus error|Illegal instruction|Floating point exception|internal compiler error|Killed|No space left|Cannot allocate memory|bad_alloc|Internal Error')
   build=$(evidence "$dir" '%Error: Exiting due to|%Error(-[A-Z0-9_]+)?: [^ ]+:[0-9]+:[0-9]+:|\.(c|cc|cpp|h):[0-9]+:[0-9]+: error:|undefined reference|ld returned')
-  kill=$(evidence "$dir" 'BLY_TB FAIL|%Fatal|%Error|Assertion failed|[Ww]atchdog|[Mm]ismatch|\bFAIL\b|[0-9]+ errors')
+  kill=$(evidence "$dir" 'BLY_[A-Z]+ FAIL|%Fatal|Assertion failed|[Ww]atchdog')
+  [ -n "$kill" ] || kill=$(evidence "$dir" '%Error|[Mm]ismatch|\bFAIL\b|[0-9]+ errors')
   if [ "$code" -eq 124 ] || [ "$code" -eq 137 ] || grep -qs 'time-out' "$dir"/build/results/*.result; then
     echo "broken time-out after $seconds s"
   elif [ -n "$crash" ]; then
