@@ -883,8 +883,9 @@ therefore has a limit of 2,700 s (``MUTANT_TOP_TIMEOUT``) where a unit row has 1
 the count of each outcome. On a scratch table with a copy of M01 and a limit of 5 s, the row was
 counted as failed to evaluate, once for its mutant's run and once for its baseline's run, and the
 check failed. M38 was killed in 610 s in a run of its own (``run.sh M38`` with ``JOBS=2``), with
-its baseline taken from ``make run-top-chroma_lead``. The whole table has not been run through
-with this runner. Its one run, on a loaded shared machine, was stopped after 3,146 s, with the
+its baseline taken from ``make run-top-chroma_lead``. The rows of ``ctrl``, ``ec`` and ``sched``, M01,
+M09 and M38, run in selections, gave the same verdicts as before. The whole table has not been
+run through with this runner. Its one run, on a loaded shared machine, was stopped after 3,146 s, with the
 baselines of three unit tests that no ``make test`` had run out of time at 1,800 s.
 
 

@@ -99,7 +99,7 @@ on one machine.
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
-| mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was killed in the two-core .ci/run of an earlier version, and in 610 s and 541 s by this version's runner with its baseline taken from `make run-top-chroma_lead`. The whole table has not been run through on this version. A `make mutants JOBS=2 MUTANT_PARALLEL=3` on a loaded shared machine was stopped after 3,146 s, when the baselines of `unit-recon`, `unit-search` and `unit-xform`, which no `make test` had run, had reached the row limit of 1,800 s | `make mutants` |
+| mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was killed in the two-core .ci/run of an earlier version, and in 610 s and 541 s by this version's runner with its baseline taken from `make run-top-chroma_lead`. Run by this version's runner in selections, the rows of `ctrl`, `ec` and `sched`, M01, M09 and M38 gave the verdicts above (M05 waived). The whole table has not been run through on this version. A `make mutants JOBS=2 MUTANT_PARALLEL=3` on a loaded shared machine was stopped after 3,146 s, when the baselines of `unit-recon`, `unit-search` and `unit-xform`, which no `make test` had run, had reached the row limit of 1,800 s | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` misses hold after two attempts, best routed with no violation at setup +827.6 ps and hold -17.3 ps. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
