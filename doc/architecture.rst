@@ -228,7 +228,9 @@ butterfly sum at its natural width. DCT-II runs in even-odd form, so the forward
 constant multipliers. The forward DCT-VIII is DST-VII applied to the reversed input with alternating
 output signs, and the inverse DCT-VIII is the inverse DST-VII of the input with alternating signs,
 reversed at the output. The multiplier count of each transform instance is listed with the
-transforms.
+transforms. Decide's five-pair transform (``bly_mts_former``) is built from the same passes and
+transpose stores, with sine column networks that give DST-VII and DCT-VIII from one set of
+products and a group store that hands the coefficients out in 4x4 groups.
 
 Units
 -----

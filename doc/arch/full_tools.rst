@@ -242,9 +242,10 @@ transform (``make run-synth-bly_fwd_xform``). A forward transform is
 169,559 cells of row pass (16 adder trees of 3,522 and shared products) and 353,200 of column pass
 (16 lanes of 22,075). Forming five pairs needs three row outputs (DCT-II, DST-VII, DCT-VIII) and
 five column passes, which is about 2.05 million cells at 16 lanes if DCT-VIII shares the sine
-products of DST-VII. As built, ``bly_mts_former`` has three full row passes, which puts it at
-about 2.28 million (three row passes of 169,559 and five column passes of 353,200). That adds
-about 0.23 million cells to each datapath below and does not change the choice.
+products of DST-VII. The first ``bly_mts_former``, with three full row passes and five
+accumulating column passes, came to about 2.28 million (three row passes of 169,559 and five
+column passes of 353,200). The former as now built has no accumulating pass and is far smaller
+(section Verification plan), so the figures below are upper bounds and the choice stands.
 
 .. list-table::
    :header-rows: 1
@@ -310,21 +311,52 @@ the column pass forms the five pairs from them:
      - DCT-VIII
      - DCT-VIII rows
 
-The row pass of ``bly_mts_former`` is three ``bly_xform_rows`` instances on the same beat, one per
-horizontal kernel. Each has its kernel input tied to a constant, so synthesis keeps only that
-kernel's products, and each shares its DCT-II products between sizes as before. The row pass has
-three adder trees per lane. The DCT-VIII instance multiplies the mirrored lanes and does not share
-the sine products of the DST-VII instance. Sharing them would need a row pass of its own, because
-lane ``n`` of the mirrored DCT-VIII row needs the magnitudes of DST-VII column ``N - 1 - n``, and
-lanes 2, 5, 8, 10, 11 and 14 of 16 points and lane 2 of 4 points would need up to 49 constant
-multipliers more. We leave that until the unit has synthesis figures.
+``bly_mts_former`` is built like ``bly_fwd_xform`` from passes of constant products and
+transpose stores, and it forms no product of two signals. Its row pass is three ``bly_xform_rows``
+instances on the same beat, one per horizontal kernel, each with its kernel input tied to a
+constant, so synthesis keeps only that kernel's products. The DCT-VIII instance is the DST-VII
+network on the mirrored row with its odd outputs negated. Each row pass writes its own
+``bly_xform_transpose``, and the three stores drain in step into the column passes:
 
-The five column passes keep the slot layout of the first release's column pass. The operand
-registers are kept once per horizontal kernel and the weight registers once per vertical kernel,
-so pairs 1 and 3 share operands, as do pairs 2 and 4. Their lanes are ``bly_xform_sums``, the
-products, group sums and accumulators. The sideband, with the
-``bly_mts_tu_t`` record and the beat index, runs in one ``bly_xform_delay`` of 11 stages beside
-the row and column passes.
+- the DCT-II rows go through a ``bly_xform_rows`` with the DCT-II kernel tied, which gives pair 0,
+- the DST-VII rows and the DCT-VIII rows each go through one ``bly_xform_sines``, which gives the
+  DST-VII columns (pairs 1 and 2) and the DCT-VIII columns (pairs 3 and 4) of its input.
+
+``bly_xform_sines`` has the five stages of a forward ``bly_xform_rows`` and two sets of 16 lane
+trees. Its DCT-VIII output is the DST-VII network applied to the mirrored column, with the sign of
+the odd outputs folded into the terms, so both sets multiply the same input lane by the same kernel
+magnitudes. Synthesis builds each such product once, which gives 372 constant multipliers per
+network against 327 for DST-VII alone. The rounding and the count of inverted terms enter each
+tree as in ``bly_xform_rows``.
+
+The columns leave the passes in the beats of ``bly_fwd_xform``'s column pass (lane ``l`` of beat
+``j`` holds vertical frequency ``l mod N`` of horizontal frequency ``j x (16 / N) + l / N``). The
+consumers take 4x4 groups from the last of the scan down to group 0, and the last group needs the
+last column, so ``bly_mts_group_store`` holds the whole TU. It has 16 banks of one
+``bly_sram_1r1w`` each, 32 words of 80 bits (one position of all five pairs) read directly, and a
+TU takes the half that the previous TU did not use. Every column beat and every group touches each
+bank once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - bank of coefficient (``x``, ``y``)
+     - word in the half
+   * - 16x16
+     - ``(y + 4 x) mod 16``
+     - ``x``
+   * - 8x8
+     - ``8 (x mod 2) + (y + 4 ((x / 2) mod 2)) mod 8``
+     - ``x / 2``
+   * - 4x4
+     - ``4 x + y``
+     - 0
+
+The readout starts in the cycle after the last column and gives one group of all five pairs per
+cycle. Its bank addresses and position order come from constant tables indexed by registers only.
+The TU record follows the beats through two ``bly_xform_delay`` lines of five stages and waits in a
+register while its TU drains from the transpose stores.
 
 ``bly_mts_former4`` does the same for one 4x4 TU per cycle. Its row pass makes three 4-point
 outputs per row and its column pass five per column, all from constant multipliers, in five
@@ -339,19 +371,18 @@ are smaller than products with a selected kernel entry. It has six register stag
 sums, first shift and clip, row sums, second shift, residual clip). The second rounding offset is
 added in its own stage, because it depends on the bit depth.
 
-In each column pass the hold registers sit outside the lanes. On the last beat they load all 256
-accumulators at once through a fixed permutation per TU size, so that depth ``d`` of output lane
-``o`` holds position ``o`` of the ``d``-th group to leave. The readout then gives one 4x4 group of
-all five pairs per cycle, from the last group of the scan down to group 0. The trellis receives
-the group it needs first, and the hold registers remain a shift chain that nothing indexes. The
-first group leaves 10 cycles after the last residual beat, and the module keeps the ready rule of
-its first release (twice the distance), which no longer matches ``bly_fwd_xform``.
-
-The 10 cycles are the five stages of ``bly_xform_rows``, the operand, product and row group sum
-stages of the column pass (which is why the sideband delay has 11 stages), the load of the hold
-registers and the output register. The hold registers keep the sums at ``XFORM_ACC_W`` (27) bits.
-The shift by ``n + 6`` and the clip to 16 bits sit in front of the output register, in 80 units
-(five pairs of 16 positions), and not in the 1,280 lanes.
+The first group of a TU of ``B`` beats leaves ``11 + B`` cycles after its last residual beat
+(12, 15 and 27 cycles at 4x4, 8x8 and 16x16). The 11 are the five stages of the row pass, the
+five of the column pass, the group store write and the output register, and the ``B`` cycles are
+spent in the transpose stores. ``bly_tools_pkg`` holds the 11 as ``MTS_FORMER_LEAD`` and the
+latency as ``mts_former_latency``, which the unit test and the generator of
+``bly_decide_table_pkg`` both read. The groups of a TU leave over ``B`` cycles, so the input
+applies the spacing rule of ``bly_xform_framer`` at ``2 B - B'``, as ``bly_fwd_xform`` does without
+``FEEDS_INVERSE``. A TU's first group then leaves after the last group of the TU before it, and
+the TU after next writes a half no earlier than the cycle after the last read of that half.
+``bly_mts_former_checker`` asserts that the columns of a TU arrive back to back, that a TU
+completes no earlier than the last read of the previous one and that no column is written into
+the half being read.
 
 ``bly_mts_select`` sums ``|C_p|`` of every group for each pair, adds
 ``(LS x mb(p)) >> (bd + n - 5)`` after the last group and returns the pair of lowest ``M(p)``,
@@ -465,7 +496,7 @@ An engine returns at most one group per cycle, and a slot returns one every seco
 of its own parity. Decide has three level paths, each taking at most one group per cycle:
 
 - the 16x16 path takes engine 0 and slot 0 of engine 1. Candidates 0 and 1 share engine 0, and
-  candidate 2 traces back at counts 295 to 325, after candidate 0 has ended at 289.
+  candidate 2 traces back at counts 309 to 339, after candidate 0 has ended at 303.
 - the 8x8 path takes engines 2 to 5. TUs ``k`` and ``k + 2`` share a turn and start at least eight
   cycles apart, so their four groups do not overlap.
 - the 4x4 path takes engines 6 and 7 and slot 1 of engine 1, one group per TU.
@@ -496,7 +527,7 @@ Decide schedule
 """""""""""""""
 
 The latencies are those of Predictor, transforms and quantizer, plus the new units: five-pair
-forward transform (first group 13 cycles after the last beat), selection 6,
+forward transform (first group ``11 + B`` cycles after the last beat), selection 6,
 from choice to the first quad 3, level path and dequantizer 6, distortion 8, ``J`` 4 and
 ``bly_mts_former4`` 5. From its last quad an engine returns group 0 of a TU 23 cycles later and
 one group every second cycle after it, so a 16x16 TU drains in 53 cycles, an 8x8 TU in 29 and a
@@ -508,9 +539,9 @@ group of every such TU, and at most two of them are still busy (first quad to la
 first quad. The feed checker asserts every first quad at its count and the level path checker
 every group at its count, so the 23 cycles are checked on every TU that ``unit-trellis_feed`` runs.
 
-The five-pair transform now gives its first group 10 cycles after the last beat, because its row
-kernels are the five-stage passes of the new transforms. The counts below still assume 13, so the
-table has to be generated again for the shorter latency before decide instances the module.
+The generator reads the former latencies from ``bly_tools_pkg`` and derives the former's counts
+below from the last beat of each TU. It also checks the ready rule of ``bly_mts_former`` on the
+beats of the large lane.
 
 Large lane
 ''''''''''
@@ -526,42 +557,43 @@ Large lane
      - ``J``
    * - chroma ``m`` (0 to 5)
      - ``34 + 4m`` to ``37 + 4m``
-     - ``53 + 4m``
-     - ``62 + 4m``, plus 1 for odd ``m``
-     - 121, 126, 129, 134, 137, 142
-     - 139, 144, 147, 152, 155, 160
+     - ``55 + 4m``
+     - ``64 + 4m``, plus 1 for odd ``m``
+     - 123, 128, 131, 136, 139, 144
+     - 141, 146, 149, 154, 157, 162
    * - 16x16 candidate 0
      - 58 to 73
-     - 101
-     - 110
-     - 289
-     - 307
+     - 115
+     - 124
+     - 303
+     - 321
    * - 16x16 candidate 1
      - 74 to 89
-     - 117
-     - 127
-     - 306
-     - 324
+     - 131
+     - 141
+     - 320
+     - 338
    * - 16x16 candidate 2
      - 93 to 108
-     - 136
-     - 146
-     - 325
-     - 343
+     - 150
+     - 160
+     - 339
+     - 357
    * - 8x8 ``j`` (0 to 7)
      - ``133 + 4j`` to ``136 + 4j``
-     - ``152 + 4j``
-     - ``161 + 4j``, plus 1 for even ``j``
-     - ``220 + 4j``, plus 1 for even ``j``
-     - ``238 + 4j``, plus 1 for even ``j``
+     - ``154 + 4j``
+     - ``163 + 4j``, plus 1 for even ``j``
+     - ``222 + 4j``, plus 1 for even ``j``
+     - ``240 + 4j``, plus 1 for even ``j``
    * - 8x8 ``j`` (8 to 11)
      - 168, 175, 182, 189, four each
-     - 187, 194, 201, 208
-     - 196, 203, 210, 217
-     - 255, 262, 269, 276
-     - 273, 280, 287, 294
+     - 189, 196, 203, 210
+     - 198, 205, 212, 219
+     - 257, 264, 271, 278
+     - 275, 282, 289, 296
 
-The 8x8 TUs start at 133 because the forward transform waits 24 cycles after a 16x16 TU. From
+The 8x8 TUs start at 133 because the former waits 24 cycles after a 16x16 TU. That rule also
+puts the first group of 8x8 TU 0 at 151, right after the last group of 16x16 candidate 2. From
 ``j = 8`` they wait for P0, which delivers an 8x8 MIP block every seven cycles. ``J`` of a TU is
 18 counts after its last group leaves the engine: 6 for the level path and dequantizer, 8 for the
 distortion and 4 for the cost. No TU waits on another after the engines.
@@ -585,34 +617,34 @@ The 16x16 chain
      - 3
      - 108
    * - five-pair forward transform, last group
-     - 13 + 15
-     - 136
+     - 27 + 15
+     - 150
    * - pair choice
      - 6
-     - 142
+     - 156
    * - store read and first quad, on the turn of slot 0
      - 4
-     - 146
+     - 160
    * - 64 quads
      - 126
-     - 272
+     - 286
    * - step latency, end state and traceback of 16 groups
      - 53
-     - 325
+     - 339
    * - level path and dequantizer, last group
      - 6
-     - 331
+     - 345
    * - coefficient error, square, group sum, ``Dt``
      - 8
-     - 339
+     - 353
    * - shift of ``Dt``, ``lambda x Rt``, ``J``
      - 4
-     - 343
+     - 357
    * - block cost, partition, chroma choice, decision record
      - 15
-     - 358
+     - 372
 
-The decision buffer loads at 447, which leaves 89 cycles.
+The decision buffer loads at 447, which leaves 75 cycles.
 
 4x4 lane
 ''''''''
@@ -687,6 +719,16 @@ choice of the fewest register-file macros.
      - flops
      - one 4x4 block from the copy at counts 6 to 21
      - one block for the 4x4 lane
+   * - five-pair transpose stores, one per row kernel
+     - 16 banks of 32 x 16 each
+     - flops
+     - one row beat
+     - one column beat
+   * - five-pair group store
+     - 16 banks of 32 x 80
+     - flops
+     - one column beat of five pairs
+     - one group of five pairs
    * - 16x16 pair store
      - 48 x 1,280
      - 20 macros of 64 x 64
@@ -706,7 +748,9 @@ choice of the fewest register-file macros.
 The delay lines (10 and 7 groups of 1,280 bits) and the slot registers (about 11 kbit) are flops
 that nothing indexes. The prediction store and coefficient park of today's decide are replaced by
 the arrays above. Without the parks and the coefficient queues, and with the coefficients in the
-level RAM words, decide's new arrays hold 47 register-file macros and about 39 kbit of flops.
+level RAM words, decide's new arrays hold 47 register-file macros and about 39 kbit of flops. The
+former's three transpose stores and its group store add 64 kbit of flops (24,576 and 40,960 bits),
+in place of the 34,560 bits of hold registers of its first version.
 
 New units
 """""""""
@@ -757,10 +801,14 @@ read per cycle on the pair store and one group per cycle on each level path.
      - ``stage_former4_valid``, ``stage_former4_tu``, ``stage_former4_residual`` (16 lanes of
        ``RESID_W``, raster order) in. ``former4_stage_valid``, ``former4_stage_tu``,
        ``former4_stage_coef`` (``bly_pair_group_t`` in scan order) out, five cycles later
-   * - ``bly_xform_sums``
-     - one lane of a column pass of ``bly_mts_former``
-     - 16 operands and weights of a beat in, the 16 accumulated sums out, read by the hold
-       registers on the last beat
+   * - ``bly_xform_sines``
+     - DST-VII and DCT-VIII column passes of ``bly_mts_former`` on one input
+     - one beat in, as ``bly_xform_rows`` takes it, and one beat of each kernel out five cycles
+       later
+   * - ``bly_mts_group_store``
+     - group store of ``bly_mts_former``
+     - column beats of the five pairs with the TU record in, one group of the five pairs per cycle
+       out, from the cycle after the last column
    * - ``bly_inv_xform4``
      - 4x4 inverse transform of any pair, one TU per cycle
      - ``stage_inv4_valid``, ``stage_inv4_tu``, ``stage_inv4_pair``, ``stage_inv4_coef`` (scan
@@ -838,9 +886,10 @@ Verification plan
        and the first beat of the next in the row pass, and the next TU starts in the first cycle
        after it
      - pass: 1,498 TUs (515 at 4x4, 477 at 8x8, 506 at 16x16) and 10,519 groups equal in all five
-       pairs, with the group number and the first and last flags, the first group 10 cycles after
-       the last beat and the others back to back. Six expected coefficients are at the clip
-       limits. A copy with the two middle groups of an 8x8 TU swapped fails it
+       pairs, with the group number and the first and last flags, the first group
+       ``mts_former_latency`` cycles after the last beat and the others back to back, and the
+       store and group store checkers quiet. Six expected coefficients are at the clip limits. A
+       copy with the two middle groups of an 8x8 TU swapped fails it
    * - ``unit-inv_xform4``
      - ``bly_inv_xform4`` against ``xform_model.py``: 3,000 TUs at 8, 10 and 12 bits in random
        pairs, with random, small, full-scale, sparse and zero coefficients and the forward

@@ -481,7 +481,7 @@ Multipliers
 '''''''''''
 
 Constant multipliers are shift-add networks that synthesis builds from a fixed operand. No
-transform has a general multiplier. Each pass of the two large transforms has 439 constant
+transform has a general multiplier, and neither do the five-pair units of decide. Each pass of the two large transforms has 439 constant
 multipliers (327 sine, 112 DCT-II) and 16 lane trees of 15 carry-save adders and one
 carry-propagate adder, and a forward pass adds 68 butterfly adders. The transpose bits are the
 flops of the two stores, 2 x 2 x 256 words of 16 bits.
@@ -502,6 +502,11 @@ flops of the two stores, 2 x 2 x 256 words of 16 bits.
      - 878, 16 bits wide
      - 480 carry-save, 32 carry-propagate
      - 16,384
+   * - ``bly_mts_former`` for decide, not instanced yet
+     - 1,622: 766 in the three row passes, 112 in the DCT-II column pass and 372 in each sine
+       network
+     - 136 butterfly, 1,920 carry-save, 128 carry-propagate
+     - 24,576, and 40,960 in the group store
 
 Synthesis
 '''''''''

@@ -114,9 +114,8 @@ while they are still counted as failed.
   `mip_corner`, `mip_sizes`, `angular_edges`, `mts_pairs_12`. Reconstruct builds every tool and
   matches the model in `make unit-recon_modes`.
 - Modules built for the every-tool search and decide and not instanced yet: `bly_search_mip`,
-  `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`,
-  `bly_level_path`. `bly_mts_former` still forms its five
-  pairs with accumulating column passes that multiply by a selected kernel entry.
+  `bly_mts_former` (with its `bly_xform_sines` and `bly_mts_group_store`), `bly_mts_former4`,
+  `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`.
 - `measure-slot-fill` misses 95% on the C model after two attempts, and `measure-slot-fill-400`
   misses it in 4:0:0. With every tool the images fill flat 49% to 53%, gradient 86% to 97%, edges
   97% to 98%, texture 99%, text 65% and noise 91%; with the first-release tools flat 62% to 65%,
