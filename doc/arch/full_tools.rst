@@ -969,7 +969,10 @@ the 8x8 path (``make run-synth-bly_trellis_feed``, ``make run-synth-bly_level_pa
 
 The feed's flops are mostly its delay line of ten five-pair groups (12,920 bits) and the TU
 registers of its eight slots (8,192 bits). The 16x16 and 4x4 paths, the level RAMs and the pair
-store were not synthesized. ``bly_inv_xform4`` and ``bly_mts_former`` have not been synthesized.
-The former is meant to be run with ``bly_xform_tree`` and ``bly_xform_sums`` synthesized first and
-read as black boxes. The area figures above for the former and the units not yet built are
-estimates from the measured transforms.
+store were not synthesized, and neither was ``bly_inv_xform4``. ``bly_mts_former`` is
+synthesized with ``bly_xform_tree`` and ``bly_xform_transpose`` synthesized first and read as
+black boxes (``make run-synth-bly_mts_former run-sta-bly_mts_former BLY_GENERIC_ABC=0``). Its
+first run on this version had not left the generic optimization after 33 minutes on a shared
+machine out of free memory, so no cell count or slack of the former is known yet. The area
+figures above for the former and the units not yet built are estimates from the measured
+transforms.

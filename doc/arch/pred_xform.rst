@@ -548,6 +548,11 @@ single-unit run of this version with ``BLY_GENERIC_ABC=0``, not the ``make synth
      -
      -
      -
+   * - ``bly_mts_former``
+     - not finished in this version
+     -
+     -
+     -
    * - ``bly_xform_framer``
      - 92, of which 11 flops
      - 12 um2
