@@ -889,7 +889,8 @@ Verification plan
        pairs, with the group number and the first and last flags, the first group
        ``mts_former_latency`` cycles after the last beat and the others back to back, and the
        store and group store checkers quiet. Six expected coefficients are at the clip limits. A
-       copy with the two middle groups of an 8x8 TU swapped fails it
+       copy of the first version with the two middle groups of an 8x8 TU swapped failed it, and
+       no planted copy has been run on this version
    * - ``unit-inv_xform4``
      - ``bly_inv_xform4`` against ``xform_model.py``: 3,000 TUs at 8, 10 and 12 bits in random
        pairs, with random, small, full-scale, sparse and zero coefficients and the forward
