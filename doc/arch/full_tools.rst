@@ -909,7 +909,12 @@ left out and the cell mapping is unchanged. The run then took 41 minutes on the 
 ``bly_trellis_feed`` and ``bly_level_path`` were synthesized the same way at their default path,
 the 8x8 path (``make run-synth-bly_trellis_feed``, ``make run-synth-bly_level_path`` and the
 ``run-sta`` targets, with a file list of their own sources), and ``bly_search_lists`` with
-``make run-synth-bly_search_lists`` and ``make run-sta-bly_search_lists``.
+``make run-synth-bly_search_lists`` and ``make run-sta-bly_search_lists``. ``bly_search_mip`` and
+``bly_search_mip_cost`` were synthesized with ``make run-synth-bly_search_mip`` and
+``make run-synth-bly_search_mip_cost`` and the ``run-sta`` targets on the design's file list. Both
+are among the blocks that ``make synth`` maps before the stages and reads as black boxes. The
+reduced-sample buffer and the cost unit's original store are most of its flops (12,288 and 3,072
+bits).
 
 .. list-table::
    :header-rows: 1
@@ -944,6 +949,16 @@ the 8x8 path (``make run-synth-bly_trellis_feed``, ``make run-synth-bly_level_pa
      - 8,984
      - 7,294
      - +169 ps, Hadamard sums into the 8x8 normalization
+   * - ``bly_search_mip``
+     - 135,184
+     - 10,075
+     - 17,400
+     - +424 ps, boundary input into the 8x8 input vectors
+   * - ``bly_search_mip_cost``
+     - 107,670
+     - 19,882
+     - 15,146
+     - +948 ps, size input into the reduced-sample bank write
 
 The feed's flops are mostly its delay line of ten five-pair groups (12,920 bits) and the TU
 registers of its eight slots (8,192 bits). The 16x16 and 4x4 paths, the level RAMs and the pair
