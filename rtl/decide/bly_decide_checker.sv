@@ -14,6 +14,7 @@ module bly_decide_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input bly_luma_mode_t                      request_mode,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                mip_en,
     input logic                                beats_pending,
     input logic             [  BLOCK_ID_W:0]   tus_rated,
     input logic             [  BLOCK_ID_W:0]   tus_measured,
@@ -57,9 +58,10 @@ module bly_decide_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_write && busy && count != '0 |-> cand_write_half != cand_read_half);
 
-  // Search runs no MIP lane yet, so every first candidate must be a regular mode.
+  // Search lists MIP modes only in a frame with MIP on.
   a_request_regular :
-  assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> !request_mode.mip);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_pending && !mip_en |-> !request_mode.mip);
 
   // COEFFICIENT ERROR
   // A nonzero dequantized coefficient has the sign of its forward coefficient, so every error
@@ -119,6 +121,7 @@ bind bly_decide_stage bly_decide_checker u_decide_checker (
     .count(seq_decide_slot.count),
     .request_pending(request_pending),
     .request_mode(cand_list[0].mode),
+    .mip_en(ctrl_all_frame_ctx[seq_decide_slot.token.ctx].mip_en),
     .beats_pending(beats_pending),
     .tus_rated(tus_rated),
     .tus_measured(tus_measured),
