@@ -112,13 +112,19 @@ on one machine.
 The checks that fail are listed in `dv/tests/known_issues.txt`, which keeps them from failing CI
 while they are still counted as failed.
 
-- MIP, MTS and decide's pricing of three candidates are not in search and decide, so frames with
-  those tools, or dependent quantization with the model's every-tool decisions, do not match the
-  model: `tools`, `dq`, `dq_tools`, `mip`, `random_tools-1`, `random_tools-2`, `corners_tools`,
-  `mip_corner`, `mip_sizes`, `angular_edges`, `mts_pairs_12`. Reconstruct builds every tool and
-  matches the model in `make unit-recon_modes`.
-- Modules built for the every-tool decide and not instanced yet: `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`,
-  `bly_level_path`. `bly_mts_former` still forms its five
+- MTS and decide's pricing of three candidates are not in decide, so frames checked against the
+  model's every-tool decisions do not match it: `tools`, `dq`, `dq_tools`, `mip`,
+  `random_tools-1`, `random_tools-2`, `corners_tools`, `mip_corner`, `mip_sizes`,
+  `angular_edges`, `mts_pairs_12`. Search proposes MIP candidates, and MIP frames without
+  dependent quantization match the third-release model (`reset_mip_table`, `mip_refused`,
+  `mip_preset`, `mip_sof`). Reconstruct builds every tool and matches the model in
+  `make unit-recon_modes`.
+- With MIP and dependent quantization on, a MIP first candidate holds decide's predictor for its
+  table rows, and decide's trellis feed then reads a TU before its coefficients are stored
+  (`a_coefficients_stored` in `tools`, `mip_sizes` and `dq_tools`). Decide keeps the schedule of
+  the first release (Design review, case W3).
+- Modules built for the every-tool decide and not instanced yet: `bly_mts_former`,
+  `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
 - `measure-slot-fill` misses 95% on the C model after two attempts, and `measure-slot-fill-400`
   misses it in 4:0:0. With every tool the images fill flat 49% to 53%, gradient 86% to 97%, edges
