@@ -151,6 +151,11 @@ the first three CTUs, and CTU 0 never sees the expected bits of the previous row
 one product of ``T`` (10 bits) and an entry of ``P`` (9 bits), which has a stage of its own at
 count 22.
 
+For the load floor the commit's coder cycles ``C`` and fallback flag are registered with its bound,
+and three registers hold the load margins ``QP - QN`` (9 bits, signed) of the three CTUs searched
+last. ``QN`` needs ``3 x L`` (8 bits times a constant, an add of ``L`` and ``2 L``) and no table.
+The relief needs a subtract, an arithmetic shift by 4, a subtract and a clamp, all on 11 bits.
+
 .. list-table::
    :header-rows: 1
 
@@ -163,16 +168,20 @@ count 22.
    * - 17
      - ``L(X(k) + 1)`` and ``L(bpp16)`` registered
    * - 18
-     - known spend ``K(k)``, plan ``k x 15 x bpp16``, ``H(k)``, ``delta(k)`` and ``N(k)`` registered
+     - known spend ``K(k)``, plan ``k x 15 x bpp16``, ``H(k)``, ``delta(k)`` and ``N(k)`` registered,
+       with ``QN(k)``, ``QN(k) + 7`` and the relief ``rl(k)`` from ``C`` and the margin of CTU
+       ``k - 3``
    * - 19
-     - deviation ``D(k)``, ``dqb(k)``, ``QEu(k)``, the sum of ``QE(k)`` and ``dqf(k)``, and the
-       limits ``lo(k)`` and ``hi(k)`` of the QP registered. For ``k < 3`` the limits are formed
-       from ``QP_BASE`` or from ``rc_qp_q``, which still holds ``QP(k - 1)``
+     - deviation ``D(k)``, ``dqb(k)``, ``QEu(k)`` (the larger of ``QEc(k)`` and ``QL(k) + 7``), the
+       sum of ``QE(k)`` and ``dqf(k)``, and the limits ``max(lo(k), QF(k))`` and
+       ``max(hi(k), QF(k))`` of the QP registered. For ``k < 3`` ``lo`` and ``hi`` are formed from
+       ``QP_BASE`` or from ``rc_qp_q``, which still holds ``QP(k - 1)``
    * - 20
      - ``QP(k)``, the sum of the two terms clamped to ``lo(k)`` to ``hi(k)``, registered in
        ``rc_qp_q``, which drives ``rc_search_qp`` and ``rc_seq_qp``
    * - 21
-     - margin ``m(k)`` and exponent ``e(k)`` registered
+     - margin ``m(k)`` and exponent ``e(k)`` registered, load margin ``QP(k) - QN(k)`` shifted into
+       the first of its three registers
    * - 22
      - product ``T x P[e(k) mod 8]`` registered
    * - 23
@@ -191,7 +200,8 @@ asserts that:
 - code reports its bits no later than ``CODE_BITS_LAST_COUNT``,
 - both expected-bits registers are zero at count 18 of CTU 0,
 - ``rc_qp_q`` changes only at count 20 of a search slot and then lies in 0 to ``QP_MAX``,
-- the QP of a CTU with ``k < 3`` lies within 12 of ``R(k)``.
+- the QP of a CTU with ``k < 3`` lies within 12 of ``R(k)`` or equals ``QF(k)``,
+- ``rc_qp_q`` is never below ``QF(k)``.
 
 Slot scheduler and slice buffer
 """""""""""""""""""""""""""""""
