@@ -124,6 +124,18 @@ static int frame_setup(bly_frame_t *frame, const bly_model_cfg_t *cfg, const uin
 #define RATE_PLAN_SIXTEENTHS 15 /* plan per CTU in sixteenths of T, below T for the bound margin */
 #define RATE_OPENING_CTUS 3     /* CTUs of a slice before the first commit report */
 #define RATE_OPENING_STEP 12
+#define RATE_FLOOR_LIFT 7         /* estimate held this far above the relieved load line */
+#define RATE_LOAD_AIM 420         /* coder cycles aimed at on the load line */
+#define RATE_RELIEF_SHIFT 4       /* coder cycles of headroom per step of relief, as a shift */
+#define RATE_RELIEF_MAX 24
+/* Load line anchors, fitted by dv/tools/bly_fit_floor.py, which builds the model with the line
+   out of reach to see the coder load below it. */
+#ifndef RATE_FLOOR_ANCHOR_420
+#define RATE_FLOOR_ANCHOR_420 -48
+#endif
+#ifndef RATE_FLOOR_ANCHOR_400
+#define RATE_FLOOR_ANCHOR_400 -53
+#endif
 
 typedef struct {
   int shift;          /* s */
@@ -132,6 +144,8 @@ typedef struct {
   uint32_t *complexity;
   uint8_t *fallback;
   int *qp;
+  int *cycles;
+  long *relief;
 } rate_t;
 
 static long floor_shift(long value, int shift) {
@@ -161,16 +175,24 @@ static long clamp_long(long value, long low, long high) {
 /* 2^(i/8) in 256ths */
 static const int rate_exp2[8] = {256, 279, 304, 332, 362, 395, 431, 470};
 
-/* QE(j) before its clamp */
-static long rate_estimate(const bly_frame_t *frame, uint32_t complexity) {
+/* QN(j), the load line: the QP' at which the CTU's bins are expected to fill the coder's slot */
+static long rate_load(const bly_frame_t *frame, uint32_t complexity) {
+  long anchor = frame->chroma_420 ? RATE_FLOOR_ANCHOR_420 : RATE_FLOOR_ANCHOR_400;
+  return floor_shift(3L * log2_eighths((unsigned long)complexity + 1), 2) + anchor;
+}
+
+/* QE(j) before its clamp, never below the load line plus the lift */
+static long rate_estimate(const bly_frame_t *frame, uint32_t complexity, long relief) {
   long delta = log2_eighths((unsigned long)complexity + 1) -
                log2_eighths((unsigned long)frame->bpp16) - 16L * frame->depth_code;
-  return RATE_ANCHOR + 12L * frame->depth_code + floor_shift(RATE_SLOPE * delta, 3);
+  long estimate = RATE_ANCHOR + 12L * frame->depth_code + floor_shift(RATE_SLOPE * delta, 3);
+  long lifted = rate_load(frame, complexity) - relief + RATE_FLOOR_LIFT;
+  return estimate > lifted ? estimate : lifted;
 }
 
 /* G(j), the bits that CTU j is expected to spend at its QP */
 static long rate_expected(const bly_frame_t *frame, const rate_t *rate, int j) {
-  long margin = rate_estimate(frame, rate->complexity[j]) - rate->qp[j];
+  long margin = rate_estimate(frame, rate->complexity[j], rate->relief[j]) - rate->qp[j];
   long eighths = clamp_long(margin + floor_shift(margin, 3), -64, 16);
   long scaled = 16L * frame->bpp16 * rate_exp2[eighths & 7];
   long whole = floor_shift(eighths, 3);
@@ -179,7 +201,7 @@ static long rate_expected(const bly_frame_t *frame, const rate_t *rate, int j) {
 
 /* QP(k) is settled before search starts CTU k, when code has reported CTU k - 4 and reconstruct
    has committed CTU k - 3. CTUs k - 2 and k - 1 are counted at their expected bits. */
-static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
+static int rate_qp(const bly_frame_t *frame, rate_t *rate, int k) {
   long known = 0;
   long fallbacks = 0;
   if (k >= 3) {
@@ -190,14 +212,23 @@ static int rate_qp(const bly_frame_t *frame, const rate_t *rate, int k) {
   for (int j = k >= 2 ? k - 2 : 0; j < k; j++) expected += rate_expected(frame, rate, j);
   long buffer = known + expected - (long)k * RATE_PLAN_SIXTEENTHS * frame->bpp16;
   long buffer_qp = clamp_long(floor_shift(buffer, rate->shift), -12, 24);
-  long estimate = clamp_long(rate_estimate(frame, rate->complexity[k]), 0, frame->qp_max);
+  long relief = 0;
+  if (k >= 3 && !rate->fallback[k - 3]) {
+    long load_margin = rate->qp[k - 3] - rate_load(frame, rate->complexity[k - 3]);
+    relief = clamp_long(floor_shift(RATE_LOAD_AIM - rate->cycles[k - 3], RATE_RELIEF_SHIFT) -
+                            load_margin, 0, RATE_RELIEF_MAX);
+  }
+  rate->relief[k] = relief;
+  long estimate = clamp_long(rate_estimate(frame, rate->complexity[k], relief), 0, frame->qp_max);
   long qp = estimate + buffer_qp + RATE_FALLBACK_STEP * fallbacks;
 
   if (k < RATE_OPENING_CTUS) {
     long previous = k ? rate->qp[k - 1] : frame->base_qp;
     qp = clamp_long(qp, previous - RATE_OPENING_STEP, previous + RATE_OPENING_STEP);
   }
-  return (int)clamp_long(qp, 0, frame->qp_max);
+  qp = clamp_long(qp, 0, frame->qp_max);
+  long floor_qp = clamp_long(rate_load(frame, rate->complexity[k]) - relief, 0, frame->qp_max);
+  return (int)(qp > floor_qp ? qp : floor_qp);
 }
 
 /* SLICE HEADER */
@@ -278,6 +309,8 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   rate.complexity = calloc((size_t)columns, sizeof(uint32_t));
   rate.fallback = calloc((size_t)columns, sizeof(uint8_t));
   rate.qp = calloc((size_t)columns, sizeof(int));
+  rate.cycles = calloc((size_t)columns, sizeof(int));
+  rate.relief = calloc((size_t)columns, sizeof(long));
 
   bly_coder_t coder;
   bly_coder_init(&coder, frame->budget + 64);
@@ -380,6 +413,7 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
       store_ctu(frame, row, k, fallback_luma, fallback_cb, fallback_cr);
     }
     rate.position[k] = coder.t;
+    rate.cycles[k] = cycles;
 
     if (trace && trace->ctus) {
       bly_model_ctu_t *record = &trace->ctus[(size_t)row * columns + k];
@@ -414,6 +448,8 @@ static long encode_slice(bly_frame_t *frame, const bly_model_cfg_t *cfg, int row
   free(rate.complexity);
   free(rate.fallback);
   free(rate.qp);
+  free(rate.cycles);
+  free(rate.relief);
   if (payload < 0) return BLY_MODEL_ERR_OVERRUN;
   write_header(slot, cfg, frame, row, payload, slice_qp);
   if (trace && trace->payload_bytes) trace->payload_bytes[row] = (uint32_t)payload;
