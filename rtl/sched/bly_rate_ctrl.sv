@@ -63,6 +63,17 @@ module bly_rate_ctrl
   localparam int OPENING_STEP = 12;
   localparam int FIRST_BOUND_COL = 3;
   localparam int FIRST_SPENT_COL = 4;
+  localparam int CYCLES_W = 10;
+  localparam int LOAD_W = 9;  // QN, -53 to 96
+  localparam int LOAD_MARGIN_W = 9;  // QP - QN, -96 to 128
+  localparam int HEADROOM_W = 11;
+  localparam int RELIEF_W = 5;
+  localparam int LOAD_ANCHOR_420 = -48;
+  localparam int LOAD_ANCHOR_400 = -53;
+  localparam int LOAD_AIM = 420;  // coder cycles on the load line
+  localparam int RELIEF_SHIFT = 4;
+  localparam int RELIEF_MAX = 24;
+  localparam int LOAD_LIFT = 7;
   localparam logic [FALLBACK_COUNT_W-1:0] FALLBACK_COUNT_MAX = '1;
   localparam logic signed [DQ_W-1:0] BUFFER_DQ_MIN = -DQ_W'(12);
   localparam logic signed [DQ_W-1:0] BUFFER_DQ_MAX = DQ_W'(24);
@@ -108,6 +119,8 @@ module bly_rate_ctrl
   logic [BITS_W-1:0] spent_copy_q;
   logic [BITS_W-1:0] bound_q;
   logic [FALLBACK_COUNT_W-1:0] fallback_count_q;
+  logic [CYCLES_W-1:0] cycles_q;
+  logic last_fallback_q;
   logic [COMPLEXITY_W-1:0] complexity_q;
   // The report tokens are read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,6 +141,8 @@ module bly_rate_ctrl
       spent_copy_q       <= '0;
       bound_q            <= '0;
       fallback_count_q   <= '0;
+      cycles_q           <= '0;
+      last_fallback_q    <= 1'b0;
       complexity_q       <= '0;
       spent_token_q      <= '0;
       spent_copy_token_q <= '0;
@@ -143,6 +158,8 @@ module bly_rate_ctrl
       end
       if (ec_recon_commit_valid) begin
         bound_q <= ec_recon_commit.bound;
+        cycles_q <= ec_recon_commit.coder_cycles;
+        last_fallback_q <= ec_recon_commit.fallback;
         fallback_count_q <= seq_recon_slot.token.first_col ?
             FALLBACK_COUNT_W'(ec_recon_commit.fallback) : fallback_count_next;
         bound_token_q <= seq_recon_slot.token;
@@ -176,6 +193,16 @@ module bly_rate_ctrl
   logic signed [SCALED_DELTA_W-1:0] scaled_delta_a;
   logic [FALLBACK_COUNT_W-1:0] fallbacks_a;
   logic shift_high_a;
+  logic signed [LOAD_MARGIN_W-1:0] load_margin_q[3];  // CTUs k - 1, k - 2 and k - 3
+  logic [LOG_W+1:0] load_triple;
+  logic signed [LOAD_W-1:0] load_anchor;
+  logic signed [LOAD_W-1:0] load;
+  logic signed [HEADROOM_W-1:0] headroom;
+  logic signed [HEADROOM_W-1:0] relief_wide;
+  logic relief_allowed;
+  logic signed [LOAD_W-1:0] load_a;
+  logic signed [LOAD_W-1:0] load_lifted_a;
+  logic [RELIEF_W-1:0] relief_a;
 
   assign sample = seq_search_slot.busy && (seq_search_slot.count == SAMPLE_COUNT);
   assign delta = $signed(
@@ -185,6 +212,32 @@ module bly_rate_ctrl
   ) - $signed(
       DELTA_W'(DEPTH_EIGHTHS * search_frame.depth)
   );
+
+  // Load line and the relief that CTU k - 3 gives
+  assign load_triple = (LOG_W + 2)'(complexity_log_q) + ((LOG_W + 2)'(complexity_log_q) << 1);
+  assign load_anchor = search_frame.chroma_420 ? LOAD_W'(LOAD_ANCHOR_420) : LOAD_W'(LOAD_ANCHOR_400);
+  assign load = $signed(LOAD_W'(load_triple >> 2)) + load_anchor;
+  assign headroom = $signed(HEADROOM_W'(LOAD_AIM) - HEADROOM_W'(cycles_q)) >>> RELIEF_SHIFT;
+  assign relief_wide = headroom - HEADROOM_W'(load_margin_q[2]);
+  assign relief_allowed = (column >= CTU_COL_W'(FIRST_BOUND_COL)) && !last_fallback_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      load_a        <= '0;
+      load_lifted_a <= '0;
+      relief_a      <= '0;
+    end else if (sample) begin
+      load_a        <= load;
+      load_lifted_a <= load + LOAD_W'(LOAD_LIFT);
+      if (!relief_allowed || relief_wide < 0) begin
+        relief_a <= '0;
+      end else if (relief_wide > HEADROOM_W'(RELIEF_MAX)) begin
+        relief_a <= RELIEF_W'(RELIEF_MAX);
+      end else begin
+        relief_a <= RELIEF_W'(relief_wide);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -215,7 +268,13 @@ module bly_rate_ctrl
   logic signed [ESTIMATE_W-1:0] anchor_signed;
   logic signed [ESTIMATE_W-1:0] limit_signed;
   logic signed [ESTIMATE_W-1:0] complexity_step;
+  logic signed [ESTIMATE_W-1:0] estimate_complexity;
+  logic signed [ESTIMATE_W-1:0] estimate_lifted;
   logic signed [ESTIMATE_W-1:0] estimate;
+  logic signed [LOAD_W-1:0] load_line;
+  logic [QP_W-1:0] load_floor;
+  logic [QP_W-1:0] opening_floor;
+  logic [QP_W-1:0] opening_ceiling;
   logic [QP_W-1:0] qp_limit;
   logic [QP_W-1:0] estimate_clamped;
   logic [QP_W-1:0] reference;
@@ -227,6 +286,7 @@ module bly_rate_ctrl
   logic [QP_W-1:0] qp_floor_b;
   logic [QP_W-1:0] qp_ceiling_b;
   logic [QP_W-1:0] qp_limit_b;
+  logic [QP_W-1:0] load_floor_b;
 
   assign deviation_step = seq_search_slot.busy && (seq_search_slot.count == DEVIATION_COUNT);
   assign opening = column < CTU_COL_W'(OPENING_CTUS);
@@ -241,13 +301,24 @@ module bly_rate_ctrl
   assign anchor_signed = ESTIMATE_W'(ANCHOR + DEPTH_QP * search_frame.depth);
   assign limit_signed = ESTIMATE_W'(qp_limit);
   assign complexity_step = ESTIMATE_W'(scaled_delta_a >>> 3);
-  assign estimate = anchor_signed + complexity_step;
+  assign estimate_complexity = anchor_signed + complexity_step;
+  assign estimate_lifted = ESTIMATE_W'(load_lifted_a) - ESTIMATE_W'(relief_a);
+  assign estimate = (estimate_lifted > estimate_complexity) ? estimate_lifted : estimate_complexity;
+  assign load_line = load_a - LOAD_W'(relief_a);
+  assign load_floor = (load_line < 0) ? '0 :
+      (load_line > $signed(LOAD_W'(qp_limit))) ? qp_limit : QP_W'(load_line);
   assign estimate_clamped = (estimate < 0) ? '0 :
       (estimate > limit_signed) ? qp_limit : QP_W'(estimate);
 
   // The configuration check keeps BASE_QP within QP_MAX, so the opening window is never empty.
   assign reference = (column == '0) ? search_frame.base_qp : rc_qp_q;
+  assign opening_floor = (opening && reference > QP_W'(OPENING_STEP)) ?
+      reference - QP_W'(OPENING_STEP) : '0;
+  assign opening_ceiling = (opening && (QP_W + 1)'(reference) + (QP_W + 1)'(OPENING_STEP)
+      < (QP_W + 1)'(qp_limit)) ? reference + QP_W'(OPENING_STEP) : qp_limit;
 
+  // The load floor is merged into both limits: max(clamp(Q, lo, hi), QF) is
+  // clamp(Q, max(lo, QF), max(hi, QF)) because lo never exceeds hi.
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       buffer_dq_b  <= '0;
@@ -257,6 +328,7 @@ module bly_rate_ctrl
       qp_floor_b   <= '0;
       qp_ceiling_b <= '0;
       qp_limit_b   <= '0;
+      load_floor_b <= '0;
     end else if (deviation_step) begin
       if (scaled < $signed(DEVIATION_W'(BUFFER_DQ_MIN))) begin
         buffer_dq_b <= BUFFER_DQ_MIN;
@@ -269,10 +341,9 @@ module bly_rate_ctrl
           + PARTIAL_W'(FALLBACK_DQ_W'(FALLBACK_STEP) * FALLBACK_DQ_W'(fallbacks_a));
       estimate_b <= estimate;
       reference_b <= reference;
-      qp_floor_b <= (opening && reference > QP_W'(OPENING_STEP)) ?
-          reference - QP_W'(OPENING_STEP) : '0;
-      qp_ceiling_b <= (opening && (QP_W + 1)'(reference) + (QP_W + 1)'(OPENING_STEP)
-          < (QP_W + 1)'(qp_limit)) ? reference + QP_W'(OPENING_STEP) : qp_limit;
+      qp_floor_b <= (opening_floor > load_floor) ? opening_floor : load_floor;
+      qp_ceiling_b <= (opening_ceiling > load_floor) ? opening_ceiling : load_floor;
+      load_floor_b <= load_floor;
       qp_limit_b <= qp_limit;
     end
   end
@@ -320,6 +391,19 @@ module bly_rate_ctrl
   logic [4:0] right_shift_d;
 
   assign margin_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT + 1);
+
+  // LOAD MARGINS OF THE LAST THREE CTUS
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      load_margin_q[0] <= '0;
+      load_margin_q[1] <= '0;
+      load_margin_q[2] <= '0;
+    end else if (margin_step) begin
+      load_margin_q[0] <= $signed(LOAD_MARGIN_W'(rc_qp_q)) - LOAD_MARGIN_W'(load_a);
+      load_margin_q[1] <= load_margin_q[0];
+      load_margin_q[2] <= load_margin_q[1];
+    end
+  end
   assign product_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT + 2);
   assign expected_step = seq_search_slot.busy && (seq_search_slot.count == QP_COUNT + 3);
   assign expected_clear = seq_search_slot.start && seq_search_slot.token.first_col;

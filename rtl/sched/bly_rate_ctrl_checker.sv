@@ -9,6 +9,7 @@ module bly_rate_ctrl_checker
     input logic       [QP_W-1:0] qp,
     input logic       [QP_W-1:0] qp_limit,
     input logic       [QP_W-1:0] reference,
+    input logic       [QP_W-1:0] load_floor,
     input logic       [    11:0] expected_recent,
     input logic       [    11:0] expected_older,
     input logic                  code_bits_valid,
@@ -71,9 +72,13 @@ module bly_rate_ctrl_checker
 
   a_opening_step :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      opening_qp |-> (int'(qp) <= int'(reference) + OPENING_STEP)
-      && (int'(qp) + OPENING_STEP >= int'(reference)))
+      opening_qp |-> ((int'(qp) <= int'(reference) + OPENING_STEP)
+      && (int'(qp) + OPENING_STEP >= int'(reference))) || (qp == load_floor))
   else $error("QP %0d of CTU %0d more than %0d from %0d", qp, qp_column, OPENING_STEP, reference);
+
+  a_qp_on_or_above_load_floor :
+  assert property (@(posedge clk) disable iff (!core_rst_n) qp_step |=> (qp >= load_floor))
+  else $error("QP %0d of CTU %0d below its load floor %0d", qp, qp_column, load_floor);
 
 endmodule
 
@@ -85,6 +90,7 @@ bind bly_rate_ctrl bly_rate_ctrl_checker u_rate_ctrl_checker (
     .qp(rc_qp_q),
     .qp_limit(qp_limit_b),
     .reference(reference_b),
+    .load_floor(load_floor_b),
     .expected_recent(expected_recent_q),
     .expected_older(expected_older_q),
     .code_bits_valid(code_rc_bits_valid),

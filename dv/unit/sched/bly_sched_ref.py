@@ -21,6 +21,9 @@ RELEASE_MARGIN = 4
 FLAT_FRAMES = [*range(30, 40), *range(100, 200)]
 NOISE_FRAMES = [*range(40, 50), *range(200, 300)]
 NOISE = 0xFFFFFF
+# Frames that spend little and never fall back, with complexities of 2^10 to 2^16 and coder
+# cycles of 13 to 524, so the load floor binds and CTU k - 3 gives every relief from 0 to 24.
+RELIEF_FRAMES = range(300, 310)
 
 
 def ctu_hash(frame, row, col):
@@ -28,6 +31,8 @@ def ctu_hash(frame, row, col):
 
 
 def complexity(frame, row, col):
+    if frame in RELIEF_FRAMES:
+        return 1 << 10 | ((ctu_hash(frame, row, col) >> 16) & 0xFFFF)
     if frame in FLAT_FRAMES:
         return NOISE if row % 2 == 0 and col >= 4 else 0
     if frame in NOISE_FRAMES:
@@ -37,7 +42,7 @@ def complexity(frame, row, col):
 
 
 def bound(frame, row, col):
-    if frame in FLAT_FRAMES:
+    if frame in FLAT_FRAMES or frame in RELIEF_FRAMES:
         return 16
     if frame in NOISE_FRAMES:
         return 1500
@@ -45,13 +50,21 @@ def bound(frame, row, col):
 
 
 def fallback(frame, row, col):
-    if frame in FLAT_FRAMES:
+    if frame in FLAT_FRAMES or frame in RELIEF_FRAMES:
         return 0
     return int((ctu_hash(frame, row, col) >> 60) & 15 == 0)
 
 
-def bits(frame, row, col):
+def cycles(frame, row, col):
     if frame in FLAT_FRAMES:
+        return 13
+    if frame in NOISE_FRAMES:
+        return 400
+    return 13 + ((ctu_hash(frame, row, col) >> 40) & 511)
+
+
+def bits(frame, row, col):
+    if frame in FLAT_FRAMES or frame in RELIEF_FRAMES:
         return 8
     if frame in NOISE_FRAMES:
         return 1400
@@ -108,6 +121,18 @@ def clamp(value, low, high):
 POWER = [256, 279, 304, 332, 362, 395, 431, 470]  # 2^(i/8) in 256ths
 OPENING_CTUS = 3
 OPENING_STEP = 12
+LOAD_LIFT = 7
+
+
+def load_of(frame, value):
+    return ((3 * log2_eighths(value + 1)) >> 2) + (-48 if frame.chroma else -53)
+
+
+def relief_of(frame, row, k, qps):
+    if k < OPENING_CTUS or fallback(frame.number, row, k - 3):
+        return 0
+    margin = qps[k - 3] - load_of(frame, complexity(frame.number, row, k - 3))
+    return clamp(((420 - cycles(frame.number, row, k - 3)) >> 4) - margin, 0, 24)
 
 
 def estimate_of(frame, value):
@@ -139,12 +164,14 @@ def row_qps(frame, row):
         in_flight = sum(expected[max(k - 2, 0):k])  # G(k - 2) + G(k - 1), none from the row before
         deviation = known + in_flight - k * 15 * frame.bpp16
         dqb = clamp(deviation >> shift, -12, 24)
-        estimate = estimate_of(frame, complexity(frame.number, row, k))
+        value = complexity(frame.number, row, k)
+        line = load_of(frame, value) - relief_of(frame, row, k, qps)
+        estimate = max(estimate_of(frame, value), line + LOAD_LIFT)
         qp = clamp(estimate, 0, qp_max) + dqb + 6 * fallback_count
         if k < OPENING_CTUS:
             reference = qps[-1] if k else frame.base_qp
             qp = clamp(qp, reference - OPENING_STEP, reference + OPENING_STEP)
-        qp = clamp(qp, 0, qp_max)
+        qp = max(clamp(qp, 0, qp_max), clamp(line, 0, qp_max))
         qps.append(qp)
         expected.append(expected_bits(frame, estimate, qp))
         spent.append(bits(frame.number, row, k))
@@ -196,6 +223,11 @@ def scenario(name, rng):
         frame = make_frame(1, 80, 48, 32, 30)
         start = 100
         readies = [start + 3000 + n * 3000 for n in range(frame.rows)]
+        plan.append((start, frame, readies, readies[-1] + 4))
+    elif name == "relief":
+        frame = make_frame(300, 256, 64, 32, 40, depth=2)
+        start = 100
+        readies = [start + 3000 + n * 8000 for n in range(frame.rows)]
         plan.append((start, frame, readies, readies[-1] + 4))
     elif name == "late":
         frame = make_frame(2, 96, 64, 24, 28, offset_extra=500)

@@ -255,26 +255,37 @@ module bly_sched_tb;
     return (frame >= 40 && frame < 50) || (frame >= 200 && frame < 300);
   endfunction
 
+  function automatic bit relief_frame(int frame);
+    return frame >= 300 && frame < 310;
+  endfunction
+
   function automatic logic [COMPLEXITY_W-1:0] complexity_of(int frame, int row, int col);
     longint unsigned h = ctu_hash(frame, row, col);
+    if (relief_frame(frame)) return COMPLEXITY_W'(64'h400 | ((h >> 16) & 64'hFFFF));
     if (flat_frame(frame)) return (row % 2 == 0 && col >= 4) ? '1 : '0;
     if (noise_frame(frame)) return '1;
     return COMPLEXITY_W'(((h >> 16) & 64'hFF_FFFF) >> (h & 64'd15));
   endfunction
 
   function automatic logic [BITS_W-1:0] bound_of(int frame, int row, int col);
-    if (flat_frame(frame)) return BITS_W'(16);
+    if (flat_frame(frame) || relief_frame(frame)) return BITS_W'(16);
     if (noise_frame(frame)) return BITS_W'(1500);
     return BITS_W'(64 + ((ctu_hash(frame, row, col) >> 32) & 64'd1023));
   endfunction
 
   function automatic logic fallback_of(int frame, int row, int col);
-    if (flat_frame(frame)) return 1'b0;
+    if (flat_frame(frame) || relief_frame(frame)) return 1'b0;
     return ((ctu_hash(frame, row, col) >> 60) & 64'd15) == 64'd0;
   endfunction
 
+  function automatic logic [9:0] cycles_of(int frame, int row, int col);
+    if (flat_frame(frame)) return 10'(13);
+    if (noise_frame(frame)) return 10'(400);
+    return 10'(13 + ((ctu_hash(frame, row, col) >> 40) & 64'd511));
+  endfunction
+
   function automatic logic [BITS_W-1:0] bits_of(int frame, int row, int col);
-    if (flat_frame(frame)) return BITS_W'(8);
+    if (flat_frame(frame) || relief_frame(frame)) return BITS_W'(8);
     if (noise_frame(frame)) return BITS_W'(1400);
     return BITS_W'(32 + ((ctu_hash(frame, row, col) >> 48) & 64'd511));
   endfunction
@@ -566,6 +577,9 @@ module bly_sched_tb;
           frame_of_ctx[recon_slot.token.ctx], recon_slot.token.row, recon_slot.token.col
       );
       commit.fallback <= fallback_of(
+          frame_of_ctx[recon_slot.token.ctx], recon_slot.token.row, recon_slot.token.col
+      );
+      commit.coder_cycles <= cycles_of(
           frame_of_ctx[recon_slot.token.ctx], recon_slot.token.row, recon_slot.token.col
       );
     end

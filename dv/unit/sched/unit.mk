@@ -1,5 +1,5 @@
 SCHED_UNIT_DIR       := $(BUILD)/unit/sched
-SCHED_UNIT_SCENARIOS := basic late cut boundary frames extremes bases reset random
+SCHED_UNIT_SCENARIOS := basic late cut boundary frames extremes bases relief reset random
 SCHED_UNIT_SEEDS     := 1 2 3
 SCHED_UNIT_RTL       := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv $(wildcard rtl/mem/bly_sram*.sv) \
                         $(wildcard rtl/mem/model/*.sv) rtl/ctrl/bly_ctrl_pkg.sv \
