@@ -1341,11 +1341,12 @@ task automatic test_chroma_lead_pair();
   expect_counter(EVENT_FRAME_DONE, 2);
 endtask
 
-// RATE CONTROL WITHOUT A QP FLOOR
+// RATE CONTROL AT THE LOAD FLOOR
 // Three flat CTUs open every slice and uniform noise of up to 6 LSB either way follows, a standard
-// deviation near 4 LSB, at 12 bits in 4:2:0 with 32 sixteenths and QP_BASE 56. The opening steps
-// take QP(3) to 0, where the noise needs more than 440 coder cycles. Every slice must keep at most
-// one CTU in fallback, and no CTU may miss the binarizer's deadline.
+// deviation near 4 LSB, at 12 bits in 4:2:0 with 32 sixteenths and QP_BASE 56. Without the load
+// floor the opening steps took QP(3) to 0, where the noise needs more than 440 coder cycles. No CTU
+// may fall back for coder cycles or context-coded bins, every slice keeps at most one CTU in
+// fallback, and no CTU may miss the binarizer's deadline.
 //
 // The fallback kind is not seen at the ports, only the commit flag and the FALLBACK counter. The
 // model predicts every fallback of the commit rule and none caused by time, so a CTU that the
@@ -1354,6 +1355,7 @@ localparam int FLOOR_FLAT_COLUMNS = 3;
 localparam int FLOOR_NOISE_AMPLITUDE = 6;
 localparam int COMMIT_CYCLE_LIMIT = 440;  // limits of the commit rule
 localparam int COMMIT_BIN_LIMIT = 768;
+localparam int FLOOR_LOAD_LEAST = 360;  // coder cycles of CTU 3 that keep the case near its slot
 
 function automatic string fallback_reason(bly_tb_frame frame, int row, int col);
   if (bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_CODER_CYCLES) > COMMIT_CYCLE_LIMIT)
@@ -1381,6 +1383,9 @@ task automatic check_floor_row(bly_tb_frame frame, int row, ref int model_total)
     if (qp > qp_high) qp_high = qp;
     if (model_fallback) begin
       model_count++;
+      if (fallback_reason(frame, row, col) != "budget")
+        report_error($sformatf("%s CTU (%0d, %0d): falls back for %s at QP' %0d", frame.name, col,
+                               row, fallback_reason(frame, row, col), qp));
       model_list = {model_list, $sformatf(" %0d (QP' %0d, %0d cycles, %s)", col, qp, cycles,
                                           fallback_reason(frame, row, col))};
     end else if (cycles > kept_cycles) kept_cycles = cycles;
@@ -1409,11 +1414,16 @@ task automatic check_floor_row(bly_tb_frame frame, int row, ref int model_total)
       "BLY_TB MEASURE %s row %0d: QP' %0d to %0d, %0d model fallbacks at CTUs%s, %0d seen, %0d by time, kept CTUs up to %0d coder cycles",
       frame.name, row, qp_low, qp_high, model_count, model_count != 0 ? model_list : " none",
       seen_count, time_count, kept_cycles);
-  if (bly_tb_model_ctu(frame.encoding, row, FLOOR_FLAT_COLUMNS, MODEL_CTU_QP) != 0)
-    report_error($sformatf("stimulus: %s row %0d reaches QP' %0d at CTU %0d, not 0", frame.name,
-                           row,
-                           bly_tb_model_ctu(frame.encoding, row, FLOOR_FLAT_COLUMNS, MODEL_CTU_QP),
-                           FLOOR_FLAT_COLUMNS));
+  if (bly_tb_model_ctu(frame.encoding, row, FLOOR_FLAT_COLUMNS, MODEL_CTU_CODER_CYCLES) <
+      FLOOR_LOAD_LEAST)
+    report_error($sformatf(
+                 "stimulus: %s row %0d loads the coder with %0d cycles at CTU %0d, under %0d",
+                 frame.name,
+                 row,
+                 bly_tb_model_ctu(frame.encoding, row, FLOOR_FLAT_COLUMNS, MODEL_CTU_CODER_CYCLES),
+                 FLOOR_FLAT_COLUMNS,
+                 FLOOR_LOAD_LEAST
+                 ));
   if (seen_count > 1)
     report_error($sformatf("%s row %0d: %0d CTUs fall back, at most one may", frame.name, row,
                            seen_count));
