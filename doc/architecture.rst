@@ -473,10 +473,10 @@ mixes versions, and the last column says which RTL each row was measured on.
      - +709 ps
      - unchanged since
    * - ``bly_rate_ctrl``
-     - 3,408
-     - 415
-     - +566 ps
-     - QP before search, with the expected bits
+     - 3,873
+     - 480
+     - +299 ps
+     - with the load floor
    * - ``bly_slot_sched``
      - 3,544
      - 465

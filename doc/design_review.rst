@@ -962,12 +962,16 @@ covers it, or says that it does not exist yet.
        ``dqb`` at -12 about five CTUs fall back in a row. A CTU just below 432 records can also miss
        the binarizer's deadline at count 431, a fallback that the model does not predict.
      - medium
-     - open. The C model confirms the run. On a 256x32 picture of that content CTUs 3 to 8 of each
-       slice fall back at QP' 0 to 7, because they need 514 to 559 coder cycles against 440, and the
-       fill is 49%. No floor per bit depth has been shown against the 432-record and count-431
-       limits, and the rule is unchanged. The case is described in Rate control
-     - ``rc_floor`` at 256 and 640 wide, which fails. Slices equal the model and no CTU falls back
-       by time, but six CTUs of every slice fall back. It is a known issue until the rule changes
+     - Rate control holds every CTU at or above a load floor, a line of 6 QP' steps per octave of
+       complexity set where the coder is expected to need 420 of its 440 cycles, lowered by a relief
+       of up to 24 steps that CTU ``k - 3`` earns with its spare cycles, and the estimate is held 7
+       steps above the relieved line. On the stimulus of ``rc_floor`` CTU 3 is coded at QP' 14 or 15
+       in 388 to 401 cycles and no CTU falls back. A change from predictable content to noise can
+       still cost up to three fallbacks for coder cycles, 2 of 22,986 CTUs on the fit set. The
+       floor costs 3.6 points of slot fill with every tool. The case is described in Rate control,
+       sections Load floor and Fallback bound
+     - ``rc_floor`` at 256 and 640 wide: no fallback for coder cycles or bins, at most one per slice.
+       ``make unit-sched``, scenario relief, with every relief from 0 to 24
    * - R3-3
      - The timing table of the architecture was stale for ``bly_rate_ctrl``, which gained the
        ``P`` table, the 10 x 9 product, two ``G`` registers and a count-20 chain of an add and two

@@ -460,9 +460,10 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - 256 x 32 and 640 x 32 at 12 bits in 4:2:0, 32 sixteenths and QP' 56. Each slice opens with
        three flat CTUs, and uniform noise of up to 6 LSB either way fills the rest
        (``bly_tb_image_flat_noise``)
-     - from the model's decisions, that CTU 3 of every slice is coded at QP' 0. At most one CTU
-       of a slice falls back, every commit flag equals the model's, so no CTU falls back by time,
-       and the ``FALLBACK`` counter equals the model's count
+     - from the model's decisions, that CTU 3 of every slice loads the coder with at least 360
+       cycles. No CTU falls back for coder cycles or context-coded bins, at most one CTU of a slice
+       falls back, every commit flag equals the model's, so no CTU falls back by time, and the
+       ``FALLBACK`` counter equals the model's count
    * - ``chroma_lead``
      - a chroma marker with no luma marker after it, whose first line of two beats ends inside the
        ``CHROMA_LEAD`` window, after a 4:2:0 frame and after a 4:0:0 frame
@@ -663,8 +664,8 @@ The cases of the design review that reach the ports are covered as follows. The 
      - ``chroma_short``
    * - D5 stall on the beat with ``tlast``
      - ``stall_last_beat``
-   * - R3-2 rate control at QP' 0 without a floor
-     - ``rc_floor``, a known issue
+   * - R3-2 rate control at the load floor
+     - ``rc_floor``
 
 Cover points
 ~~~~~~~~~~~~

@@ -52,7 +52,8 @@ hardware mode (Encoder algorithm, Tools and releases):
   so no transform multiplies two signals,
 - the binarizer, context store, arithmetic coder and byte packer,
 - rate control that settles each CTU's QP before search from the buffer with the two CTUs in
-  flight, so search and decide rank with the lambda of the CTU's own QP,
+  flight, so search and decide rank with the lambda of the CTU's own QP, and holds it above a
+  load floor that keeps the CTU's bins within the coder's slot,
 - the slot scheduler with cut and dropped slices, the registers with the shadow and pending banks,
   counters and interrupt,
 - the MIP table copies of the three stages, loaded over APB.
@@ -93,9 +94,9 @@ on one machine.
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
 | reconstruct's 8x8 and 16x16 TUs with the trellis | within their windows | 75 of 80 cycles and 171 of 312 | `make unit-recon_dq` |
 | decide's last TU price | before its cost count | count 339 with dependent quantization and 140 without, cost count 354 | `make unit-decide` |
-| mean RD cost against the exhaustive search, C model | within 4% | 2.82% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 7.78% | `make measure-rd-cost` |
-| slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 85.9% with every tool and 90.1% with the first-release tools (missed), largest slice 99.7% of its budget, none over | `make measure-slot-fill` |
-| slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 77.6% with every tool and 85.1% with the first-release tools (missed), largest slice 99.6% of its budget, none over | `make measure-slot-fill-400` |
+| mean RD cost against the exhaustive search, C model | within 4% | 2.31% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 8.07% | `make measure-rd-cost` |
+| slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 82.3% with every tool and 88.4% with the first-release tools (missed), largest slice 99.4% of its budget, none over | `make measure-slot-fill` |
+| slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 74.8% with every tool and 82.3% with the first-release tools (missed), largest slice 99.0% of its budget, none over | `make measure-slot-fill-400` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
 | mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was killed in the two-core .ci/run of the version before this one. Its baseline build of the top-level testbench passed the row's 1,800 s limit in an earlier run on a loaded machine | `make mutants` |
@@ -117,17 +118,19 @@ while they are still counted as failed.
   `bly_mts_former`, `bly_mts_former4`, `bly_mts_select`, `bly_inv_xform4`, `bly_trellis_feed`,
   `bly_level_path`. `bly_mts_former` still forms its five
   pairs with accumulating column passes that multiply by a selected kernel entry.
-- `measure-slot-fill` misses 95% on the C model after two attempts, and `measure-slot-fill-400`
-  misses it in 4:0:0. With every tool the images fill flat 49% to 53%, gradient 86% to 97%, edges
-  97% to 98%, texture 99%, text 65% and noise 91%; with the first-release tools flat 62% to 65%,
-  gradient 93% to 98%, edges 95% to 98%, texture 99%, text 72% to 81% and noise 94% to 95%.
-  Rate control settles each CTU's QP before search, ranks with the lambda of that QP and has no
-  floor below the base QP. The blank third row of the text image alone caps the mean near 94.9%,
-  and the 4-CTU flat image stays near 50% with every tool.
-- Without the floor a CTU can be coded at QP' 0. A CTU of low-level noise there can pass the
-  coder's 432 records or the binarizer's deadline, which the model does not predict. This is open
-  (Design review, case R3-2). `rc_floor` codes the case at the top and fails with six fallback
-  CTUs in every slice, against at most one, while its slices equal the model.
+- `measure-slot-fill` misses 95% on the C model after three attempts, and `measure-slot-fill-400`
+  misses it in 4:0:0. With every tool the images fill flat 39% to 41%, gradient 80% to 93%, edges
+  90% to 93%, texture 96% to 98%, text 65% to 66% and noise 90% to 94%; with the first-release tools
+  flat 65% to 67%, gradient 92% to 96%, edges 93% to 94%, texture 96% to 97%, text 71% to 79% and
+  noise 93% to 94%. The load floor of rate control costs 3.6 points with every tool and 1.7 with the
+  first-release tools, because the complexity overstates the bins of gradients and edges until the
+  relief of CTU k - 3 lowers the line. The blank third row of the text image alone caps the mean near
+  94.9%, and the 4-CTU flat image stays near 40% with every tool.
+- The load floor relieves a CTU by what CTU k - 3 showed, so where the content changes within three
+  CTUs from something that prediction removes to noise, up to three CTUs can still fall back for
+  coder cycles (Rate control, section Fallback bound). The fit set of `dv/tools/bly_fit_floor.py`
+  has 2 such CTUs of 22,986. A CTU close to the coder's 432 records can still miss the binarizer's
+  deadline, which the model does not predict.
 - Timing at 480 MHz is not closed for the whole design. The input unit (+232.7 ps) and the
   transpose store (+276.7 ps) now meet it in single-unit runs without the generic abc pass, and
   neither has been timed since inside a `make synth` run. The entropy front end meets it
