@@ -97,6 +97,7 @@ on one machine.
 | mean RD cost against the exhaustive search, C model | within 4% | 2.31% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 8.07% | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 82.3% with every tool and 88.4% with the first-release tools (missed), largest slice 99.4% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 74.8% with every tool and 82.3% with the first-release tools (missed), largest slice 99.0% of its budget, none over | `make measure-slot-fill-400` |
+| fallback CTUs in a slice of `rc_floor` | at most one, none for coder cycles or bins | none in the four slices at 256 and 640 wide, QP' 14 or 15 at CTU 3, kept CTUs up to 401 coder cycles, slices equal to the model | `make run-top-rc_floor` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
 | mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was killed in the two-core .ci/run of the version before this one. Its baseline build of the top-level testbench passed the row's 1,800 s limit in an earlier run on a loaded machine | `make mutants` |
