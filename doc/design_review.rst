@@ -27,7 +27,11 @@ transform, was read the same way before its RTL was written and gave cases D2-1 
 with dependent quantization on the rebuilt transforms was read the same way and gave case X2-1. The
 4x4 loop with every mode and pair as built was read the same way and gave cases K2-1 to K2-5. The
 second rate control rule, which settles the QP before search, was read the same way against the
-requirements and the project's documents and gave cases R3-1 to R3-7. Each finding below was fixed
+requirements and the project's documents and gave cases R3-1 to R3-7. The load floor of rate control
+was read the same way after it was written and before it reached the main line, and gave cases
+R4-1 to R4-6. The rebuilt five-pair forward transform and its decide counts were read the same way
+and gave cases E3-1 to E3-7. Cases R4 and E3 are open, and their fix column gives the fix that was
+proposed. Each other finding below was fixed
 in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -1027,3 +1031,165 @@ covers it, or says that it does not exist yet.
        limit is added
      - not yet. The 12-bit slice alternating complexity 0 and full-scale noise with its last CTUs
        forced to fall back does not exist
+   * - R4-1
+     - The binarizer's deadline at count 431 is still a fallback that the model does not predict, and
+       the load floor now makes it reachable. Rate control gives 438 cycles (430 of the 432 records)
+       for the largest normal CTU on the fit set. It says that ``rc_floor`` counts "every such CTU"
+       as a time fallback but gives no record count for "such". The bound allows one fallback a
+       slice for any reason while the model codes the stimulus with none, so it accepts exactly
+       the RTL slice that differs from the model's. The sentence that kept R3-2 open was removed.
+     - high
+     - Make the deadline visible to the model. Either the Bitstream specification gives the record
+       count up to which the binarizer always finishes by count 431 and the commit rule falls back
+       above it, or the binarizer is scheduled to finish 432 records by count 431. The
+       ``rc_floor`` bound then requires slices equal to the model. The deadline part of R3-2 stays
+       open until then
+     - ``rc_floor`` comparing every slice with the model, and a new directed top-level case with one
+       CTU at 429 to 432 records, which must finish by count 431 or fall back as the model predicts
+   * - R4-2
+     - The relief brings R3-2 back where gradient turns into noise. At 12 bits in 4:2:0 with
+       ``bpp16`` = 32, CTU ``k - 3`` is gradient coded on its load line in about 250 cycles, the
+       figure Rate control gives, so ``rl(k) = floor(170 / 16) - 0 = 10``. CTU ``k`` is the
+       ``rc_floor`` noise (``X`` = 1449, ``QN`` = 14), so ``QF(k)`` = 4, ``QEu(k) = max(-1, 11) =
+       11`` and ``QP(k) = 11 + dqb(k)``. That is 4 to 7 for ``dqb`` of -7 to -4 after an
+       underspending gradient, which is fit margin -58 to -55. The table gives up to 486 and 497
+       cycles near there, and R3-2 recorded 514 to 559 at QP' 0 to 7. CTUs ``k + 1`` and ``k + 2``
+       read the other gradient CTUs, so three of R3-2's six fallbacks remain. ``rc_floor`` starts
+       from CTUs of complexity 0, which by the text never give relief, so the relief and the
+       claim of at most three fallbacks are never tested. The relief also overshoots in steady
+       content. The fit set has normal CTUs at 438 cycles and 2 coder-cycle fallbacks against
+       the 420 the line is set for, and the table's envelope moves by up to 16 cycles a step in
+       4:2:0 and 39 in 4:0:0, not the "about 10" that the divisor of 16 rests on.
+     - medium
+     - Cap ``rl`` at what the fit table allows without passing 440 (1 step in 4:2:0, where -49 gives
+       431 and -50 gives 442) and refit with the relief in the loop until no normal CTU of the fit
+       set passes 420. If the relief is kept as it is, state "at most three coder-cycle fallbacks
+       per change of content" as a bound and keep R3-2 open for that case
+     - A new ``rc_floor`` variant with a row of the 12-bit gradient picture, then the noise, checked
+       against the stated bound and the model. A ``make unit-sched`` scenario drives ``C`` and the
+       margins so that ``rl`` reaches 0, 24 and both clamps
+   * - R4-3
+     - The lift ignores the target. With ``rl`` = 0 in 4:2:0, ``QEc`` exceeds ``QL + 7`` only for
+       ``L`` of 173 and above at 8 bits (189 at 10 bits, never at 12) at 16 sixteenths, and never at
+       24 sixteenths and above. So ``QEu`` no longer depends on ``bpp16``. On the ``rc_floor``
+       stimulus at 16 sixteenths the opening steps again give 44, 32 and 20, ``D(3) = 22 + 1 + 1
+       - 720`` with ``s`` = 7 gives ``dqb(3)`` = -6 again, and ``QEc(3)`` = 6 loses to 21. CTU 3
+       is therefore coded at QP' 15 and spends 975 bits against ``T`` = 256. CTUs 4 and 5 are set
+       before that spend is reported. A bits model fitted to the document's own figures (975 bits
+       at QP' 15, halving every 7 steps, bound 10% above the bits) reproduces its QP' 17 to 22 at
+       32 sixteenths. At 16 sixteenths it gives four budget fallbacks in each 16-CTU and each
+       40-CTU slice. The bound is stated only at 32 sixteenths.
+     - medium
+     - Scale the lift with the target as ``QEc`` does, ``QEu = max(QEc, QL + 7 - floor(7 x
+       (L(bpp16) - 40) / 8))``, which gives 14 at 16 sixteenths and 4 at 48. The same bits model
+       then gives at most one fallback a slice at 16 to 48 sixteenths. Check it on the C model and
+       state the ``rc_floor`` bound at 16, 32 and 48 sixteenths and in 4:0:0
+     - ``rc_floor`` at 16, 32 and 48 sixteenths in 4:2:0 and 4:0:0, and a ``make unit-sched``
+       scenario that compares ``QEu`` at the three targets with the reference
+   * - R4-4
+     - The worked example and the bound cannot be rebuilt from the text. They need ``X(3)`` = 1449,
+       ``C(0)`` = 13, ``U(0)`` = 22, 401 cycles and 975 bits. The stimulus gives no sample value for
+       the flat CTUs, no noise generator or seed and no picture height. The bound says "up to 6
+       LSB either way" and the fit set "amplitudes of 2 to 16 LSB", without saying whether an
+       amplitude is a peak or a range or which amplitudes were coded, so the fit set of 22,986
+       CTUs cannot be recounted. With random noise the bound also depends on a chosen seed.
+     - medium
+     - Define the stimulus once in the verification plan: flat value, noise from a named LFSR with
+       polynomial and seed, range in LSB, 256x32 and 640x32, the amplitudes, depths and targets of
+       the fit set. Mark ``U(0)``, ``C(0)``, the cycles and the bits as model results with the make
+       target that produced them
+     - ``rc_floor`` built from that definition. A ``make unit-sched`` case drives ``X``, ``C``,
+       ``U`` and ``E`` of the example directly and expects ``QN(3)`` = 14, ``QF(3)`` = 14 and
+       ``QP(3)`` = 15
+   * - R4-5
+     - The new assertion "``rc_qp_q`` is never below ``QF(k)``" has no window. ``QF(k)`` is formed at
+       count 19 but ``rc_qp_q`` holds ``QP(k - 1)`` until count 20. Take CTUs 3 to 5 flat at
+       QP' 0 (``QE`` 0, ``dqb`` -12, ``QF`` 0), then CTU 6 noise with ``QF(6)`` = 14 (relief 0
+       from flat CTU 3). At count 20 the register holds 0 against 14, and the checker fires on a
+       correct design.
+     - low
+     - Write it as "from search count 21 to 447 of CTU ``k``, ``rc_qp_q`` is at least ``QF(k)``",
+       with ``QF(k)`` held by the checker
+     - ``make unit-sched``, a scenario of flat CTUs at QP' 0 followed by a noise CTU
+   * - R4-6
+     - "Load margin" means two numbers that differ by ``A``. The fit and its table use ``QP -
+       floor(3 x L / 4)`` (anchor -48), while the relief, the register and the worked example
+       use ``QP - QN`` (92 for CTU 0). The relief also puts ``C`` (coder cycles) beside ``c``
+       (depth code), and the cited section of the Bitstream specification uses ``G`` for groups,
+       which is expected bits here.
+     - low
+     - Call the fit quantity the fit margin, or give the table in ``QP - QN``. Rename the coder
+       cycles of rate control (``Y(j)``, for example)
+     - none, text only
+   * - E3-1
+     - The unit test and the generator take the former's latency from ``bly_tools_pkg``
+       (``MTS_FORMER_LEAD``, ``mts_former_latency``), the package the RTL is built against, and the
+       stage checkers follow the generated table. Case: one more register before the group output
+       and ``MTS_FORMER_LEAD`` raised to 12. ``unit-mts_former`` still passes (it expects 12 + B),
+       the generator moves the 16x16 record to 373 and every checker follows, while the document
+       still gives 12, 15 and 27 cycles, 372 and 75 cycles of margin. Nothing checks the large lane
+       table as written.
+     - medium
+     - Hold the first group to the literal 12, 15 and 27 cycles of the specification in the unit
+       test, and make the generator fail unless the former's latency is ``11 + B`` and the 16x16
+       record lands at 372.
+     - none yet. ``unit-mts_former`` once its expected latency is a literal
+   * - E3-2
+     - The breakdown of the latency adds up to ``12 + B``: five row stages, five column stages,
+       the group store write and the output register are 12, plus ``B`` in the transpose stores. A
+       4x4 TU leaves the store through the bypass in the cycle it arrives, so the text gives 13
+       cycles where the formula and the figures give 12. The drain costs ``B - 1``, because it
+       starts in the cycle of the last beat.
+     - low
+     - Say that the transpose stores add ``B - 1`` cycles and the other stages 12.
+     - ``unit-mts_former``, 4x4 TUs at 12 cycles (see E3-1)
+   * - E3-3
+     - The datapath table of Decide lanes still gives the 16x16 chain as ending at 358 for the
+       chosen lanes and about 358 for two lanes, while The 16x16 chain gives 372. A tester can
+       take either figure.
+     - low
+     - Change both to 372 and about 372.
+     - none, text only
+   * - E3-4
+     - The text says the former "is far smaller (section Verification plan), so the figures below
+       are upper bounds". That section says that no cell count or slack of the former is known,
+       and the 2.05 million cells are scaled from the first-release transforms. The claim has no
+       measurement behind it.
+     - low
+     - Call the figures estimates until the synthesis run finishes, and drop the reference.
+     - ``make run-synth-bly_mts_former``, not finished
+   * - E3-5
+     - ``bly_xform_sines`` is said to multiply the same input lane by the same magnitudes in both
+       sets, which would give 327 products and not 372. Lane ``n`` of the DCT-VIII set needs the
+       magnitudes of DST-VII column ``N - 1 - n`` (4-point lane 2: column 2 holds only 74, column 1
+       holds 29, 55, 74 and 84). From the integer DST-VII tables we get 327 distinct products per
+       lane for DST-VII alone and 372 for columns ``n`` and ``N - 1 - n`` together, so the count is
+       right and the reason given is wrong.
+     - low
+     - Say that the DCT-VIII set reuses the lane's DST-VII products and adds 45 for the
+       mirrored columns.
+     - none, text only
+   * - E3-6
+     - The stimulus of ``unit-mts_former`` does not force the tight cases of the group store.
+       (a) The TU after next writes a half in the cycle after the last read of that half: three
+       8x8 or three 16x16 TUs back to back, or decide's 8x8 TU 1 writing at 150 into the half of
+       16x16 candidate 2, last read at 149. (b) A TU completes in the cycle of the previous TU's
+       last read: a 16x16 TU, a 4x4 TU 31 cycles later, then a 4x4 TU. With random sizes these
+       come by chance, and no planted fault has been run on this version.
+     - low
+     - Add directed sequences for (a) and (b) with cover points counted in the result, and a
+       planted copy that loads the framer counter one lower or keeps the half select, which must
+       fail.
+     - ``unit-mts_former``, directed part not yet written
+   * - E3-7
+     - No fault. We worked the large lane through ``11 + B`` and ``2 B - B'`` for all 21 TUs:
+       last groups, choices, first quads with slot parity, last groups out of the engine and
+       ``J``, 16x16 chain 74 to 372, 75 cycles to 447. We also checked 8x8 TU 0 at 151 after
+       candidate 2 at 150, pair store reads at 1, 2 and 5 mod 8, 16x16 level path parity,
+       8x8 slot spacing of at least 34 and ``k``, ``k + 2`` at least 8 apart, and engine 1 at
+       160 with two busy TUs. The group store half and completion rules hold for any ``B`` and
+       ``B'``, the bank maps put every column and group in 16 banks, and the store sizes come to
+       24,576 and 40,960 bits.
+     - none
+     - none
+     - the generator's checks and ``unit-trellis_feed`` at the table's counts
