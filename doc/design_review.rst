@@ -30,8 +30,9 @@ second rate control rule, which settles the QP before search, was read the same 
 requirements and the project's documents and gave cases R3-1 to R3-7. The load floor of rate control
 was read the same way after it was written and before it reached the main line, and gave cases
 R4-1 to R4-6. The rebuilt five-pair forward transform and its decide counts were read the same way
-and gave cases E3-1 to E3-7. Cases R4 and E3 are open, and their fix column gives the fix that was
-proposed. Each other finding below was fixed
+and gave cases E3-1 to E3-7. The MIP lane of search was read the same way and gave cases M5-1 to
+M5-5, of which M5-1 is fixed in the Search and decide stages chapter. The other cases R4, E3 and M5
+are open, and their fix column gives the fix that was proposed. Each other finding below was fixed
 in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -1193,3 +1194,71 @@ covers it, or says that it does not exist yet.
      - none
      - none
      - the generator's checks and ``unit-trellis_feed`` at the table's counts
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M5-1
+     - The Search and decide stages chapter, which the microarchitecture includes and which section
+       Search and decide with every tool names as the schedule as built, still says that the MIP
+       lane is not instanced and that its list stays empty. Its search table has no MIP row (table
+       reads 28 to 395, last reduced sample 401, jobs 42 to 409, last MIP result 417) and puts the
+       last Hadamard result at 253. Its checker list asserts that no luma list holds a MIP mode and
+       that every first candidate decide predicts is a regular mode. Take a MIP-on CTU of a 12-bit
+       checkerboard in which a MIP mode is among the three best. The documented search and decide
+       checkers fire, while the other chapter's checker and unit-search expect that MIP mode.
+     - high
+     - Add the MIP rows to the search table and drop the sentence about the empty list. Limit
+       both checker bullets to CTUs whose frame context has MIP off. Let the second-release decide
+       paragraph take MIP first candidates.
+     - unit-search, with each stage checker bullet traced to one assertion
+   * - M5-2
+     - Neither chapter says how a MIP list word is emptied at the start of a CTU. The regular list
+       always gets planar as a block's first job, but with MIP off every MIP job is empty, and an
+       empty result never reaches a list. Take CTU c with MIP on as the last CTU of frame A, and
+       then CTU c + 1, whose token names frame B's context with MIP off. By the text, the MIP words
+       still hold c's modes, so the merge at 421 + b hands MIP candidates to decide in a frame with
+       MIP off. A reset in mid-pass leaves words behind in the same way.
+     - medium
+     - State the rule once: the first MIP job of each block in a CTU writes its word, with an
+       empty list when the job is empty, or the lists unit clears both list sets at a named
+       count. The checker asserts an empty MIP list at the readout with MIP off.
+     - unit-search (every fifth CTU with MIP off), once the rule is written into the text
+   * - M5-3
+     - No test resets the MIP lane. unit-search has no reset, no random initial state, no 4:0:0,
+       no row above turned off and no gaps. unit-search_lane has resets but runs with MIP off.
+       Untested case: core_rst_warn at search count 300 of a MIP-on CTU, while a table row is held,
+       a reduced-sample word is half written and list banks are mid-update, then a token in the
+       first cycle after reset. Also untested: slices that may not predict from the row above, on
+       rows 1 and 2, where block 20's top comes only from substitution at count 24.
+     - medium
+     - Add these to unit-search: resets at counts 30, 150, 405 and 419 of MIP-on CTUs with random
+       initial state, rows with prediction from above off, one 4:0:0 frame and gaps between CTUs.
+       The requirements ask for each reset in mid-traffic and an access right after it.
+     - not yet
+   * - M5-4
+     - The margin at the readout is two cycles, not three. By the list rule, a read at t + 12 sees
+       a write made at t + 11, which is why one block waits three cycles. So the merge read of
+       block 0 at 421 sees writes up to 420. Move the last group's jobs three counts later (405 to
+       412). Block 0's quadrant-0 job of the second transpose is written at 421 and misses the
+       read. The old figure of six was five by the same rule.
+     - low
+     - Say two cycles to spare. Say whether a list read sees a write made in its own cycle, and
+       assert that the last MIP list write is by 420.
+     - search checker (final by 418), once the read rule is stated
+   * - M5-5
+     - Counts are given twice with different values. One sentence has block 20 substituted at 25
+       and averaged at 26. Another has the gather substitute one block per count from 24 and
+       average two cycles later, so block 20 is at 24. One sentence has one 4x4 job every two
+       cycles. Another has a group's eight jobs in the eight cycles after its last reduced sample,
+       so 402 to 409 are back to back. A tester cannot tell which count to assert.
+     - low
+     - Give one count per event: the k-th block of the work order is substituted at 24 + k,
+       averaged at 26 + k and loaded at 27 + k. State that 4x4 jobs run eight back to back in
+       every 16 cycles.
+     - search checker, gather and job counts

@@ -99,9 +99,10 @@ Search schedule
 
 The search runs planar, DC, the 33 angles and the four chroma modes through the predictor lane
 (``bly_search_lane``), one Hadamard unit (``bly_satd``) and the lists (``bly_search_lists``), as
-section Search and decide with every tool describes them. The MIP lane is not instanced in this
-release, so its list stays empty and the merge at ``421 + b`` passes the regular list. Every count
-below is fixed and does not depend on the tool switches.
+section Search and decide with every tool describes them. The MIP lane (``bly_search_mip``,
+``bly_search_mip_cost`` and a second ``bly_satd``) runs beside them, and its counts are given once,
+in section Search MIP lane of that chapter. The table below does not repeat them. Every count is
+fixed and does not depend on the tool switches.
 
 .. list-table::
    :header-rows: 1
@@ -779,13 +780,14 @@ The checkers are bound to the stages and assert:
 - the complexity words reach the Hadamard unit only at counts 3 to 6 and never with a lane job,
 - every reference is requested after its runs, left columns and row above are loaded (count 24
   for luma, 25 for chroma), and the last Hadamard result leaves before count 254,
-- every luma candidate list is sorted by cost, so empty entries come last, and holds no MIP mode,
+- every luma candidate list is sorted by cost, so empty entries come last,
+- the MIP table reads, reduced samples, jobs and final MIP lists fall at the counts of section
+  Search MIP lane,
 - the lane and lists checkers (``bly_search_lane_checker``, ``bly_search_lists_checker``) add the
   predictor and gather rules and the list update spacing of section Search and decide with every
   tool,
 - candidate blocks are written in order, one per cycle, and never into the half that decide reads,
-- every first candidate that decide predicts is a regular mode, because search has no MIP lane
-  yet,
+- in a frame with MIP off, every first candidate that decide predicts is a regular mode,
 - decide's reference reads and beat reads never meet on the CTU copy's port,
 - every TU of decide is rated and measured and every beat has left the residual reader by
   ``COST_COUNT`` (354),
