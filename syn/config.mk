@@ -26,7 +26,9 @@ BLY_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 f
 export ADDITIONAL_LEFS  = $(foreach macro,$(BLY_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(BLY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The input unit packs 18 row-buffer macros into a core of about 60,000 um2, and with a 2 um halo the
+# power grid could not strap the channels left between them (PDN-0179), so that unit gets wider halos.
+export MACRO_PLACE_HALO = $(if $(filter bly_input,$(BLY_PNR_TOP)),6 6,2 2)
 
 # CORNERS
 export CORNER       = WC
