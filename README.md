@@ -103,11 +103,11 @@ on one machine.
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 82.3% with every tool and 88.4% with the first-release tools (missed), largest slice 99.4% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 74.8% with every tool and 82.3% with the first-release tools (missed), largest slice 99.0% of its budget, none over | `make measure-slot-fill-400` |
 | fallback CTUs in a slice of `rc_floor` | at most one, none for coder cycles or bins | none in the four slices at 256 and 640 wide, QP' 14 or 15 at CTU 3, kept CTUs up to 401 coder cycles, slices equal to the model | `make run-top-rc_floor` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
-| whole-design synthesis | completes in one run | not completed after five attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, was still running at this landing | `make synth` |
+| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps), and so do the search MIP lane (`bly_search_mip`, 135,184 cells, +424.5 ps), its cost unit (`bly_search_mip_cost`, 107,670 cells, +947.6 ps) and rate control with its load floor (`bly_rate_ctrl`, 3,873 cells, +299.4 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
+| whole-design synthesis | completes in one run | not completed after six attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, left no recorded result. The sixth was stopped after 20 minutes, in its first level, because the machine had run out of memory under seven testbench builds | `make synth` |
 | mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was killed in the two-core .ci/run of an earlier version, and in 610 s and 541 s by this version's runner with its baseline taken from `make run-top-chroma_lead`. Run by this version's runner in selections, the rows of `ctrl`, `ec` and `sched`, M01, M09 and M38 gave the verdicts above (M05 waived). The whole table has not been run through on this version. A `make mutants JOBS=2 MUTANT_PARALLEL=3` on a loaded shared machine was stopped after 3,146 s, when the baselines of `unit-recon`, `unit-search` and `unit-xform`, which no `make test` had run, had reached the row limit of 1,800 s | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` misses hold after two attempts, best routed with no violation at setup +827.6 ps and hold -17.3 ps. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` misses hold after two attempts, best routed with no violation at setup +827.6 ps and hold -17.3 ps. `bly_input` misses after two attempts, best through global route (clock slack +14.1 ps) and stopped in detailed route. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -148,13 +148,19 @@ while they are still counted as failed.
   (+108.9 ps), as do decide's distortion and cost units, but the search, decide and reconstruct
   stages, reconstruct's TU trellis and the 4x4 loop are not timed on this RTL. The inverse transform measures 404,587 cells and +230 ps, the forward 398,407 and
   +264 ps.
-- `make synth` has not completed on the whole design after five attempts (`synth-bly_decide_stage`,
+- `make synth` has not completed on the whole design after six attempts (`synth-bly_decide_stage`,
   `synth-bly_recon_stage`). The fourth completed every other unit in one invocation, and both
   stages reached the 7,200 s limit of a run in their technology mapping. The fifth synthesizes the
   trellis engines, the 4x4 loop and the other blocks of both stages first and reads them as black
-  boxes. It was still running at this landing. It takes each such module with the parameters of
+  boxes, and left no recorded result. The sixth, on this version, was stopped after 20 minutes
+  in its first level because the machine ran out of memory. The flow takes each such module with the parameters of
   its declaration, so decide's forward transform, which is instanced without the inverse spacing,
   is counted as the one that has it.
+- `make pnr PNR_UNITS=bly_input` did not finish after two attempts (`pnr-bly_input`). The first
+  stopped in the power grid (PDN-0179) on the channels between the unit's 18 row-buffer macros.
+  The second, with halos of 6 um for that unit, passed global route with a clock slack of +14.1 ps
+  and was stopped after 1 hour 51 minutes of detailed route at 50% of its first iteration, with
+  3,465 violations, on a machine shared with seven testbench builds.
 - `make pnr` has laid out eight units at 1280. `bly_frame_ctx` meets routing and timing since its
   hold repair aims at a 5 ps margin rather than 15 ps. `bly_line_store` misses hold after two
   attempts (`pnr-bly_line_store`). The first stopped in clock tree synthesis at the hold buffer
