@@ -124,8 +124,10 @@ while they are still counted as failed.
   `make unit-recon_modes`.
 - With MIP and dependent quantization on, a MIP first candidate holds decide's predictor for its
   table rows, and decide's trellis feed then reads a TU before its coefficients are stored
-  (`a_coefficients_stored` in `tools`, `mip_sizes` and `dq_tools`). Decide keeps the schedule of
-  the first release (Design review, case W3).
+  (`a_coefficients_stored` in `tools`, `mip_sizes`, `dq_tools`, `search_mip` and
+  `search_mip_schedule`). Decide keeps the schedule of the first release (Design review, case W3).
+  The three frames of `search_mip` with MIP on and dependent quantization off match the model with
+  MIP CUs of every size, plain and transposed.
 - Modules built for the every-tool decide and not instanced yet: `bly_mts_former` (with its
   `bly_xform_sines` and `bly_mts_group_store`), `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`.
