@@ -75,12 +75,13 @@ make -k lint elab test
 `.ci/run` installs the apt and pip packages the checks need, checks that the simulators, Yosys,
 slang and the solvers of the machine are on the path, calls it and then runs `make mutants` over
 the whole table, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. On a clean clone with an empty HOME,
-`CI=true taskset -c 6,7 bash .ci/run` took 79 minutes on two cores of a shared 8-core machine and
-closed with 94 passed and 13 failed, every failure a known issue. Lint took 2 minutes, elaboration
-8.5, tests 31.5 (the cold top-level testbench build 19 of them) and the mutants 37, with every row
-of the table evaluated and M38 killed in a 6-minute row. That run was of an earlier version, before
-the mutant runner took its baselines from `make test`. This version has not been run in `.ci/run`.
+result under `build/results/`. On a clean clone of this version's RTL and tests with an empty HOME,
+`CI=true taskset -c 0-3 bash .ci/run` took 74 minutes on four cores of a shared 8-core machine
+and closed with 98 passed and 16 failed, every failure a known issue. The cold top-level testbench
+build took 1,491 s of it, and `make mutants` evaluated all 33 rows. The same run on two cores
+(`taskset -c 6,7`, started beside it) had finished `make -k lint elab test` after 77 minutes, with
+the testbench build at 1,840 s and the same 75 passed and 16 failed, and was still in the mutant
+rows at this landing, so the two-core time of the whole run is not known.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
@@ -105,7 +106,7 @@ on one machine.
 | fallback CTUs in a slice of `rc_floor` | at most one, none for coder cycles or bins | none in the four slices at 256 and 640 wide, QP' 14 or 15 at CTU 3, kept CTUs up to 401 coder cycles, slices equal to the model | `make run-top-rc_floor` |
 | worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps), and so do the search MIP lane (`bly_search_mip`, 135,184 cells, +424.5 ps), its cost unit (`bly_search_mip_cost`, 107,670 cells, +947.6 ps) and rate control with its load floor (`bly_rate_ctrl`, 3,873 cells, +299.4 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
 | whole-design synthesis | completes in one run | not completed after six attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, left no recorded result. The sixth was stopped after 20 minutes, in its first level, because the machine had run out of memory under seven testbench builds | `make synth` |
-| mutants killed | 30, at most two waived | 33 rows, M02 and M36 back: 26 killed (M39 by the readback runs of `unit-sched`), M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived. M38 was killed in the two-core .ci/run of an earlier version, and in 610 s and 541 s by this version's runner with its baseline taken from `make run-top-chroma_lead`. Run by this version's runner in selections, the rows of `ctrl`, `ec` and `sched`, M01, M09 and M38 gave the verdicts above (M05 waived). The whole table has not been run through on this version. A `make mutants JOBS=2 MUTANT_PARALLEL=3` on a loaded shared machine was stopped after 3,146 s, when the baselines of `unit-recon`, `unit-search` and `unit-xform`, which no `make test` had run, had reached the row limit of 1,800 s | `make mutants` |
+| mutants killed | 30, at most two waived | 33 rows: 27 killed, M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived, none survived or failed to evaluate, every baseline taken from the same run's `make test`, in the four-core .ci/run of this version | `make mutants` |
 | formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` misses hold after two attempts, best routed with no violation at setup +827.6 ps and hold -17.3 ps. `bly_input` misses after two attempts, best through global route (clock slack +14.1 ps) and stopped in detailed route. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
@@ -170,12 +171,9 @@ while they are still counted as failed.
   write data of its line RAM macros misses hold by 17.3 ps at the fast corner, against the macro's
   50 ps library hold time and the 50 ps clock uncertainty. The gate-level check from X has not
   been run.
-- `mutants`: the whole table has not been run through on this version. The one run, on a loaded
-  shared machine, was stopped after 3,146 s, and the baselines of `unit-recon`, `unit-search` and
-  `unit-xform`, which no `make test` had run on that tree, reached the row limit of 1,800 s, so
-  their rows were not evaluated. M38 was killed in that run and in one of its own, with its
-  baseline taken from `make run-top-chroma_lead`. M05 and M11 are waived in
-  `dv/mutants/waivers.tsv`.
+- `mutants`: M05 and M11 are waived in `dv/mutants/waivers.tsv`. A top-level mutant row rebuilds
+  the top-level testbench through ccache, which still recompiles one C++ group of about 3.7 GB, so
+  top-level rows have their own limit of 2,700 s.
 - `signoff-coverage`: coverage has not been measured since the storage change.
 - The transpose stores are flop register files of 16 banks, 7,155 square micrometres each by the
   store's own synthesis, and the five transforms hold ten of them.
