@@ -712,12 +712,13 @@ MIP table window
 Word ``a`` of the window (byte address ``0x1000 + 4a``) holds table bytes ``4a`` to ``4a + 3``, byte
 ``4a`` in bits 7:0. The table layout is that of the Decoding process. A write must have ``pstrb`` =
 4'hF. Every write to the window has one wait state, so its access phase lasts two cycles whether it
-is accepted or refused. It is refused if ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set in its setup
-cycle or in the first cycle of its access phase, if ``STATUS.CORE_RESET`` is set in either cycle of
-its access phase, or when ``pstrb`` is not 4'hF. Software can therefore poll ``CTRL.ENABLE``,
-``STATUS.BUSY`` and ``STATUS.CORE_RESET`` to know that a load will be taken. The window cannot be
-read. The table keeps its contents through both resets. It has no reset value, so software must
-write all 1,280 words before it sets ``MIP_EN``.
+is accepted or refused. Every write to 0x1000 to 0x23FF has it, a misaligned one too. A write is
+refused if ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set in its setup cycle or in the first cycle of its
+access phase, if ``STATUS.CORE_RESET`` is set in either cycle of its access phase, or when ``pstrb``
+is not 4'hF. Software can therefore poll ``CTRL.ENABLE``, ``STATUS.BUSY`` and ``STATUS.CORE_RESET``
+to know that a load will be taken. The window cannot be read. The table keeps its contents through
+both resets. It has no reset value, so software must write all 1,280 words before it sets
+``MIP_EN``.
 
 Resets
 ------
