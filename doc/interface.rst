@@ -127,7 +127,8 @@ the new frame.
 The input never stalls the ISP. Both ``tready`` outputs are low while the video core is in reset or
 in its warning cycle, rise one cycle after the core reset is released and then stay high in every
 mode until the next core reset. While the last frame opened is 4:0:0, the chroma stream is accepted
-and discarded without any count, markers included.
+and discarded without any count, markers included, except a marker that pairs in the lead window of
+a 4:2:0 frame.
 
 Start of frame and pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
