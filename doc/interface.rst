@@ -359,6 +359,8 @@ A start of frame while ``CTRL.ENABLE`` is set is numbered and then handled as fo
      - the frame opens in the free entry with the lower index, and the configuration, the frame
        number and the capture time are latched into it
 
+The first row whose condition holds applies.
+
 A configuration is in range when all of these hold:
 
 - ``64 <= WIDTH <= MAX_WIDTH`` of the build and ``WIDTH`` is even;
