@@ -157,6 +157,9 @@ frame's last line) and, in 4:2:0, chroma line ``8n + 7`` (or the last chroma lin
 cycle in which the beat with ``tlast`` that completes the later of the two is accepted. A frame is
 closed when its last row is ready, or earlier by the next start of frame or an overrun.
 
+The rows of a frame take the two halves of the row buffer in turn. A frame's first row takes the
+half after the one whose row became ready last, half 0 after a core reset.
+
 Output stream
 -------------
 
