@@ -915,7 +915,8 @@ inputs carry ``STEP_POSITIONS`` positions:
    * - ``stage_trellis_align``
      - in
      - logic
-     - sets the turn of the next cycle to slot 0, never in a cycle with a pair
+     - sets the turn of the next cycle to slot 0, never in a cycle with a pair, and only while no
+       TU is in the engine
    * - ``trellis_stage_turn``
      - out
      - logic
