@@ -454,10 +454,11 @@ Until its pair is chosen a TU exists in five versions, and only the chosen one r
   register.
 
 Every slot feeds its engine one quad per turn from its register. As the slot takes a group, a
-``bly_quant`` on the same group writes the scalar levels and the 16 signs (256 bits) into the level
-RAM of the path, at the group's index in the CTU. The same word holds the chosen pair's 16
-coefficients of the group (256 bits more), which the distortion needs beside the dequantized
-levels.
+``bly_quant`` on the same group writes the scalar levels and the 16 signs (256 bits) at word
+``k x G + g`` of the path's level RAM, ``k`` being the TU's place in its path in the order of
+``bly_decide_table_pkg``, ``G`` the groups of a TU of the path (16, 4 or 1) and ``g`` the group. The
+same word holds the chosen pair's 16 coefficients of the group (256 bits more), which the
+distortion needs beside the dequantized levels.
 
 .. list-table::
    :header-rows: 1
@@ -833,7 +834,10 @@ read per cycle on the pair store and one group per cycle on each level path.
    * - ``bly_trellis_feed``
      - delay line or pair store, slot registers, scalar levels of one path
      - former groups and choice in, the engine's pair inputs, ``stage_trellis_align`` and the
-       level RAM write out, the TU schedule from ``bly_decide_table_pkg``
+       level RAM write out, the TU schedule from ``bly_decide_table_pkg``. Every ``feed_trellis_*``
+       output but ``feed_trellis_align`` has one index per slot of the path (``SLOTS`` is 3, 8 or
+       5 for the 16x16, 8x8 and 4x4 paths), and index ``j`` carries the path's TUs ``k`` with
+       ``k mod SLOTS = j``
    * - ``bly_level_path``
      - sign, rate and dequantization of one path
      - engine groups and level RAM read in, ``bly_level_group_t`` to the rate unit, dequantized
