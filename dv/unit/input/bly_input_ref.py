@@ -36,7 +36,7 @@ class Frame:
         def sample():
             value = rng.randrange(top + 1)
             if rng.random() < 0.02:
-                value = rng.randrange(1 << 16)  # out of range, clipped by the sink
+                value = rng.randrange(1 << 16)  # bits 15:12 ignored, then clipped
             return value
 
         def line_beats(first):
@@ -53,7 +53,7 @@ class Frame:
 
 
 def clip(value, depth):
-    return min(value, (1 << DEPTH_BITS[depth]) - 1)
+    return min(value & 0xFFF, (1 << DEPTH_BITS[depth]) - 1)
 
 
 def padded_planes(frame, luma_lines, chroma_lines):
