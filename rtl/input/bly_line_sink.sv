@@ -18,7 +18,10 @@ module bly_line_sink
     // STREAM PORT
     input  logic                   s_tvalid,
     output logic                   s_tready,
+    // Bits 15:12 of each lane are not part of the sample.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [2*IN_LANE_W-1:0] s_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_tlast,
     input  logic                   s_tuser,
     output logic                   port_first_accept, // marked beat accepted this cycle
@@ -56,9 +59,10 @@ module bly_line_sink
 );
 
   // PORT CAPTURE
-  logic                   port_ready_q;
-  logic                   port_accept;
-  logic [2*IN_LANE_W-1:0] beat_data_s1;
+  logic                  port_ready_q;
+  logic                  port_accept;
+  logic [2*SAMPLE_W-1:0] port_samples;
+  logic [2*SAMPLE_W-1:0] beat_data_s1;
 
   assign s_tready          = port_ready_q & ~rst_warn;
   assign port_accept       = s_tvalid & s_tready;
@@ -78,15 +82,19 @@ module bly_line_sink
     end
   end
 
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    assign port_samples[lane*SAMPLE_W+:SAMPLE_W] = s_tdata[lane*IN_LANE_W+:SAMPLE_W];
+  end
+
   always_ff @(posedge clk) begin
-    if (port_accept) beat_data_s1 <= s_tdata;
+    if (port_accept) beat_data_s1 <= port_samples;
   end
 
   // The frame decision for a beat is taken in s1 and registered, so the beat is packed in s2.
-  logic                   beat_valid_s2;
-  logic                   beat_first_s2;
-  logic                   beat_last_s2;
-  logic [2*IN_LANE_W-1:0] beat_data_s2;
+  logic                  beat_valid_s2;
+  logic                  beat_first_s2;
+  logic                  beat_last_s2;
+  logic [2*SAMPLE_W-1:0] beat_data_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,10 +123,10 @@ module bly_line_sink
       default:  sample_max = SAMPLE_W'((1 << SAMPLE_W) - 1);
     endcase
     for (int lane = 0; lane < 2; lane++) begin
-      if (beat_data_s2[lane*IN_LANE_W+:IN_LANE_W] > IN_LANE_W'(sample_max)) begin
+      if (beat_data_s2[lane*SAMPLE_W+:SAMPLE_W] > sample_max) begin
         beat_samples[lane] = sample_max;
       end else begin
-        beat_samples[lane] = beat_data_s2[lane*IN_LANE_W+:SAMPLE_W];
+        beat_samples[lane] = beat_data_s2[lane*SAMPLE_W+:SAMPLE_W];
       end
     end
   end
@@ -164,8 +172,8 @@ module bly_line_sink
     return pair;
   endfunction
 
-  // Beats taken before their frame is known are clipped to 12 bits, and clipped again once the
-  // frame's bit depth is known. Clipping twice gives the same result as clipping once.
+  // Beats taken before their frame is known keep all 12 bits and are clipped once the frame's bit
+  // depth is known.
   logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_held;
   logic [2*SAMPLE_W-1:0]                 last_held;
   logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_q;
