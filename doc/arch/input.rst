@@ -45,20 +45,66 @@ lines are dropped as lines without a start of frame.
 Chroma restarts its own line counter on its own ``tuser[0]``. We pair a chroma frame with the luma
 frame that was granted last and has no chroma yet, provided the luma has not completed its first
 row. The chroma marker may also precede the luma marker by at most ``CHROMA_LEAD`` (4) cycles, in
-which case it pairs with the grant that follows.
-A chroma marker that finds no luma frame to pair with opens nothing, and its lines are dropped and
-counted as above. Beats inside the lead window are clipped to 12 bits and clipped again to the
-frame's bit depth when the pairing is made. While the last granted frame is 4:0:0, every chroma
-beat is accepted and discarded without a count.
+which case it pairs with the grant that follows. A chroma marker that finds no luma frame to pair
+with opens nothing, and its lines are dropped and counted as above. Beats inside the lead window
+keep all 12 bits and are clipped to the frame's bit depth when the pairing is made. While the last
+granted frame is 4:0:0, every chroma beat is accepted and discarded without a count.
 
-A chroma line can end inside the lead window when it is short. The chroma sink then holds the line
-(one word, its length and its last pair) instead of writing it, and the frame unit keeps waiting.
-When the luma marker pairs, the held line is written as chroma line 0 of the frame and checked
-against the frame's width, so a short line counts as ``LINE_SHORT``. When the window runs out, or
-another chroma marker arrives, the held line is dropped and counts as ``NO_SOF_LINE`` unless the
-last granted frame is 4:0:0. A 4:0:0 grant discards it without a count.
-The sink holds one line only. A second line that ends before the pairing drops both lines, which
-count once as ``NO_SOF_LINE``.
+With the chroma marker at edge ``m``, a luma marker at edges ``m`` to ``m + 4`` pairs with it, so the
+lead window holds the chroma beats of edges ``m`` to ``m + 3``. A line that ends there is short, and
+it cannot be written yet because its half and bit depth are not known. Up to four lines of one
+beat each can end in the window. The chroma sink holds them in a queue of ``CHROMA_LEAD`` entries,
+each with room for ``CHROMA_LEAD`` Cb/Cr pairs and the line's beat count, and the frame unit keeps
+the half and line index of every entry. The queue is a shift register read only at its head, so it
+is not an array read by index.
+
+When the luma marker pairs, the frame unit claims the frame's first half for row 0, and the held
+lines become chroma lines 0, 1 and so on of the frame. From the cycle of the luma start of frame
+on, the sink writes the head of the queue in every cycle: word 0 of the line with its pairs clipped
+to the frame's bit depth, and the line record with its length and last pair. Pairs past the length
+are never read. Each held line is checked against the frame's width as it is written, so it counts
+as ``LINE_SHORT``.
+
+The sink has one write port into the row buffer and one into the line records, and it writes at
+most one line per cycle. A chroma line that ends while lines wait in the queue is therefore not
+written directly but joins the queue behind them. Lines are written, and their line events
+counted, in the order of the lines. A chroma line is written at edge ``w = max(x, w' + 1)`` and
+counts ``LINE_SHORT`` or ``LINE_LONG`` at ``w + 4``. Here ``x`` is the edge of its ``tlast``, or for
+a line held in the lead window the edge of the luma start of frame that pairs it, and ``w'`` is the
+edge at which the chroma line before it was written. For chroma line ``k`` of a frame opened at edge
+``t`` this is ``max(x, t + k)`` whenever the queue held nothing of an earlier frame at ``t``, so
+held lines count in the order of their lines, one edge apart, and a line that is not held counts
+at its own ``tlast`` as before.
+
+The queue stays small because it loses one line per cycle once its lines are paired:
+
+- A line held in the window has at most ``CHROMA_LEAD`` beats. A line of a paired frame joins the
+  queue only while an earlier line waits, and each of its beats before ``tlast`` took a cycle in
+  which a waiting line was written, so it has at most ``CHROMA_LEAD`` beats as well. Every cycle
+  adds at most one line, and one leaves whenever a paired line waits, so the queue never holds more
+  than ``CHROMA_LEAD`` lines.
+- The stream writes a full word on the eighth beat of a line. The seven beats before it emptied
+  the queue, so a word write never meets a queued line.
+- Chroma line ``k`` of a frame opened at ``t`` is written by ``t + k + 4`` or at its ``tlast``,
+  whichever is later. Its row cannot be ready before luma line ``2k + 1`` and luma line 15 have
+  ended (the height is at least 16), which is no earlier than ``t + max(2k + 1, 15)`` and never
+  before ``t + k + 4``. A row is therefore never ready while one of its lines waits.
+
+The checker asserts all three. A paired line stays queued when its frame is closed by a start of
+frame or an overrun, and it is then written into the half that the frame freed. Any later frame
+writes its lines behind it on the same port, so a late write never overwrites a line of a later
+frame.
+
+Lines of the window that do not pair are dropped from the queue at once. This happens when the
+window runs out at edge ``m + 5``, when another chroma marker arrives and opens a
+new window, and when the luma start of frame cannot claim its first half, in which case the luma
+beat of that cycle overruns on the same half. Each dropped line counts as ``NO_SOF_LINE``, unless the
+last granted frame is 4:0:0. A 4:0:0 grant drops them without a count. The frame unit sends the
+chroma ``NO_SOF_LINE`` events one per cycle in the order they arise, from the cycle of the drop on,
+so the lines of a window that runs out count from ``m + CHROMA_LEAD + 4``, one edge apart. A line
+that ends at edge ``m + 4`` with no luma marker at that edge can no longer pair, because a luma
+marker at an edge is handled before the chroma beat of the same edge. It is not queued and counts
+after the held lines when the window runs out.
 
 A row is ready when both its luma lines and its chroma lines of the same frame are complete. The
 luma part ends with the ``tlast`` of line ``16n + 15`` or of the frame's last line, and the chroma
@@ -78,6 +124,10 @@ number of rows that were made ready.
      - in the cycle of its last row-ready pulse or later, one close per cycle
    * - largest lead of the chroma marker over the luma marker
      - ``CHROMA_LEAD`` = 4 cycles
+   * - chroma lines held in the sink
+     - at most ``CHROMA_LEAD``, of at most ``CHROMA_LEAD`` beats each
+   * - lines written per cycle and component
+     - one, in the order of the lines
    * - latest chroma marker
      - before the luma frame completes its first row
    * - chroma frame still open at the next luma start of frame
