@@ -50,6 +50,8 @@ module bly_input
     output bly_ctu_row_t fetch_stage_row
 );
 
+  localparam int CHROMA_LEAD = 4;  // cycles the chroma marker may precede the luma marker
+  localparam int SLOT_W = $clog2(CHROMA_LEAD);
   localparam int WORD_W = 16 * SAMPLE_W;
   localparam int WORD_ADDR_W = $clog2(MAX_WIDTH / CTU_SIZE);
   localparam int LUMA_ADDR_W = 4 + WORD_ADDR_W;
@@ -79,8 +81,10 @@ module bly_input
   bly_depth_e                     chroma_depth_s2;
   logic                           chroma_reclip_s2;
   logic                           chroma_hold_s2;
+  logic       [       SLOT_W-1:0] chroma_hold_slot_s2;
   logic                           chroma_release_s2;
   logic                           chroma_release_half_s2;
+  logic       [              2:0] chroma_release_line_s2;
 
   logic                           luma_rowbuf_write_valid;
   logic                           luma_rowbuf_write_half;
@@ -110,8 +114,9 @@ module bly_input
 
   // LUMA SINK
   bly_line_sink #(
-      .MAX_WIDTH(MAX_WIDTH),
-      .CHROMA   (1'b0)
+      .MAX_WIDTH (MAX_WIDTH),
+      .CHROMA    (1'b0),
+      .HELD_LINES(CHROMA_LEAD)
   ) u_luma_sink (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -132,8 +137,10 @@ module bly_input
       .line_depth_s2               (luma_depth_s2),
       .line_reclip_s2              (1'b0),
       .line_hold_s2                (1'b0),
+      .line_hold_slot_s2           ('0),
       .line_release_s2             (1'b0),
       .line_release_half_s2        (1'b0),
+      .line_release_index_s2       ('0),
       .sink_rowbuf_write_valid_s3  (luma_rowbuf_write_valid),
       .sink_rowbuf_write_half_s3   (luma_rowbuf_write_half),
       .sink_rowbuf_write_address_s3(luma_rowbuf_write_address),
@@ -149,8 +156,9 @@ module bly_input
 
   // CHROMA SINK
   bly_line_sink #(
-      .MAX_WIDTH(MAX_WIDTH),
-      .CHROMA   (1'b1)
+      .MAX_WIDTH (MAX_WIDTH),
+      .CHROMA    (1'b1),
+      .HELD_LINES(CHROMA_LEAD)
   ) u_chroma_sink (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -171,8 +179,10 @@ module bly_input
       .line_depth_s2               (chroma_depth_s2),
       .line_reclip_s2              (chroma_reclip_s2),
       .line_hold_s2                (chroma_hold_s2),
+      .line_hold_slot_s2           (chroma_hold_slot_s2),
       .line_release_s2             (chroma_release_s2),
       .line_release_half_s2        (chroma_release_half_s2),
+      .line_release_index_s2       (chroma_release_line_s2),
       .sink_rowbuf_write_valid_s3  (chroma_rowbuf_write_valid),
       .sink_rowbuf_write_half_s3   (chroma_rowbuf_write_half),
       .sink_rowbuf_write_address_s3(chroma_rowbuf_write_address),
@@ -197,7 +207,9 @@ module bly_input
   bly_events_t       frame_events;
   bly_events_t       frame_chroma_events;
 
-  bly_input_frame u_frame (
+  bly_input_frame #(
+      .CHROMA_LEAD(CHROMA_LEAD)
+  ) u_frame (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .ctrl_core_enable        (ctrl_core_enable),
@@ -224,8 +236,10 @@ module bly_input
       .chroma_depth_s2         (chroma_depth_s2),
       .chroma_reclip_s2        (chroma_reclip_s2),
       .chroma_hold_s2          (chroma_hold_s2),
+      .chroma_hold_slot_s2     (chroma_hold_slot_s2),
       .chroma_release_s2       (chroma_release_s2),
       .chroma_release_half_s2  (chroma_release_half_s2),
+      .chroma_release_line_s2  (chroma_release_line_s2),
       .fetch_input_release     (fetch_input_release),
       .fetch_input_release_half(fetch_input_release_half),
       .input_fetch_base_half   (input_fetch_base_half),

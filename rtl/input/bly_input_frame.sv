@@ -2,7 +2,9 @@
 module bly_input_frame
   import bly_pkg::*;
 #(
-    parameter int CHROMA_LEAD = 4  // cycles the chroma marker may precede the luma marker
+    // cycles the chroma marker may precede the luma marker
+    parameter  int CHROMA_LEAD = 4,
+    localparam int SLOT_W      = $clog2(CHROMA_LEAD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,8 +38,10 @@ module bly_input_frame
     output bly_depth_e               chroma_depth_s2,
     output logic                     chroma_reclip_s2,
     output logic                     chroma_hold_s2,
+    output logic       [ SLOT_W-1:0] chroma_hold_slot_s2,
     output logic                     chroma_release_s2,
     output logic                     chroma_release_half_s2,
+    output logic       [        2:0] chroma_release_line_s2,
 
     // FETCH
     input  logic       fetch_input_release,
@@ -84,6 +88,13 @@ module bly_input_frame
   } close_t;
 
   localparam int LEAD_W = $clog2(CHROMA_LEAD + 1);
+  localparam int NO_SOF_W = 3;
+
+  // Row buffer place of a line queued in the chroma sink.
+  typedef struct packed {
+    logic       half;
+    logic [2:0] line;
+  } held_tag_t;
 
   // START OF FRAME HANDSHAKE
   logic sof_grant_s1;
@@ -102,59 +113,69 @@ module bly_input_frame
   end
 
   // STATE
-  stream_state_e                  luma_state_q;
-  stream_state_e                  chroma_state_q;
-  logic                           frame_open_q;
-  logic                           frame_ctx_q;
-  logic                           frame_tag_q;
-  logic                           base_half_q;
-  logic                           next_half_q;
-  logic           [  PIXEL_W-1:0] luma_line_q;
-  logic           [  PIXEL_W-1:0] chroma_line_q;
-  logic           [CTU_ROW_W-1:0] rows_ready_q;
-  logic                           chroma_want_q;
-  logic           [   LEAD_W-1:0] lead_timer_q;
-  logic                           chroma_held_q;  // a whole line waits in the lead window
-  half_t          [          1:0] half_q;
-  logic           [          1:0] base_half_ctx_q;
-  logic                           mono_q;  // last granted frame is 4:0:0
+  stream_state_e                    luma_state_q;
+  stream_state_e                    chroma_state_q;
+  logic                             frame_open_q;
+  logic                             frame_ctx_q;
+  logic                             frame_tag_q;
+  logic                             base_half_q;
+  logic                             next_half_q;
+  logic           [    PIXEL_W-1:0] luma_line_q;
+  logic           [    PIXEL_W-1:0] chroma_line_q;
+  logic           [  CTU_ROW_W-1:0] rows_ready_q;
+  logic                             chroma_want_q;
+  logic           [     LEAD_W-1:0] lead_timer_q;
+  logic           [     LEAD_W-1:0] held_lines_q;  // lines queued in the chroma sink
+  logic           [     LEAD_W-1:0] paired_lines_q;  // queued lines of a frame, at the head
+  logic                             late_line_q;  // a line ended too late in the window to pair
+  held_tag_t      [CHROMA_LEAD-1:0] held_tag_q;
+  logic           [   NO_SOF_W-1:0] no_sof_wait_q;  // chroma NO_SOF_LINE events not yet sent
+  half_t          [            1:0] half_q;
+  logic           [            1:0] base_half_ctx_q;
+  logic                             mono_q;  // last granted frame is 4:0:0
 
-  stream_state_e                  luma_state_n;
-  stream_state_e                  chroma_state_n;
-  logic                           frame_open_n;
-  logic                           frame_ctx_n;
-  logic                           frame_tag_n;
-  logic                           base_half_n;
-  logic                           next_half_n;
-  logic           [  PIXEL_W-1:0] luma_line_n;
-  logic           [  PIXEL_W-1:0] chroma_line_n;
-  logic           [CTU_ROW_W-1:0] rows_ready_n;
-  logic                           chroma_want_n;
-  logic           [   LEAD_W-1:0] lead_timer_n;
-  logic                           chroma_held_n;
-  half_t          [          1:0] half_n;
-  logic           [          1:0] base_half_ctx_n;
-  logic                           mono_n;
+  stream_state_e                    luma_state_n;
+  stream_state_e                    chroma_state_n;
+  logic                             frame_open_n;
+  logic                             frame_ctx_n;
+  logic                             frame_tag_n;
+  logic                             base_half_n;
+  logic                             next_half_n;
+  logic           [    PIXEL_W-1:0] luma_line_n;
+  logic           [    PIXEL_W-1:0] chroma_line_n;
+  logic           [  CTU_ROW_W-1:0] rows_ready_n;
+  logic                             chroma_want_n;
+  logic           [     LEAD_W-1:0] lead_timer_n;
+  logic           [     LEAD_W-1:0] held_lines_n;
+  logic           [     LEAD_W-1:0] paired_lines_n;
+  logic                             late_line_n;
+  held_tag_t      [CHROMA_LEAD-1:0] held_tag_n;
+  logic           [   NO_SOF_W-1:0] no_sof_wait_n;
+  half_t          [            1:0] half_n;
+  logic           [            1:0] base_half_ctx_n;
+  logic                             mono_n;
 
   // Only the geometry fields of the frame context are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  bly_frame_ctx_t                 frame_cfg;
+  bly_frame_ctx_t                   frame_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [CTU_ROW_W-1:0] luma_row;
-  logic           [CTU_ROW_W-1:0] chroma_row;
-  logic           [  PIXEL_W-1:0] luma_line_next;
-  logic                           luma_last_line;
-  logic                           chroma_last_line;
-  logic           [CTU_ROW_W-1:0] rows_ready_next;
-  logic                           rows_last;
-  logic                           chroma_discard;
-  logic                           row_ready;
-  logic                           row_ready_ctx;
-  logic           [CTU_ROW_W-1:0] row_ready_index;
-  logic           [          1:0] close_count;
-  close_t         [          1:0] close_record;
-  bly_events_t                    events;
-  bly_events_t                    chroma_events;
+  logic           [  CTU_ROW_W-1:0] luma_row;
+  logic           [  CTU_ROW_W-1:0] chroma_row;
+  logic           [    PIXEL_W-1:0] luma_line_next;
+  logic                             luma_last_line;
+  logic                             chroma_last_line;
+  logic           [  CTU_ROW_W-1:0] rows_ready_next;
+  logic                             rows_last;
+  logic                             chroma_discard;
+  logic                             row_ready;
+  logic                             row_ready_ctx;
+  logic           [  CTU_ROW_W-1:0] row_ready_index;
+  logic           [            1:0] close_count;
+  close_t         [            1:0] close_record;
+  bly_events_t                      events;
+  bly_events_t                      chroma_events;
+  logic           [   NO_SOF_W-1:0] no_sof_add;
+  logic           [     NO_SOF_W:0] no_sof_total;
 
   // Claims the half of a row for a write, or reports an overrun when it holds another row.
   function automatic logic claim_half(input half_t half, input logic frame_tag,
@@ -175,10 +196,16 @@ module bly_input_frame
   // The last chroma line of a frame is (h - 1) / 2. It is matched against the height itself, so no
   // subtraction sits on the path from the frame context port.
   function automatic logic is_last_chroma_line(input logic [PIXEL_W-1:0] line,
-                                            input logic [PIXEL_W-1:0] height);
+                                               input logic [PIXEL_W-1:0] height);
     logic [PIXEL_W-2:0] line_next;
     line_next = line[PIXEL_W-2:0] + 1'b1;
     return !line[PIXEL_W-1] && (height == {line[PIXEL_W-2:0], 1'b1} || height == {line_next, 1'b0});
+  endfunction
+
+  // Lines of the lead window that a drop counts, queued or not.
+  function automatic logic [NO_SOF_W-1:0] lead_lines(
+      input logic [LEAD_W-1:0] held, input logic [LEAD_W-1:0] paired, input logic late);
+    return NO_SOF_W'(held - paired) + NO_SOF_W'(late);
   endfunction
 
   // SINK CONTROL IN S1
@@ -194,8 +221,10 @@ module bly_input_frame
   bly_depth_e               chroma_depth_s1;
   logic                     chroma_reclip_s1;
   logic                     chroma_hold_s1;
+  logic       [ SLOT_W-1:0] chroma_hold_slot_s1;
   logic                     chroma_release_s1;
   logic                     chroma_release_half_s1;
+  logic       [        2:0] chroma_release_line_s1;
 
   half_t                    claimed_half;
   logic                     claim_ok;
@@ -213,7 +242,11 @@ module bly_input_frame
     rows_ready_n     = rows_ready_q;
     chroma_want_n    = chroma_want_q;
     lead_timer_n     = lead_timer_q;
-    chroma_held_n    = chroma_held_q;
+    held_lines_n     = held_lines_q;
+    paired_lines_n   = paired_lines_q;
+    late_line_n      = late_line_q;
+    held_tag_n       = held_tag_q;
+    no_sof_add       = '0;
     half_n           = half_q;
     base_half_ctx_n  = base_half_ctx_q;
     mono_n           = mono_q;
@@ -225,8 +258,6 @@ module bly_input_frame
     chroma_accept_s1 = 1'b0;
     chroma_reclip_s1 = 1'b0;
     chroma_hold_s1   = 1'b0;
-    chroma_release_s1      = 1'b0;
-    chroma_release_half_s1 = 1'b0;
     row_ready        = 1'b0;
     row_ready_ctx    = frame_ctx_q;
     row_ready_index  = '0;
@@ -235,14 +266,16 @@ module bly_input_frame
     if (fetch_input_release) half_n[fetch_input_release_half].state = HALF_FREE;
 
     // CHROMA LEAD WINDOW
+    // Lines of a window that runs out are dropped from the queue and counted.
     chroma_discard = mono_n;
     if (chroma_state_n == STREAM_PENDING) begin
       if (lead_timer_n == '0) begin
         chroma_state_n = STREAM_IDLE;
-        if (chroma_held_n) begin
-          chroma_events.beat_without_sof = ~chroma_discard;
+        if (!chroma_discard) begin
+          no_sof_add = no_sof_add + lead_lines(held_lines_n, paired_lines_n, late_line_n);
         end
-        chroma_held_n = 1'b0;
+        held_lines_n = paired_lines_n;
+        late_line_n  = 1'b0;
       end else begin
         lead_timer_n = lead_timer_n - LEAD_W'(1);
       end
@@ -275,29 +308,26 @@ module bly_input_frame
         mono_n                      = ~ctrl_all_frame_ctx[sof_ctx_s1].chroma_420;
         if (!ctrl_all_frame_ctx[sof_ctx_s1].chroma_420) begin
           chroma_state_n = STREAM_IDLE;
-          chroma_held_n  = 1'b0;
+          held_lines_n   = paired_lines_n;
         end else if (chroma_state_n == STREAM_PENDING) begin
           chroma_state_n   = STREAM_ACTIVE;
           chroma_reclip_s1 = 1'b1;
 
-          // Held first line
-          // It is written as line 0 of the frame now, ahead of the chroma beat of this cycle.
-          // A second line ending in this cycle would meet it at the sink, so both are dropped.
-          // If its half cannot be claimed, the luma beat of this cycle overruns on the same half.
-          if (chroma_held_n) begin
-            chroma_held_n = 1'b0;
-            if (chroma_valid_s1 && chroma_last_s1 && !chroma_first_s1) begin
-              chroma_state_n = STREAM_IDLE;
-            end else if (claim_half(half_n[base_half_n], frame_tag_n, '0, 1'b1, claimed_half)) begin
-              half_n[base_half_n]    = claimed_half;
-              chroma_release_s1      = 1'b1;
-              chroma_release_half_s1 = base_half_n;
-              if (is_last_chroma_line(chroma_line_n, ctrl_all_frame_ctx[sof_ctx_s1].height)) begin
-                half_n[base_half_n].chroma_done = 1'b1;
-                chroma_state_n = STREAM_TAIL;
+          // Lines held in the window
+          // They become lines 0 and on of the frame, all in its first half. The height is at
+          // least 16, so none of them completes the row or the frame. If the half cannot be
+          // claimed, the luma beat of this cycle overruns on the same half.
+          if (held_lines_n != paired_lines_n) begin
+            if (claim_half(half_n[base_half_n], frame_tag_n, '0, 1'b1, claimed_half)) begin
+              half_n[base_half_n] = claimed_half;
+              for (int entry = 0; entry < CHROMA_LEAD; entry++) begin
+                if (LEAD_W'(entry) >= paired_lines_n) held_tag_n[entry].half = base_half_n;
               end
-              chroma_line_n = PIXEL_W'(1);
+              chroma_line_n  = PIXEL_W'(held_lines_n - paired_lines_n);
+              paired_lines_n = held_lines_n;
             end else begin
+              no_sof_add     = no_sof_add + NO_SOF_W'(held_lines_n - paired_lines_n);
+              held_lines_n   = paired_lines_n;
               chroma_state_n = STREAM_IDLE;
             end
           end
@@ -307,14 +337,14 @@ module bly_input_frame
       end
     end
 
-    frame_cfg        = ctrl_all_frame_ctx[frame_ctx_n];
+    frame_cfg    = ctrl_all_frame_ctx[frame_ctx_n];
 
     // LUMA BEAT
-    luma_row         = luma_line_n[PIXEL_W-1:4];
-    luma_half_s1     = base_half_n ^ luma_row[0];
-    luma_line_s1     = luma_line_n[3:0];
-    claimed_half     = half_n[luma_half_s1];
-    claim_ok         = 1'b0;
+    luma_row     = luma_line_n[PIXEL_W-1:4];
+    luma_half_s1 = base_half_n ^ luma_row[0];
+    luma_line_s1 = luma_line_n[3:0];
+    claimed_half = half_n[luma_half_s1];
+    claim_ok     = 1'b0;
     if (luma_valid_s1 && luma_state_n == STREAM_ACTIVE) begin
       claim_ok = claim_half(half_n[luma_half_s1], frame_tag_n, luma_row, frame_cfg.chroma_420,
                             claimed_half);
@@ -322,10 +352,10 @@ module bly_input_frame
         half_n[luma_half_s1] = claimed_half;
         luma_accept_s1 = 1'b1;
       end else begin
-        events.overrun     = 1'b1;
-        events.frame_short = 1'b1;
+        events.overrun            = 1'b1;
+        events.frame_short        = 1'b1;
         close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
-        close_count = close_count + 2'd1;
+        close_count               = close_count + 2'd1;
         for (int half = 0; half < 2; half++) begin
           if (half_n[half].state == HALF_FILLING) half_n[half].state = HALF_FREE;
         end
@@ -366,31 +396,48 @@ module bly_input_frame
       end else begin
         chroma_state_n = STREAM_PENDING;
         lead_timer_n   = LEAD_W'(CHROMA_LEAD);
-        chroma_events.beat_without_sof = chroma_held_n & ~mono_n;
-        chroma_held_n  = 1'b0;
+        if (!mono_n) begin
+          no_sof_add = no_sof_add + lead_lines(held_lines_n, paired_lines_n, late_line_n);
+        end
+        held_lines_n = paired_lines_n;
+        late_line_n  = 1'b0;
       end
     end
 
+    // HELD LINE RELEASE
+    // The sink writes the head of its queue in every cycle in which it belongs to a frame.
+    chroma_release_s1      = (paired_lines_n != '0);
+    chroma_release_half_s1 = held_tag_n[0].half;
+    chroma_release_line_s1 = held_tag_n[0].line;
+    if (chroma_release_s1) begin
+      for (int entry = 0; entry < CHROMA_LEAD - 1; entry++) held_tag_n[entry] = held_tag_n[entry+1];
+      held_lines_n   = held_lines_n - LEAD_W'(1);
+      paired_lines_n = paired_lines_n - LEAD_W'(1);
+    end
+    chroma_hold_slot_s1 = SLOT_W'(held_lines_n);
+
     // CHROMA BEAT
     // Beats inside the lead window are packed but never end a word, so the half they belong
-    // to is only claimed once the pairing is known. A line that ends in the window is held by
-    // the sink until then.
-    chroma_row     = chroma_line_n[CTU_ROW_W+2:3];
-    chroma_half_s1 = base_half_n ^ chroma_row[0];
-    chroma_line_s1 = chroma_line_n[2:0];
-    chroma_last_line = is_last_chroma_line(chroma_line_n, frame_cfg.height);
-    chroma_discard = mono_n;
+    // to is only claimed once the pairing is known. A line that ends in the window is queued in
+    // the sink until then. A line that ends in the last cycle of the window can no longer pair,
+    // because a luma marker of the same cycle has already been handled, so it is only counted.
+    chroma_row          = chroma_line_n[CTU_ROW_W+2:3];
+    chroma_half_s1      = base_half_n ^ chroma_row[0];
+    chroma_line_s1      = chroma_line_n[2:0];
+    chroma_last_line    = is_last_chroma_line(chroma_line_n, frame_cfg.height);
+    chroma_discard      = mono_n;
     if (chroma_valid_s1 && chroma_state_n == STREAM_PENDING) begin
       if (chroma_last_s1) begin
-        if (!chroma_held_n) begin
+        if (lead_timer_n != '0) begin
           chroma_accept_s1 = 1'b1;
-          chroma_hold_s1   = 1'b1;
-          chroma_held_n    = 1'b1;
+          chroma_hold_s1 = 1'b1;
+          held_tag_n[chroma_hold_slot_s1] = '{
+              half: 1'b0,
+              line: 3'(held_lines_n - paired_lines_n)
+          };
+          held_lines_n = held_lines_n + LEAD_W'(1);
         end else begin
-          // The sink holds one line only, so a second line that ends in the window drops both.
-          chroma_state_n = STREAM_IDLE;
-          chroma_held_n  = 1'b0;
-          chroma_events.beat_without_sof = ~chroma_discard;
+          late_line_n = 1'b1;
         end
       end else begin
         chroma_accept_s1 = 1'b1;
@@ -405,7 +452,7 @@ module bly_input_frame
           chroma_events.overrun     = 1'b1;
           chroma_events.frame_short = 1'b1;
           close_record[close_count] = '{ctx: frame_ctx_n, rows: rows_ready_n};
-          close_count = close_count + 2'd1;
+          close_count               = close_count + 2'd1;
           for (int half = 0; half < 2; half++) begin
             if (half_n[half].state == HALF_FILLING) half_n[half].state = HALF_FREE;
           end
@@ -416,8 +463,15 @@ module bly_input_frame
       end
 
       // CHROMA LINE END
+      // A line that ends while others wait joins them, so lines reach the row buffer in order.
       if (chroma_valid_s1 && chroma_last_s1) begin
         if (chroma_accept_s1) begin
+          if (held_lines_n != '0 || chroma_release_s1) begin
+            chroma_hold_s1 = 1'b1;
+            held_tag_n[chroma_hold_slot_s1] = '{half: chroma_half_s1, line: chroma_line_s1};
+            held_lines_n = held_lines_n + LEAD_W'(1);
+            paired_lines_n = paired_lines_n + LEAD_W'(1);
+          end
           if (chroma_line_n[2:0] == 3'(CTU_CHROMA_SIZE - 1) || chroma_last_line) begin
             half_n[chroma_half_s1].chroma_done = 1'b1;
           end
@@ -426,7 +480,7 @@ module bly_input_frame
         end else if (chroma_state_n == STREAM_TAIL) begin
           chroma_events.frame_long_line = 1'b1;
         end else if (!chroma_discard) begin
-          chroma_events.beat_without_sof = 1'b1;
+          no_sof_add = no_sof_add + NO_SOF_W'(1);
         end
       end
     end
@@ -455,9 +509,13 @@ module bly_input_frame
       close_count = close_count + 2'd1;
     end
 
-    // Lines are not counted while the encoder is disabled, when no frame is expected.
-    events.beat_without_sof        = events.beat_without_sof & ctrl_core_enable;
-    chroma_events.beat_without_sof = chroma_events.beat_without_sof & ctrl_core_enable;
+    // Lines are not counted while the encoder is disabled, when no frame is expected. Chroma
+    // lines dropped together from the queue are sent one per cycle.
+    events.beat_without_sof = events.beat_without_sof & ctrl_core_enable;
+    no_sof_total = {1'b0, no_sof_wait_q};
+    if (ctrl_core_enable) no_sof_total = no_sof_total + {1'b0, no_sof_add};
+    chroma_events.beat_without_sof = (no_sof_total != '0);
+    no_sof_wait_n = NO_SOF_W'(no_sof_total - {{NO_SOF_W{1'b0}}, chroma_events.beat_without_sof});
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -474,7 +532,11 @@ module bly_input_frame
       rows_ready_q    <= '0;
       chroma_want_q   <= 1'b0;
       lead_timer_q    <= '0;
-      chroma_held_q   <= 1'b0;
+      held_lines_q    <= '0;
+      paired_lines_q  <= '0;
+      late_line_q     <= 1'b0;
+      held_tag_q      <= '0;
+      no_sof_wait_q   <= '0;
       half_q          <= '0;
       base_half_ctx_q <= '0;
       mono_q          <= 1'b0;
@@ -491,7 +553,11 @@ module bly_input_frame
       rows_ready_q    <= rows_ready_n;
       chroma_want_q   <= chroma_want_n;
       lead_timer_q    <= lead_timer_n;
-      chroma_held_q   <= chroma_held_n;
+      held_lines_q    <= held_lines_n;
+      paired_lines_q  <= paired_lines_n;
+      late_line_q     <= late_line_n;
+      held_tag_q      <= held_tag_n;
+      no_sof_wait_q   <= no_sof_wait_n;
       half_q          <= half_n;
       base_half_ctx_q <= base_half_ctx_n;
       mono_q          <= mono_n;
@@ -509,16 +575,16 @@ module bly_input_frame
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      luma_accept_s2   <= 1'b0;
+      luma_accept_s2 <= 1'b0;
       chroma_accept_s2 <= 1'b0;
       chroma_reclip_s2 <= 1'b0;
-      chroma_hold_s2   <= 1'b0;
+      chroma_hold_s2 <= 1'b0;
       chroma_release_s2 <= 1'b0;
     end else begin
-      luma_accept_s2   <= luma_accept_s1;
+      luma_accept_s2 <= luma_accept_s1;
       chroma_accept_s2 <= chroma_accept_s1;
       chroma_reclip_s2 <= chroma_reclip_s1;
-      chroma_hold_s2   <= chroma_hold_s1;
+      chroma_hold_s2 <= chroma_hold_s1;
       chroma_release_s2 <= chroma_release_s1;
     end
   end
@@ -529,7 +595,9 @@ module bly_input_frame
     luma_width_s2   <= frame_width_s1;
     luma_depth_s2   <= frame_depth_s1;
     chroma_half_s2  <= chroma_half_s1;
+    chroma_hold_slot_s2 <= chroma_hold_slot_s1;
     chroma_release_half_s2 <= chroma_release_half_s1;
+    chroma_release_line_s2 <= chroma_release_line_s1;
     chroma_line_s2  <= chroma_line_s1;
     chroma_width_s2 <= chroma_width_s1;
     chroma_depth_s2 <= chroma_depth_s1;

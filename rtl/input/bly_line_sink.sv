@@ -4,12 +4,16 @@ module bly_line_sink
 #(
     parameter  int MAX_WIDTH   = 3840,
     parameter  bit CHROMA      = 1'b0,
+    // lines the queue holds, and pairs per held line
+    parameter  int HELD_LINES  = 4,
     localparam int WORD_BEATS  = 8,
     localparam int WORD_W      = WORD_BEATS * 2 * SAMPLE_W,
     localparam int WORD_ADDR_W = $clog2(MAX_WIDTH / CTU_SIZE),
     localparam int LINE_W      = CHROMA ? 3 : 4,
     localparam int ADDR_W      = LINE_W + WORD_ADDR_W,
-    localparam int BEAT_W      = PIXEL_W
+    localparam int BEAT_W      = PIXEL_W,
+    localparam int SLOT_W      = $clog2(HELD_LINES),
+    localparam int COUNT_W     = $clog2(HELD_LINES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,10 +41,12 @@ module bly_line_sink
     input logic       [ LINE_W-1:0] line_index_s2,
     input logic       [PIXEL_W-1:0] line_width_s2,
     input bly_depth_e               line_depth_s2,
-    input logic                     line_reclip_s2,       // clip the held beats to the new depth
-    input logic                     line_hold_s2,         // keep the line ending in s2 unwritten
-    input logic                     line_release_s2,      // write the held line as line 0
+    input logic                     line_reclip_s2,        // clip the packed beats to the new depth
+    input logic                     line_hold_s2,          // queue the line ending in s2
+    input logic       [ SLOT_W-1:0] line_hold_slot_s2,
+    input logic                     line_release_s2,       // write the line at the queue head
     input logic                     line_release_half_s2,
+    input logic       [ LINE_W-1:0] line_release_index_s2,
 
     // ROW BUFFER WRITE
     output logic              sink_rowbuf_write_valid_s3,
@@ -174,8 +180,8 @@ module bly_line_sink
 
   // Beats taken before their frame is known keep all 12 bits and are clipped once the frame's bit
   // depth is known.
-  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_held;
-  logic [2*SAMPLE_W-1:0]                 last_held;
+  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_clipped;
+  logic [2*SAMPLE_W-1:0]                 last_clipped;
   logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_q;
   logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] word_next;
   logic [2*SAMPLE_W-1:0]                 last_stored_q;
@@ -188,17 +194,17 @@ module bly_line_sink
                        (index_stored_beats == beats_needed));
 
   always_comb begin
-    word_held = word_q;
-    last_held = last_stored_q;
+    word_clipped = word_q;
+    last_clipped = last_stored_q;
     if (line_reclip_s2) begin
       for (int beat = 0; beat < WORD_BEATS; beat++) begin
-        word_held[beat] = clip_pair(word_held[beat], sample_max);
+        word_clipped[beat] = clip_pair(word_clipped[beat], sample_max);
       end
-      last_held = clip_pair(last_held, sample_max);
+      last_clipped = clip_pair(last_clipped, sample_max);
     end
-    word_next = word_held;
+    word_next = word_clipped;
     word_next[beat_index[2:0]] = {beat_samples[1], beat_samples[0]};
-    last_stored_next = last_held;
+    last_stored_next = last_clipped;
     if (beat_index_stored) begin
       if (CHROMA) begin
         last_stored_next = {beat_samples[1], beat_samples[0]};
@@ -215,32 +221,50 @@ module bly_line_sink
       word_q        <= word_next;
       last_stored_q <= last_stored_next;
     end else if (line_reclip_s2) begin
-      word_q        <= word_held;
-      last_stored_q <= last_held;
+      word_q        <= word_clipped;
+      last_stored_q <= last_clipped;
     end
   end
 
-  // HELD LINE
-  // A held line is shorter than one word, because it starts and ends inside the lead window.
-  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] held_word_q;
-  logic [2*SAMPLE_W-1:0]                 held_last_q;
-  logic [    BEAT_W-1:0]                 held_beats_q;
-  logic [WORD_BEATS-1:0][2*SAMPLE_W-1:0] held_word;
-  logic [2*SAMPLE_W-1:0]                 held_last;
+  // HELD LINES
+  // Lines wait in a shift register and leave from its head, one per cycle. A queued line never has
+  // more than HELD_LINES beats, so only the first pairs of its word are kept.
+  typedef struct packed {
+    logic [HELD_LINES-1:0][2*SAMPLE_W-1:0] pairs;
+    logic [COUNT_W-1:0]                    beats;
+  } held_line_t;
+
+  held_line_t [HELD_LINES-1:0]                 held_q;
+  held_line_t [HELD_LINES-1:0]                 held_n;
+  held_line_t                                  held_head;
+  logic                                        held_enter;
+  logic       [WORD_BEATS-1:0][2*SAMPLE_W-1:0] held_word;
+  logic       [2*SAMPLE_W-1:0]                 held_last;
+
+  assign held_enter = beat_in_line & beat_last_s2 & line_hold_s2;
+  assign held_head  = held_q[0];
+
+  always_comb begin
+    held_n = held_q;
+    if (line_release_s2) begin
+      for (int entry = 0; entry < HELD_LINES - 1; entry++) held_n[entry] = held_q[entry+1];
+    end
+    if (held_enter) begin
+      held_n[line_hold_slot_s2].pairs = word_next[HELD_LINES-1:0];
+      held_n[line_hold_slot_s2].beats = index_stored_beats[COUNT_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (beat_in_line && beat_last_s2 && line_hold_s2) begin
-      held_word_q  <= word_next;
-      held_last_q  <= last_stored_next;
-      held_beats_q <= index_stored_beats;
-    end
+    if (line_release_s2 || held_enter) held_q <= held_n;
   end
 
   always_comb begin
-    for (int beat = 0; beat < WORD_BEATS; beat++) begin
-      held_word[beat] = clip_pair(held_word_q[beat], sample_max);
+    held_word = '0;
+    for (int beat = 0; beat < HELD_LINES; beat++) begin
+      held_word[beat] = clip_pair(held_head.pairs[beat], sample_max);
     end
-    held_last = clip_pair(held_last_q, sample_max);
+    held_last = held_word[held_head.beats-COUNT_W'(1)];
   end
 
   // WRITE AND LINE END
@@ -269,8 +293,8 @@ module bly_line_sink
       sink_rowbuf_write_valid_s3 <= word_write | line_release_s2;
       sink_rowbuf_line_end_s3 <= (beat_in_line & beat_last_s2 & ~line_hold_s2) | line_release_s2;
       if (line_release_s2) begin
-        sink_ctrl_line_short_s3 <= held_beats_q < beats_needed;
-        sink_ctrl_line_long_s3  <= held_beats_q > beats_needed;
+        sink_ctrl_line_short_s3 <= BEAT_W'(held_head.beats) < beats_needed;
+        sink_ctrl_line_long_s3  <= BEAT_W'(held_head.beats) > beats_needed;
       end else begin
         sink_ctrl_line_short_s3 <= beat_in_line & beat_last_s2 & ~line_hold_s2 &
                                    (index_stored_beats < beats_needed);
@@ -280,10 +304,11 @@ module bly_line_sink
     end
   end
 
+  // Only the chroma sink queues lines, so a held line is as long as its beat count.
   always_ff @(posedge clk) begin
     if (line_release_s2) begin
       sink_rowbuf_write_half_s3    <= line_release_half_s2;
-      sink_rowbuf_write_address_s3 <= '0;
+      sink_rowbuf_write_address_s3 <= {line_release_index_s2, WORD_ADDR_W'(0)};
       sink_rowbuf_write_data_s3    <= held_word;
     end else if (word_write) begin
       sink_rowbuf_write_half_s3    <= line_half_s2;
@@ -292,8 +317,8 @@ module bly_line_sink
     end
     if (line_release_s2) begin
       sink_rowbuf_line_half_s3   <= line_release_half_s2;
-      sink_rowbuf_line_index_s3  <= '0;
-      sink_rowbuf_line_length_s3 <= CHROMA ? held_beats_q : {held_beats_q[PIXEL_W-2:0], 1'b0};
+      sink_rowbuf_line_index_s3  <= line_release_index_s2;
+      sink_rowbuf_line_length_s3 <= PIXEL_W'(held_head.beats);
       sink_rowbuf_line_last_s3   <= held_last;
     end else if (beat_in_line && beat_last_s2) begin
       sink_rowbuf_line_half_s3   <= line_half_s2;
