@@ -495,11 +495,11 @@ mixes versions, and the last column says which RTL each row was measured on.
      - +1,142 ps
      - unchanged since
    * - ``bly_input``, without the generic abc pass
-     - 21,430
-     - 103,550
-     - +232.7 ps
-     - this version, in a single-unit run. The version before it measured 21,775 cells, 103,571
-       and -78.6 ps in the same run
+     - 23,276
+     - 103,751
+     - +285.8 ps
+     - this version, in a single-unit run. The version before the queue of held chroma lines
+       measured 21,430 cells, 103,550 and +232.7 ps in the same run
    * - ``bly_ec_ctx_store``
      - 56,372
      - 7,799
