@@ -1840,7 +1840,9 @@ initial begin
       "overrun_chroma",
       "decide_worst",
       "search_mip",
-      "search_mip_schedule"
+      "search_mip_schedule",
+      "input_high_bits",
+      "chroma_lead_lines"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin

@@ -1,0 +1,203 @@
+// SCRIPTED INPUT
+// These cases place every line of a frame on an edge of their own, which the ISP's frame task
+// cannot do. isp.send first runs on the frame with no line, so the frame becomes the ISP's current
+// one and launch numbers it and hands it to the model as for any other frame. The lines of the
+// script then go through the ISP's beat tasks. With script_high_bits set, bits 15:12 of every
+// lane carry random values above the sample.
+typedef struct {
+  bit chroma;
+  int line;
+  int beats;
+  bit first;  // tuser on the first beat
+  longint unsigned at;  // edge of the first beat
+} script_line_t;
+
+script_line_t script[$];
+bit script_high_bits = 0;
+int unsigned script_high_lanes = 0;  // lanes sent with bits 15:12 not all zero
+
+function automatic void script_line(bit chroma, int line, int beats, longint unsigned at,
+                                    bit first = 0);
+  script_line_t entry;
+  entry.chroma = chroma;
+  entry.line = line;
+  entry.beats = beats;
+  entry.first = first;
+  entry.at = at;
+  script.push_back(entry);
+endfunction
+
+// Whole lines at the ISP's own pace from a luma marker at edge t, chroma from line first_chroma on.
+function automatic void script_ordinary(bly_tb_frame frame, longint unsigned t,
+                                        int first_chroma = 0);
+  for (int y = 0; y < frame.height; y++)
+    script_line(0, y, frame.width / 2, t + frame.line_start(y), y == 0);
+  if (frame.chroma_420)
+    for (int y = first_chroma; y < frame.height / 2; y++)
+      script_line(1, y, frame.width / 2, t + frame.line_start(2 * y) + frame.chroma_delay, y == 0);
+endfunction
+
+function automatic logic [15:0] script_lane(logic [15:0] sample);
+  logic [15:0] value = sample;
+  if (script_high_bits) begin
+    value[15:12] = 4'($urandom_range(15));
+    if (value[15:12] != 0) script_high_lanes++;
+  end
+  return value;
+endfunction
+
+task automatic play_stream(bly_tb_frame frame, bit chroma);
+  foreach (script[i]) begin
+    longint unsigned accepted;
+    logic [63:0] stamp;
+    logic [31:0] data;
+    if (script[i].chroma != chroma) continue;
+    while (cycle < script[i].at) @(negedge clk);
+    if (cycle != script[i].at)
+      report_error($sformatf("stimulus: %s line %0d of %s offered at edge %0d, planned %0d",
+                             chroma ? "chroma" : "luma", script[i].line, frame.name, cycle,
+                             script[i].at));
+    for (int k = 0; k < script[i].beats; k++) begin
+      bit first = script[i].first && k == 0;
+      bit last = k == script[i].beats - 1;
+      if (chroma) begin
+        data[15:0]  = script_lane(frame.sample(COMPONENT_CB, k, script[i].line));
+        data[31:16] = script_lane(frame.sample(COMPONENT_CR, k, script[i].line));
+        isp.chroma_beat(data, first, last, accepted);
+        if (last && script[i].line < frame.chroma_end.size())
+          frame.chroma_end[script[i].line] = accepted;
+      end else begin
+        data[15:0]  = script_lane(frame.sample(COMPONENT_LUMA, 2 * k, script[i].line));
+        data[31:16] = script_lane(frame.sample(COMPONENT_LUMA, 2 * k + 1, script[i].line));
+        isp.luma_beat(data, first, last, accepted, stamp);
+        if (last && script[i].line < frame.luma_end.size()) frame.luma_end[script[i].line] = accepted;
+      end
+    end
+  end
+endtask
+
+// Returns once the luma marker is taken, as launch does, and the script goes on behind it.
+task automatic launch_scripted(bly_tb_frame frame);
+  frame.luma_lines = 0;
+  frame.sof_at = 0;
+  fork
+    begin
+      while (!frame.sent) @(negedge clk);
+      frame.sent = 0;
+      isp.busy = 1;
+      frame.luma_end = new[frame.height];
+      frame.chroma_end = new[(frame.height + 1) / 2];
+      fork
+        play_stream(frame, 0);
+        play_stream(frame, 1);
+      join
+      script.delete();
+      frame.sent = 1;
+      isp.busy   = 0;
+    end
+  join_none
+  launch(frame);
+endtask
+
+// HIGH LANE BITS
+// A smooth gradient in bits 11:0 of every lane and random values in bits 15:12. The encoder takes
+// bits 11:0 only, so the slices must be those of the picture with the high bits clear.
+task automatic test_input_high_bits();
+  int depths[] = '{8, 10, 12};
+  script_high_bits = 1;
+  foreach (depths[i]) begin
+    bly_tb_frame frame = make_frame($sformatf("high-bits-%0d", depths[i]), "gradient_256x64_10", 64,
+                                    16, depths[i], 16 * i, 8 * i);
+    longint unsigned t;
+    configure(frame);
+    t = cycle + 40;
+    script_ordinary(frame, t);
+    launch_scripted(frame);
+    wait_sent(frame);
+    drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+  end
+  if (script_high_lanes == 0) report_error("stimulus: no lane carried a bit above bit 11");
+  $display("BLY_TB %0d lanes sent with bits 15:12 set", script_high_lanes);
+  expect_counter(EVENT_LINE_SHORT, 0);
+  expect_counter(EVENT_LINE_LONG, 0);
+  expect_counter(EVENT_NO_SOF_LINE, 0);
+  expect_counter(EVENT_SLICE_SENT, 3);
+  expect_counter(EVENT_FRAME_DONE, 3);
+endtask
+
+// CHROMA LINES IN THE LEAD WINDOW
+// The chroma marker and whole chroma lines of one beat come before the luma marker at edge t.
+// Each held line is a short line of the frame opened at t, replicated from its last pair, and the
+// lines count as LINE_SHORT one edge apart in line order from t + 4. The second case ends its
+// second line in the cycle of the luma marker, and the third holds four lines, the most the
+// window has room for.
+task automatic lead_lines_case(string name, int x0, int lead, int lines[$], int beats[$]);
+  bly_tb_frame frame = make_frame(name, "texture_256x64_10", 64, 32, 8, x0, 0);
+  longint unsigned t;
+  longint unsigned at;
+  int short_lines = 0;
+  clear_counters();
+  t  = cycle + 60;
+  at = t - longint'(lead);
+  foreach (lines[i]) begin
+    script_line(1, lines[i], beats[i], at, i == 0);
+    at += longint'(beats[i]);
+    if (beats[i] < frame.width / 2) begin
+      short_lines++;
+      bly_tb_image_cut_chroma_line(frame.image, lines[i], beats[i]);
+    end
+  end
+  script_ordinary(frame, t, lines.size());
+  fork
+    launch_scripted(frame);
+    // A read that completes at edge c sees the events counted up to c - 2, which are
+    // c - t - 5 of them.
+    for (longint unsigned c = t + 6; c <= t + 6 + longint'(short_lines); c += 2) begin
+      int counted = int'(c - t) - 5;
+      read_at(c, counter_address(EVENT_LINE_SHORT), counted < short_lines ? counted : short_lines,
+              '1, {name, ": LINE_SHORT of the held lines"});
+    end
+  join
+  if (frame.sof_cycle != t)
+    report_error($sformatf("stimulus: luma marker of %s taken at edge %0d, planned %0d", name,
+                           frame.sof_cycle, t));
+  if (!frame.granted) report_error({name, ": the luma marker opened no frame"});
+  wait_sent(frame);
+  drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
+  expect_counter(EVENT_LINE_SHORT, short_lines);
+  expect_counter(EVENT_LINE_LONG, 0);
+  expect_counter(EVENT_NO_SOF_LINE, 0);
+  expect_counter(EVENT_FRAME_SHORT, 0);
+  expect_counter(EVENT_EXTRA_LINE, 0);
+  expect_counter(EVENT_SLICE_SENT, frame.ctu_rows());
+  expect_counter(EVENT_FRAME_DONE, 1);
+  expect_flagged(1 << EVENT_LINE_SHORT,
+                 1 << EVENT_NO_SOF_LINE | 1 << EVENT_FRAME_SHORT | 1 << EVENT_LINE_LONG);
+  apb.check(REG_STATUS, 0, 32'h1 << STATUS_BUSY);
+  print_counters({"after ", name});
+endtask
+
+task automatic test_chroma_lead_lines();
+  bly_tb_frame frame = make_frame("lead-lines-config", "texture_256x64_10", 64, 32, 8);
+  configure(frame);
+  lead_lines_case("lead-two-lines", 0, 3, '{0, 1}, '{1, 1});
+  lead_lines_case("lead-line-at-marker", 16, 3, '{0, 1}, '{1, 3});
+  lead_lines_case("lead-four-lines", 32, CHROMA_LEAD, '{0, 1, 2, 3}, '{1, 1, 1, 1});
+endtask
+
+// TEST SELECTION
+initial begin
+  wait (test_started);
+  if (test_name == "input_high_bits") begin
+    test_input_high_bits();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "chroma_lead_lines") begin
+    test_chroma_lead_lines();
+    finish_test();
+  end
+end
