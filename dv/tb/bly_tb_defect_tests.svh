@@ -99,6 +99,22 @@ task automatic launch_scripted(bly_tb_frame frame);
   launch(frame);
 endtask
 
+// LARGEST OFFSET
+// OFFSET_MAX of the Timing section, 2 x P - SLOT_BEATS - D_READY.
+function automatic int slot_offset_max(int width, int bpp16);
+  return 2 * row_period(width) - slot_beats(width, bpp16) - D_READY;
+endfunction
+
+localparam int LATENCY_LIMIT = 32 * LINE_PERIOD_4K30;  // from a row's last input pixel
+
+// edges of the slice beats with tlast, in order
+bit latency_watch = 0;
+longint unsigned last_beat_edges[$];
+
+always @(posedge clk)
+  if (latency_watch && m_slice_tvalid && m_slice_tready && m_slice_tlast)
+    last_beat_edges.push_back(cycle);
+
 // HIGH LANE BITS
 // A smooth gradient in bits 11:0 of every lane and random values in bits 15:12. The encoder takes
 // bits 11:0 only, so the slices must be those of the picture with the high bits clear.
@@ -185,6 +201,119 @@ task automatic test_chroma_lead_lines();
   lead_lines_case("lead-four-lines", 32, CHROMA_LEAD, '{0, 1, 2, 3}, '{1, 1, 1, 1});
 endtask
 
+// TWO RELEASES AT ONE EDGE
+// Frame A is whole at the largest offset, so its entry is released at slot_end of its row. Frame
+// B opens after A is closed and gets four luma and two chroma lines, no ready row. A third marker
+// three edges before that slot_end closes B, whose entry is then released at the same edge, and
+// is itself dropped with both entries in use. The two releases count one edge apart.
+task automatic test_frame_done_pair();
+  bly_tb_frame a = make_frame("pair-a", "gradient_256x64_10", 64, 16);
+  bly_tb_frame b = make_frame("pair-b", "texture_256x64_10", 64, 32);
+  bly_tb_frame c = make_frame("pair-c", "texture_256x64_10", 64, 32, 8, 32, 0);
+  bly_tb_slot slot;
+  longint unsigned release_edge;
+  a.slot_offset = slot_offset_max(a.width, a.bpp16);
+  $display("BLY_TB largest offset at width %0d and bpp16 %0d: %0d cycles", a.width, a.bpp16,
+           a.slot_offset);
+  configure(a);
+  launch(a);
+  write_config(b);
+  commit();
+  wait_sent(a);
+  b.sof_at = cycle + 40;
+  b.luma_lines = 4;
+  b.grant_expected = 1;
+  launch(b);
+  wait_sent(b);
+  wait_slot(a, 0, slot);
+  release_edge = slot.slot_end;
+  c.sof_at = release_edge - 3;
+  c.luma_lines = 2;
+  c.grant_expected = 0;
+  if (cycle + 8 >= c.sof_at)
+    report_error($sformatf("stimulus: B ends at edge %0d, too late for the marker at %0d", cycle,
+                           c.sof_at));
+  fork
+    launch(c);
+    begin
+      read_at(release_edge + 1, counter_address(EVENT_FRAME_DONE), 0, '1,
+              "FRAME_DONE before the releases");
+      read_at(release_edge + 3, counter_address(EVENT_FRAME_DONE), 1, '1,
+              "FRAME_DONE after the first release");
+      read_at(release_edge + 5, counter_address(EVENT_FRAME_DONE), 2, '1,
+              "FRAME_DONE after the second release");
+      read_at(release_edge + 7, REG_STATUS, 0, 32'hD, "STATUS after both releases");
+    end
+  join
+  if (c.sof_cycle != release_edge - 3)
+    report_error($sformatf("stimulus: marker of C taken at edge %0d, planned %0d", c.sof_cycle,
+                           release_edge - 3));
+  wait_sent(c);
+  drain(4 * longint'(a.slot_offset) + 4 * row_period(a.width));
+  expect_counter(EVENT_FRAME_DONE, 2);
+  expect_counter(EVENT_FRAME_DROP, 1);
+  expect_counter(EVENT_FRAME_SHORT, 1);
+  expect_counter(EVENT_CONFIG_ERROR, 0);
+  expect_counter(EVENT_SLICE_SENT, 1);
+  expect_counter(EVENT_NO_SOF_LINE, 3);
+  expect_flagged(1 << EVENT_FRAME_DONE | 1 << EVENT_FRAME_DROP | 1 << EVENT_FRAME_SHORT,
+                 1 << EVENT_CONFIG_ERROR);
+  print_counters("after the two releases");
+endtask
+
+// LATENCY AT THE LARGEST OFFSET
+// Three rows of 12-bit noise, 3840 wide at 3 bits per pixel and the 4K30 line time, at the
+// largest legal offset. Every row must meet the latency target, and the offset one above must be
+// refused at its start of frame.
+task automatic test_latency_offset_max();
+  bly_tb_frame frame = new("latency-offset-max", bly_tb_image_noise(3840, 48, 12, seed), 3840, 48);
+  bly_tb_frame over;
+  frame.depth = 12;
+  frame.bpp16 = BPP16_MAX;
+  frame.line_period = LINE_PERIOD_4K30;
+  frame.slot_offset = slot_offset_max(frame.width, frame.bpp16);
+  $display("BLY_TB largest offset at width %0d and bpp16 %0d: %0d cycles", frame.width,
+           frame.bpp16, frame.slot_offset);
+  configure(frame);
+  apb.check(REG_STATUS, STATUS_LEGAL, STATUS_LEGAL);
+  latency_watch = 1;
+  run_and_drain(frame);
+  latency_watch = 0;
+  if (last_beat_edges.size() != frame.ctu_rows())
+    report_error($sformatf("%0d slices ended, expected %0d", last_beat_edges.size(),
+                           frame.ctu_rows()));
+  foreach (last_beat_edges[row]) begin
+    longint unsigned latency;
+    if (row >= frame.ctu_rows()) break;
+    latency = last_beat_edges[row] - frame.row_ready(row);
+    $display(
+        "BLY_TB MEASURE latency of row %0d at offset %0d: %0d cycles, %0.3f line times of %0d cycles",
+        row, frame.slot_offset, latency, real'(latency) / real'(LINE_PERIOD_4K30),
+        LINE_PERIOD_4K30);
+    if (latency > LATENCY_LIMIT)
+      report_error($sformatf("row %0d: latency %0d cycles is over 32 line times (%0d)", row,
+                             latency, LATENCY_LIMIT));
+  end
+
+  over = new("offset-over-max", bly_tb_image_noise(3840, 16, 12, seed + 1), 3840, 16);
+  over.depth = 12;
+  over.bpp16 = BPP16_MAX;
+  over.line_period = LINE_PERIOD_4K30;
+  over.slot_offset = frame.slot_offset + 1;
+  over.luma_lines = 1;
+  over.grant_expected = 0;
+  write_config(over);
+  repeat (8) @(negedge clk);
+  apb.check(REG_STATUS, 0, STATUS_LEGAL);
+  commit();
+  repeat (COMMIT_SETTLE + 2) @(negedge clk);
+  run(over);
+  repeat (16) @(negedge clk);
+  expect_counter(EVENT_CONFIG_ERROR, 1);
+  expect_counter(EVENT_FRAME_DROP, 0);
+  expect_flagged(1 << EVENT_CONFIG_ERROR);
+endtask
+
 // TEST SELECTION
 initial begin
   wait (test_started);
@@ -198,6 +327,22 @@ initial begin
   wait (test_started);
   if (test_name == "chroma_lead_lines") begin
     test_chroma_lead_lines();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "frame_done_pair") begin
+    test_frame_done_pair();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "latency_offset_max") begin
+    test_latency_offset_max();
     finish_test();
   end
 end

@@ -1842,7 +1842,9 @@ initial begin
       "search_mip",
       "search_mip_schedule",
       "input_high_bits",
-      "chroma_lead_lines"
+      "chroma_lead_lines",
+      "frame_done_pair",
+      "latency_offset_max"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
