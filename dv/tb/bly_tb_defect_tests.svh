@@ -4,6 +4,14 @@
 // one and launch numbers it and hands it to the model as for any other frame. The lines of the
 // script then go through the ISP's beat tasks. With script_high_bits set, bits 15:12 of every
 // lane carry random values above the sample.
+import "DPI-C" function int bly_tb_image_tiles(
+  input int width,
+  input int height,
+  input int depth,
+  input int seed
+);
+import "DPI-C" function int bly_tb_model_mts_term_ctus(input int encoding);
+
 typedef struct {
   bit chroma;
   int line;
@@ -314,6 +322,60 @@ task automatic test_latency_offset_max();
   expect_flagged(1 << EVENT_CONFIG_ERROR);
 endtask
 
+// MTS RATE TERM
+// Frames of 112x32 with MTS on and MIP and dependent quantization off, compared with the model's
+// decisions of the stages' tool set, in which decide evaluates pair 0 only. Decide must still add
+// 16 x mb(0) to the rate of a luma TU with a nonzero level. Each CTU holds another kind of content
+// (bly_tb_image_tiles). A picture is used only if the model's decide, run again without that term
+// at the same QP and context snapshot, splits at least one coded CTU otherwise, so that a decide
+// that leaves the term out codes another partition there. Pictures that miss are replaced by the
+// next of the sequence before anything is sent.
+localparam int MTS_RATE_ATTEMPTS = 16;
+
+task automatic test_mts_rate();
+  int depths[] = '{8, 10, 12, 12};
+  bit formats[] = '{0, 1, 1, 0};
+  int base_qps[] = '{20, 32, 44, 50};
+  foreach (depths[i]) begin
+    string name = $sformatf("mts-rate-%0d-%s", depths[i], formats[i] ? "420" : "400");
+    int image = -1;
+    int decided = 0;
+    int attempt;
+    bly_tb_frame frame;
+    for (attempt = 0; attempt < MTS_RATE_ATTEMPTS && decided == 0; attempt++) begin
+      int probe;
+      image = bly_tb_image_tiles(112, 32, depths[i], 1000 * seed + 100 * i + attempt);
+      probe = bly_tb_model_encode(image, 112, 32, depths[i], int'(formats[i]), BPP16_MAX,
+                                  offset_min(112), 0, 1, 0, 1, base_qps[i], 0, 0, model_tools);
+      decided = bly_tb_model_mts_term_ctus(probe);
+      bly_tb_release(probe);
+      if (decided < 0) begin
+        report_error($sformatf("%s: the model's decide could not be run again (%0d)", name,
+                               decided));
+        decided = 0;
+        break;
+      end
+    end
+    if (decided == 0) begin
+      report_error($sformatf(
+                   "stimulus: in %0d pictures for %s the MTS rate term decides no partition", attempt,
+                   name));
+      continue;
+    end
+    $display("BLY_TB frame %s: picture %0d, the MTS rate term decides the partition of %0d CTUs",
+             name, attempt - 1, decided);
+    frame = new(name, image, 112, 32);
+    frame.depth = depths[i];
+    frame.chroma_420 = formats[i];
+    frame.mts_en = 1;
+    frame.bpp16 = BPP16_MAX;
+    frame.base_qp = base_qps[i];
+    frame.tools = model_tools;
+    configure(frame);
+    run_and_drain(frame);
+  end
+endtask
+
 // TEST SELECTION
 initial begin
   wait (test_started);
@@ -343,6 +405,14 @@ initial begin
   wait (test_started);
   if (test_name == "latency_offset_max") begin
     test_latency_offset_max();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "mts_rate") begin
+    test_mts_rate();
     finish_test();
   end
 end

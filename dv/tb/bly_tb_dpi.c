@@ -38,6 +38,7 @@ typedef struct {
   uint16_t *observed[3]; /* reconstruction seen on the observation port */
   int columns;
   bly_model_ctu_t *ctus; /* decision record of every CTU */
+  bly_model_cfg_t cfg;
 } encoding_t;
 
 /* Status of a slice decode when the testbench was built without the C decoder. */
@@ -577,6 +578,60 @@ int bly_tb_image_mip(int width, int height, int depth, int layout, int seed) {
   return id;
 }
 
+/* A different kind of content in every CTU, in raster order of the CTUs and starting again after
+   the last kind: flat, ramps in three directions, stripes of four widths and directions,
+   checkerboards of 1, 2 and 4 samples, full-range noise and two levels of noise on flat. Every
+   kind but flat and full-range noise carries uniform noise of a quarter to a thirty-second of its
+   amplitude, which brings the split costs of many CUs near a tie. Chroma has the same kinds at half
+   the amplitude in its 8x8 blocks. */
+#define TILE_KINDS 14
+
+static int tile_sample(int kind, int x, int y, int size, int depth, int amplitude,
+                       uint32_t *state) {
+  int middle = 1 << (depth - 1);
+  int low = middle - amplitude / 2;
+  int high = low + amplitude;
+  int last = size - 1;
+  int value = middle;
+  next_random(state);
+  switch (kind) {
+    case 0: return middle;
+    case 1: value = low + x * amplitude / last; break;
+    case 2: value = low + y * amplitude / last; break;
+    case 3: value = low + (x + y) * amplitude / (2 * last); break;
+    case 4: value = x & 1 ? high : low; break;
+    case 5: value = (x >> 1) & 1 ? high : low; break;
+    case 6: value = (y >> 2) & 1 ? high : low; break;
+    case 7: value = ((x + y) >> 1) & 1 ? high : low; break;
+    case 8: value = (x ^ y) & 1 ? high : low; break;
+    case 9: value = ((x ^ y) >> 1) & 1 ? high : low; break;
+    case 10: value = ((x ^ y) >> 2) & 1 ? high : low; break;
+    case 11: return (int)(*state & ((1u << depth) - 1));
+    default: break;
+  }
+  int noise = amplitude >> (2 + kind % 4);
+  return value - noise + (int)(*state % (uint32_t)(2 * noise + 1));
+}
+
+int bly_tb_image_tiles(int width, int height, int depth, int seed) {
+  int id = image_new(width, height, depth);
+  if (id < 0) return -1;
+  uint32_t state = 0x27d4eb2fu ^ (uint32_t)seed;
+  int columns = (width + 15) / 16;
+  for (int component = 0; component < 3; component++) {
+    int plane_w = plane_width(&images[id], component);
+    int size = component ? 8 : 16;
+    int amplitude = (component ? 1 : 2) << (depth - 3);
+    for (int y = 0; y < plane_height(&images[id], component); y++)
+      for (int x = 0; x < plane_w; x++) {
+        int kind = ((y / size) * columns + x / size) % TILE_KINDS;
+        int value = tile_sample(kind, x % size, y % size, size, depth, amplitude, &state);
+        images[id].plane[component][(size_t)y * plane_w + x] = (uint16_t)value;
+      }
+  }
+  return id;
+}
+
 /* MODEL AND DECODER */
 static void encoding_free(encoding_t *encoding) {
   free(encoding->ctus);
@@ -691,6 +746,7 @@ int bly_tb_model_encode(int image, int width, int height, int depth, int chroma_
     return -2;
   }
   encoding->used = 1;
+  encoding->cfg = cfg;
   encoding->image = image;
   encoding->rows = rows;
   encoding->chroma_420 = chroma_420;
@@ -821,6 +877,95 @@ int bly_tb_model_ctu(int id, int row, int column, int field) {
     case 13: return (int)ctu->normal_bound;
     default: return -1;
   }
+}
+
+/* Normally coded CTUs of an encoding whose partition decide would choose otherwise without the
+   MTS rate term (16 x mb(p) for a luma TU with a nonzero level), at the QP and context snapshot of
+   the model's own coding. Decide is run again on the original picture and the model's
+   reconstruction above, once as coded and once with mts_en clear, which leaves only that term out
+   when MTS is not searched. Returns -2 when the run as coded does not reproduce the model's
+   decision, so that a wrong count is never taken for a result. */
+int bly_tb_model_mts_term_ctus(int id) {
+  encoding_t *encoding = encoding_get(id);
+  if (!encoding) return -1;
+  const bly_model_cfg_t *cfg = &encoding->cfg;
+  const image_t *image = &images[encoding->image];
+  bly_frame_t frame;
+  memset(&frame, 0, sizeof(frame));
+  frame.width = cfg->width;
+  frame.height = cfg->height;
+  frame.columns = encoding->columns;
+  frame.rows = encoding->rows;
+  frame.padded_width = 16 * frame.columns;
+  frame.padded_height = 16 * frame.rows;
+  frame.bit_depth = cfg->bit_depth;
+  frame.depth_code = (cfg->bit_depth - 8) / 2;
+  frame.chroma_420 = cfg->chroma_420 != 0;
+  frame.bpp16 = cfg->bpp16;
+  frame.budget = (long)cfg->bpp16 * frame.padded_width;
+  frame.base_qp = cfg->base_qp;
+  frame.qp_max = 51 + 12 * frame.depth_code;
+  frame.mip_en = cfg->mip_en != 0;
+  frame.mts_en = cfg->mts_en != 0;
+  frame.dq_en = cfg->dq_en != 0;
+  frame.inter_row_en = cfg->inter_row_en != 0;
+  frame.tools = cfg->tools;
+  frame.mip_table = cfg->mip_table;
+
+  int maximum = (1 << cfg->bit_depth) - 1;
+  for (int c = 0; c < 3; c++) {
+    int divide = c ? 2 : 1;
+    int plane_w = frame.padded_width / divide;
+    int plane_h = frame.padded_height / divide;
+    frame.original[c] = calloc((size_t)plane_w * plane_h, sizeof(uint16_t));
+    frame.recon[c] = encoding->model_recon[c];
+    if (c && !frame.chroma_420) continue;
+    for (int y = 0; y < plane_h; y++)
+      for (int x = 0; x < plane_w; x++) {
+        int sx = x < plane_width(image, c) ? x : plane_width(image, c) - 1;
+        int sy = y < plane_height(image, c) ? y : plane_height(image, c) - 1;
+        int value = image->plane[c][(size_t)sy * plane_width(image, c) + sx] & 0xFFF;
+        frame.original[c][(size_t)y * plane_w + x] = (uint16_t)(value > maximum ? maximum : value);
+      }
+  }
+
+  bly_frame_t without = frame;
+  without.mts_en = 0;
+  int count = 0;
+  for (int row = 0; row < frame.rows && count >= 0; row++)
+    for (int column = 0; column < frame.columns && count >= 0; column++) {
+      const bly_model_ctu_t *ctu = &encoding->ctus[(size_t)row * frame.columns + column];
+      if (ctu->fallback) continue;
+      bly_ctu_pos_t pos;
+      pos.frame = &frame;
+      pos.row = row;
+      pos.column = column;
+      pos.above_available = row > 0 && frame.inter_row_en;
+      pos.left_available = column > 0;
+      pos.first_in_slice = column == 0;
+      pos.qp = ctu->qp;
+      bly_states_t snapshot;
+      memcpy(snapshot.state, ctu->snapshot, sizeof(snapshot.state));
+      bly_candidates_t candidates;
+      bly_search(&pos, &candidates);
+      bly_decision_t coded, other;
+      int64_t sample_cost;
+      bly_decide(&pos, &candidates, &snapshot, &coded, &sample_cost);
+      pos.frame = &without;
+      bly_decide(&pos, &candidates, &snapshot, &other, &sample_cost);
+      int same = coded.split16 == ctu->split16 &&
+                 memcmp(coded.luma_mode, ctu->luma_mode, sizeof(coded.luma_mode)) == 0;
+      for (int q = 0; q < 4; q++) same &= coded.split8[q] == (ctu->split16 && ctu->split8[q]);
+      if (!same) {
+        count = -2;
+        break;
+      }
+      int differs = other.split16 != coded.split16;
+      for (int q = 0; q < 4; q++) differs |= other.split8[q] != coded.split8[q];
+      count += differs;
+    }
+  for (int c = 0; c < 3; c++) free(frame.original[c]);
+  return count;
 }
 
 static int recon_sample(uint16_t *const recon[3], int width, int component, int x, int y) {

@@ -1844,7 +1844,8 @@ initial begin
       "input_high_bits",
       "chroma_lead_lines",
       "frame_done_pair",
-      "latency_offset_max"
+      "latency_offset_max",
+      "mts_rate"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
