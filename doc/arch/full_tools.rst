@@ -12,8 +12,10 @@ with the four-position step.
 Every count below belongs to the worst case: 4:2:0, MIP, MTS and dependent quantization on, three
 candidates for every block and for chroma, 12-bit samples. No count depends on a sample value, a
 QP or a candidate's mode. The search stage runs the predictor lane, the MIP lane and the lists of
-this chapter, and the Search and decide stages chapter gives its schedule as built. Decide keeps the schedule of
-the first release, on the first candidate of each block.
+this chapter, and the Search and decide stages chapter gives its schedule as built. Decide as
+built prices the first candidate of each block at the request and read counts of that chapter's
+section Prediction requests and residual reads, which place every request at the count of a MIP
+request as the predictors of this chapter do.
 
 Search predictor lane
 """""""""""""""""""""

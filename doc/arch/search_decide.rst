@@ -146,14 +146,22 @@ is selected from the six runs, the left column and the row above by the constant
 ``run_reference``, the same map that decide uses. A chroma reference is the Cb or Cr row above
 and the original chroma left column. Neither costs a copy read after count 23.
 
-Decide in the second release
-""""""""""""""""""""""""""""
+Decide in the third release
+"""""""""""""""""""""""""""
 
-Decide predicts the first candidate of every block, which can be any regular mode, and prices it
-with DCT-II and the scalar quantizer or, with ``dq_en`` set, the trellis. The rate of the block is
-``16 x b(m) + Rr``, with ``b(m)`` of the candidate's mode and block size (2 for planar, 3 for DC and
-6 for an angle). The decision's chroma mode is the first chroma candidate, which decide does not
-price. Reconstruct and the coder take every mode, so the decision needs nothing else.
+Decide predicts the first candidate of every block, which can be any regular mode or, with
+``mip_en`` set, a MIP mode, and prices it with DCT-II and the scalar quantizer or, with ``dq_en``
+set, the trellis. The rate of the block is ``16 x b(m) + Rr``, with ``b(m)`` of the candidate's
+mode and block size (2 for planar, 3 for DC, 6 for an angle, and 6 at 4x4 and 5 at 8x8 and 16x16
+for MIP). With ``mts_en`` set in the frame context the rate of a TU with a nonzero level also
+carries ``16 x mb(0)``, which is 16, because MTS counts as enabled although decide uses pair 0
+only. This holds for luma TUs of every size, 4x4 included, and an all-zero TU carries no MTS term.
+The decision's chroma mode is the first chroma candidate, which decide does not price.
+Reconstruct and the coder take every mode, so the decision needs nothing else.
+
+``bly_decide_rate`` forms ``Rr`` and the MTS term together. The MTS term is one bit above the
+constant ``32n`` of its last stage, so it adds no adder and no count, and ``bly_decide_cost`` adds
+``16 x b(m)`` as before.
 
 Decide schedule
 """""""""""""""
@@ -292,17 +300,17 @@ What the worst case needs besides the engines
   snapshot travels with the decision record and reconstruct has a ``bly_trellis_rates`` of its
   own, valid at count 20.
 
-The table does not yet count the MIP table reads of decide's predictor. ``bly_pred`` holds the
-request after a MIP block for one cycle per table row, so a CTU whose 63 luma candidates are all
-MIP adds 96 cycles. The three 16x16 predictions then end at 95 and the others near 287, which moves
-the 16x16 trellis runs past the cost deadline of 360. Either the schedule is restated or
-``bly_mip`` reads the rows of the next block while the current one streams out, before decide
-predicts MIP.
+The table does not count the MIP table reads of decide's predictor. ``bly_pred`` holds the
+request after a MIP block for one cycle per table row plus one, so a CTU whose 63 luma candidates
+are all MIP adds 159 cycles (96 rows and one more per block) to its requests. The schedule of
+section Search and decide with every tool takes that hold into its request counts (its section
+Predictors and MIP table reads), and the current RTL does the same on the first candidate, as
+section Prediction requests and residual reads below gives.
 
-The current RTL implements the DC, DCT-II and scalar subset that the Encoder algorithm lists.
-Both stages request the 21 DC predictions from count 24 in the work order 20, 16 to 19, 0 to 15.
-The predictor, transforms and quantizer move 16 samples per beat in raster order inside the block,
-so a 4x4 block is one beat, an 8x8 block four beats and the 16x16 block sixteen beats. The 48 beats
+The current decide RTL prices the first candidate of each block with DCT-II and either quantizer,
+in the work order 20, 16 to 19, 0 to 15, at the fixed request counts of section Prediction
+requests and residual reads. The predictor, transforms and quantizer move 16 samples per beat in
+raster order inside the block, so a 4x4 block is one beat, an 8x8 block four beats and the 16x16 block sixteen beats. The 48 beats
 of a CTU therefore have fixed numbers, and the CTU position of every lane of every beat is a
 constant. The Hadamard unit of search already takes 64 samples per cycle, while its predictor runs
 at 16, which is enough for DC alone.
@@ -345,29 +353,32 @@ at 16, which is enough for DC alone.
      - candidate list of block 20 read
    * - 24
      - first prediction request
-     - first prediction request
+     -
    * - 24 to 86
      - prediction requests
      -
-   * - 32
+   * - 25 to 123
      -
-     - original and predicted beats read as their predictions are stored
+     - prediction requests, one per block at its count of ``REQUEST_COUNT``
+   * - 42 to 133
+     -
+     - original and predicted beats read at their counts of ``BEAT_READ_COUNT``
    * - 198 to 209
      - Hadamard reads, jobs of the three levels at 200 to 211
      -
-   * - 339
+   * - 347
      -
-     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``), 140 without
-   * - 354
+     - every TU rated and measured with ``dq_en`` set (``LAST_MEASURE_COUNT``)
+   * - 362
      -
      - ``COST_COUNT``, every TU asserted done
-   * - 355 to 379
+   * - 363 to 387
      -
      - block costs, one per cycle through a five-register pipeline
-   * - 381 to 388
+   * - 389 to 396
      -
      - partition choice, one addition per count
-   * - 389
+   * - 397
      -
      - decision record final
    * - 421 to 441
@@ -379,6 +390,100 @@ at 16, which is enough for DC alone.
    * - 447
      -
      - decision to the decision buffer
+
+Prediction requests and residual reads
+''''''''''''''''''''''''''''''''''''''
+
+Decide's predictor (``bly_pred`` in ``bly_block_pred``) gives the first beat of a regular mode 7
+counts after it takes the request. A MIP mode first reads its ``R`` table rows of 64 weights (1 at
+4x4, 2 at 8x8 and 8 at 16x16), so its first beat leaves ``R + 1`` counts later, and the predictor
+holds the next request for ``B + R + 1`` counts instead of ``B`` for a block of ``B`` beats. The
+first candidate of any block can be a MIP mode, so we place every request at the count that a MIP
+request would need at that block, whatever the mode of the candidate. The counts are in
+``REQUEST_COUNT`` of ``bly_decide_pkg``, which derives them from the hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - blocks
+     - request taken
+     - next request after
+     - first beat stored, MIP
+     - first beat stored, regular mode
+   * - 20
+     - 25
+     - 25
+     - 41
+     - 32
+   * - 16 + i
+     - 50 + 7i
+     - 7
+     - 60 + 7i
+     - 57 + 7i
+   * - b (4x4)
+     - 78 + 3b
+     - 3
+     - 87 + 3b
+     - 85 + 3b
+
+The spacing equals the predictor's own hold after a MIP block, so the predictor is ready at every
+request count in every mode. A regular mode or a MIP mode after a regular one leaves its beats in
+the prediction store early, and they wait there.
+
+The residual reader reads beat ``j`` from the CTU copy and the prediction store at count
+``BEAT_READ_COUNT[j]``, and the beat enters the forward transform three counts later. The package
+builds that table from a CTU in which every first candidate is MIP: beat ``j`` is read in the count
+after its MIP beat is stored, one count after beat ``j - 1``, and not before the forward transform's
+ready rule takes it (``2 B - B'``, section Dependent quantization at the DC subset). The reads do
+not move with the modes, so every later count of the stage is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - blocks
+     - beats
+     - read
+     - into the forward transform
+     - last coefficient beat
+   * - 20
+     - 0 to 15
+     - 42 to 57
+     - 45 to 60
+     - 101
+   * - 16 + i
+     - 16 + 4i to 19 + 4i
+     - 82 + 4i to 85 + 4i
+     - 85 + 4i to 88 + 4i
+     - 105 + 4i
+   * - b = 0 to 8
+     - 32 + b
+     - 104 + b
+     - 107 + b
+     - 118 + b
+   * - b = 8 to 15
+     - 32 + b
+     - 88 + 3b
+     - 91 + 3b
+     - 102 + 3b
+
+Block 16 waits 25 counts behind the last beat of block 20 and block 0 waits 7 behind block 19 for
+the ready rule, so the MIP hold costs those blocks less than it costs the predictor. From block 8
+on the 4x4 beats follow their requests. Against the schedule of regular modes alone, block 20 and
+the 8x8 blocks enter the transform 9 counts later, block 0 9 counts later and block 15 23 counts
+later.
+
+The counts hold for every CTU with a MIP candidate at any block for these reasons:
+
+- Every count is taken for a MIP mode at every block, the longest hold of each size. A transposed
+  mode or another matrix of the same size reads the same number of rows.
+- Bit depth, QP, ``dq_en`` and ``mts_en`` change no latency of the predictor, the forward
+  transform, the quantizers or the engines, and decide prices luma only, so 4:2:0 and 4:0:0 run
+  the same counts.
+- The work order and the size of every block are constants.
+
+``bly_decide_checker`` asserts that every request is taken at its count with the predictor ready,
+that every beat is stored before its read and read at its count, and that every beat enters the
+forward transform three counts after its read.
 
 Dependent quantization at the DC subset
 '''''''''''''''''''''''''''''''''''''''
@@ -411,35 +516,35 @@ presents at odd counts and slot 1 at even counts.
    * - 0
      - 0, 0
      - 20
-     - 94
+     - 102
      - 128
-     - 97
-     - 223
-     - 276
+     - 105
+     - 231
+     - 284
    * - 1
      - 0, 1
      - 16 to 19
-     - 97
+     - 107
      - 32
-     - 100 + 32i
-     - 130 + 32i
-     - 159 + 32i
+     - 110 + 32i
+     - 140 + 32i
+     - 169 + 32i
    * - 2
      - 1, 0
      - 0 to 7
-     - 116
+     - 120
      - 16
-     - 119 + 16i
-     - 125 + 16i
-     - 172 + 16i
+     - 123 + 16i
+     - 129 + 16i
+     - 176 + 16i
    * - 3
      - 1, 1
      - 8 to 15
-     - 125
+     - 127
      - 16
-     - 128 + 16i
-     - 134 + 16i
-     - 181 + 16i
+     - 130 + 16i
+     - 136 + 16i
+     - 183 + 16i
 
 The last column is the latest count in which the TU's last level group is written. It adds the
 longest drain that ``make unit-trellis`` measures for the four-position step (53 cycles for a
@@ -454,33 +559,32 @@ measured 12. The first reads are set by the coefficients:
      - last coefficient beat written, at most
      - first group read
    * - 20
-     - 92
-     - 94
-   * - 16 to 19
-     - 96 + 4i
-     - 97 + 32i
-   * - 0 to 7
-     - 109 + i
-     - 116 + 16i
-   * - 8 to 15
-     - 117 + i
-     - 125 + 16i
+     - 101
+     - 102
+   * - 16 + i
+     - 105 + 4i
+     - 107 + 32i
+   * - b = 0 to 7
+     - 118 + b
+     - 120 + 16b
+   * - 8 + i
+     - 126 + 3i
+     - 127 + 16i
 
-The residual beats enter the forward transform at fixed counts, because the predictor, the
-residual reader and the transform depend on nothing but the block sizes. The last residual beat of
-block 20 is at 51 (``LARGE_LAST_RESIDUAL_COUNT``), and a TU's last coefficient beat follows its
-last residual beat by ``fwd_xform_latency`` plus ``B - 1``, which is ``9 + 2B``. The package
-derives the first read of feed 0 from these, as the first even count after the last coefficient
-beat. The other feeds keep their first reads, which come one count after the last coefficient beat
-of block 16 and at least 7 counts after that of every 4x4 block. The checker asserts every first read against
-the coefficient beats written.
+The residual beats enter the forward transform at the fixed counts of section Prediction requests
+and residual reads. The last residual beat of block 20 is at 60 (``LARGE_LAST_RESIDUAL_COUNT``), and
+a TU's last coefficient beat follows its last residual beat by ``fwd_xform_latency`` plus ``B -
+1``, which is ``9 + 2B``. The package derives every first read from these counts. The first read
+of a feed is the first count of its slot's parity (even for slot 0, odd for slot 1) after the last
+coefficient beat of each of its TUs, less the TU's offset of ``i`` periods in the feed. Block 16
+sets the read of feed 1, block 0 that of feed 2 and block 8 that of feed 3, and the later TUs of
+each feed are read further behind their coefficients. The checker asserts every first read
+against the coefficient beats written.
 
 Decide's forward transform is built with ``FEEDS_INVERSE`` clear, so its ready rule is the
 ``2 B - B'`` of the transpose stores alone (Predictor, transforms and quantizer, section Latency
 and ready). Decide has no inverse transform, and the ``4 B - 3 B'`` rule would delay block 16 by
-24 counts and every later TU with it. With ``2 B - B'`` the residual beats keep the counts they had
-on the first release's transforms: the last beats of blocks 16 to 19 at ``79 + 4i`` and of block
-``b`` at ``98 + b``.
+24 counts and every later TU with it.
 
 Stores
 ''''''
@@ -491,8 +595,9 @@ store is therefore a ``bly_plane_ram`` of 16 lanes with one 16x16 plane per part
 planes of 16 rows, magnitudes of 16 bits). Each beat is written as it leaves the forward
 transform, at ``BEAT_ADDRESS`` of its beat number (a row, an 8x8 beat or a 4x4 block), so every TU
 sits at its CTU position. A feed reads a group as one ``PLANE_BLOCK4`` access. The store has one
-read port, and the four feeds read at counts that differ modulo 8 (the first reads are 0, 1, 4 and
-5 modulo 8), so no two reads meet. A sign store of the same shape and one bit per lane keeps the
+read port, and the four feeds read at counts that differ modulo 8 (the first reads are 6, 3, 0 and
+7 modulo 8), so no two reads meet. The package stops the elaboration if two of its derived first
+reads share a residue. A sign store of the same shape and one bit per lane keeps the
 coefficient signs for the levels.
 
 Each engine returns one group per cycle, with the level magnitude and the quantizer state of its
@@ -505,7 +610,7 @@ Levels to the dequantizer
 '''''''''''''''''''''''''
 
 A level reader reads beat ``j`` of the work order from the level store and the sign store at count
-``LEVEL_READ_COUNT + j`` (277 + ``j``) and presents it three counts later to the dequantizer, with
+``LEVEL_READ_COUNT + j`` (285 + ``j``) and presents it three counts later to the dequantizer, with
 its sign, its Q1 flags (state 2 or 3) and the state group of every lane. The dequantizer runs with
 ``dq_en`` set, and the distortion takes the coefficients of each beat from the coefficient park as
 in the scalar path. The rate
@@ -523,43 +628,44 @@ until its first nonzero level.
      - into the dequantizer
    * - 20
      - 0 to 15
-     - 276
-     - 277 to 292
-     - 277 + 3 to 292 + 3
+     - 284
+     - 285 to 300
+     - 288 to 303
    * - 16 + i
      - 16 + 4i to 19 + 4i
-     - 159 + 32i
-     - 293 + 4i to 296 + 4i
+     - 169 + 32i
+     - 301 + 4i to 304 + 4i
      - three counts later
    * - b = 0 to 7
      - 32 + b
-     - 172 + 16b
-     - 309 + b
+     - 176 + 16b
+     - 317 + b
      - three counts later
    * - b = 8 to 15
      - 32 + b
-     - 181 + 16(b - 8)
-     - 309 + b
+     - 183 + 16(b - 8)
+     - 317 + b
      - three counts later
 
 The 16x16 TU sets ``LEVEL_READ_COUNT``, which the package derives from the first read of feed 0,
-its 64 quads and the drain of 53 (``LARGE_DRAIN``). Every other TU is stored at least 31 counts
-before it is read. The last beat enters the dequantizer at 327, and nothing after the dequantizer waits on a
-TU size, so the 48 beats stay back to back. The dequantizer takes 4 counts
+its 64 quads and the drain of 53 (``LARGE_DRAIN``). Every other TU is stored at least 36 counts
+before it is read (block 7). The last beat enters the dequantizer at 335, and nothing after the
+dequantizer waits on a TU size, so the 48 beats stay back to back. The dequantizer takes 4 counts
 (``DEQUANT_LATENCY``) and the distortion 8 (``DISTORTION_LATENCY``), so the last TU is measured
-at 327 + 4 + 8 = 339, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
-after its last level beat, earlier than its distortion. ``make unit-decide`` reports 339 on every
-run with ``dq_en`` set and 140 without it. The checker asserts every TU done at ``COST_COUNT``.
+at 335 + 4 + 8 = 347, which the package names ``LAST_MEASURE_COUNT``. Its rate is known 4 counts
+after its last level beat, earlier than its distortion. ``make unit-decide`` reports the count at
+which the last TU is rated and measured on every run. The checker asserts every TU done at
+``COST_COUNT``.
 
 Costs and the end of the slot
 '''''''''''''''''''''''''''''
 
-``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 15 (``COST_MARGIN``), 354 for every
-frame, with or without dependent quantization, so the block costs, the partition choice and the
-decision record keep one set of counts. The decision record is final at 389, and the handoff stays
-at count 447 with 58 counts of margin. A change of the forward transform's latency moves the
-first read of feed 0 and ``LEVEL_READ_COUNT`` through ``fwd_xform_latency``, and the cost counts
-follow them. The reads of the other feeds are constants and must be checked again.
+``COST_COUNT`` is ``LAST_MEASURE_COUNT`` plus a margin of 15 (``COST_MARGIN``), 362 for every
+frame, with or without dependent quantization and MIP, so the block costs, the partition choice
+and the decision record keep one set of counts. The decision record is final at 397, and the
+handoff stays at count 447 with 50 counts of margin. A change of the predictor's MIP hold or of
+the forward transform's latency moves the beat reads, the first reads of all four feeds and
+``LEVEL_READ_COUNT`` through the package, and the cost counts follow them.
 With ``dq_en`` clear the scalar quantizer feeds the dequantizer, the stores are not written and
 the feeds and the reader stay idle.
 
@@ -568,8 +674,8 @@ Rate tables
 
 ``bly_trellis_rates`` is started at count 0 with the snapshot ``ec_decide_ctx_states``, the
 lambda of the token's QP and the bit depth, so the set is valid from count 20 and stays valid
-until the next count 0. The first quad of the CTU is at 97, and the last TU leaves the engines
-by 293, so every quad and every traceback of a CTU uses the tables of its own snapshot.
+until the next count 0. The first quad of the CTU is at 105, and the last TU leaves the engines
+by 295, so every quad and every traceback of a CTU uses the tables of its own snapshot.
 
 Relation to the worst case
 ''''''''''''''''''''''''''
@@ -579,7 +685,7 @@ transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane
 needs up to eight engines. Here one candidate per block runs through the 16-lane datapath, and
 two engines are enough. The 16x16 chain has the same shape in both: its slot is held for 128
 cycles, and the TU leaves the engine about 53 cycles after its last quad. In the subset that chain
-ends at 276 and the decision at 389, while the worst case puts the decision at 304 with the
+ends at 284 and the decision at 397, while the worst case puts the decision at 304 with the
 four-position step. Adding MIP, MTS or more candidates requires the worst-case schedule, not an
 extension of this one.
 
@@ -593,14 +699,17 @@ Checks
   slot's turn,
 - the rate set is valid before the first quad, and every TU start finds its slot ready,
 - the first group read of each TU comes after the last beat of its coefficients is written, and
-  each TU starts at the count of the table,
+  each TU starts at the count of the table, with a MIP first candidate at any block,
 - every TU's levels are stored by the count in the last column of the feed table, every beat read
   by the level reader belongs to a stored TU, and all 21 TUs are stored by ``COST_COUNT``.
 
 ``make unit-decide`` runs ``bly_decide_trellis`` alone against the C model's trellis through DPI
 (``bly_decide_trellis_tb``) before the stage test. The stage test then runs without and with
 ``dq_en`` against the Python reference, whose trellis is written from the Encoder algorithm, and
-reports the count at which the last TU is rated and measured.
+reports the count at which the last TU is rated and measured. Its MIP runs load a random table
+over the MIP write port and make the first candidate of every block, or of blocks drawn at random,
+a MIP mode, so the request and read counts of the worst case run with dependent quantization on
+and off. Its MTS runs set ``mts_en`` and check the MTS term of every TU rate.
 
 Decide dataflow
 """""""""""""""
@@ -659,9 +768,10 @@ Decide stores its arrays in RAM wrappers:
      - by the level reader, one beat per count
 
 The residual reader issues beat ``j`` to the CTU copy and the prediction store in the same cycle,
-once beat ``j`` is stored and a three-entry residual queue has room for it two cycles later. The
-queue's head is fixed at entry 0, so the transform input is never selected by a pointer, and beats
-reach the forward transform at one per cycle. The prediction store and the coefficient park are
+at its count of ``BEAT_READ_COUNT``, once beat ``j`` is stored and a three-entry residual queue has
+room for it two cycles later. The queue's head is fixed at entry 0, so the transform input is
+never selected by a pointer. The read counts keep the beats three counts apart from read to
+transform, so the queue holds at most one beat. The prediction store and the coefficient park are
 above 4,096 bits and become macros, and the other arrays are flop register files.
 
 Distortion
@@ -789,7 +899,10 @@ The checkers are bound to the stages and assert:
 - candidate blocks are written in order, one per cycle, and never into the half that decide reads,
 - in a frame with MIP off, every first candidate that decide predicts is a regular mode,
 - decide's reference reads and beat reads never meet on the CTU copy's port,
+- every request of decide is taken at its count of ``REQUEST_COUNT`` with the predictor ready,
+  every beat is read at its count of ``BEAT_READ_COUNT`` after its prediction is stored, and
+  enters the forward transform three counts later,
 - every TU of decide is rated and measured and every beat has left the residual reader by
-  ``COST_COUNT`` (354),
+  ``COST_COUNT`` (362),
 - every lane's coefficient error ``C - C'`` lies between ``-2^15`` and ``2^15``,
 - the decision record holds no mode or MTS entry at a position that starts no CU.
