@@ -10,6 +10,14 @@ module bly_decide_checker
     input logic                                busy,
     input logic             [SLOT_COUNT_W-1:0] count,
     input logic                                request_pending,
+    input logic                                request_valid,
+    input logic                                pred_ready,
+    input logic             [WORK_ORDER_W-1:0] request_index,
+    input logic                                beat_reading,
+    input logic                                beat_read,
+    input logic             [BEAT_INDEX_W-1:0] read_beat,
+    input logic                                fwd_take,
+    input logic             [BEAT_INDEX_W-1:0] fwd_beat,
     // Only the MIP flag of the requested mode is checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input bly_luma_mode_t                      request_mode,
@@ -38,6 +46,25 @@ module bly_decide_checker
       busy && count == SLOT_COUNT_W'(COST_COUNT) |->
       !request_pending && !beats_pending && tus_rated == (BLOCK_ID_W + 1)'(NUM_BLOCKS) &&
       tus_measured == (BLOCK_ID_W + 1)'(NUM_BLOCKS));
+
+  // FIXED COUNTS
+  // Every request is taken at its count, whatever the mode before it, and every beat is read at
+  // its count, which fails if its prediction is not yet stored.
+  a_request_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid |-> busy && pred_ready && count == REQUEST_COUNT[request_index]);
+
+  a_beat_read_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_read |-> busy && count == BEAT_READ_COUNT[read_beat]);
+
+  a_beat_read_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && beat_reading && count == BEAT_READ_COUNT[read_beat] |-> beat_read);
+
+  a_beat_into_transform :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_take |-> busy && count == BEAT_READ_COUNT[fwd_beat] + SLOT_COUNT_W'(RESIDUAL_READ_LEAD));
 
   // CTU COPY PORT
   a_copy_one_reader :
@@ -120,6 +147,14 @@ bind bly_decide_stage bly_decide_checker u_decide_checker (
     .busy(seq_decide_slot.busy),
     .count(seq_decide_slot.count),
     .request_pending(request_pending),
+    .request_valid(u_predict.request_valid),
+    .pred_ready(u_predict.pred_ready),
+    .request_index(u_predict.request_index),
+    .beat_reading(u_residual.reading),
+    .beat_read(u_residual.read_issue),
+    .read_beat(u_residual.read_beat),
+    .fwd_take(u_residual.queue_pop),
+    .fwd_beat(u_residual.queue_beat[0]),
     .request_mode(cand_list[0].mode),
     .mip_en(ctrl_all_frame_ctx[seq_decide_slot.token.ctx].mip_en),
     .beats_pending(beats_pending),

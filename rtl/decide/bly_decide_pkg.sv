@@ -116,7 +116,106 @@ package bly_decide_pkg;
   localparam int LEFT_READ_LAST_COUNT = CTU_SIZE - 1;
   localparam int RUN_READ_COUNT = 0;
   localparam int CAND_READ_COUNT = NBR_READY_COUNT - 1;
-  localparam int BEAT_READ_COUNT = 32;
+
+  // PREDICTION REQUESTS
+  // bly_pred gives the first beat of a regular mode PRED_LATENCY counts after it takes the
+  // request, and that of a MIP mode one count per table row plus one later. It holds the next
+  // request for the same extra counts. Every request sits at the count a MIP request needs at its
+  // block, so no mode of any block moves a later count.
+  localparam int REQUEST_FIRST_COUNT = NBR_READY_COUNT + 1;
+  localparam int PRED_LATENCY = 7;
+  localparam int RESIDUAL_READ_LEAD = 3;  // beat read to the forward transform input
+
+  // Rows of 64 weights that a MIP block of each size reads.
+  function automatic int mip_table_rows(input logic [1:0] log2_size_m2);
+    case (log2_size_m2)
+      SIZE_4:  return 1;
+      SIZE_8:  return 2;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] order_size(input int order);
+    return block_geometry(order_block(WORK_ORDER_W'(order))).log2_size_m2;
+  endfunction
+
+  typedef logic [NUM_BLOCKS-1:0][SLOT_COUNT_W-1:0] bly_request_table_t;
+
+  function automatic bly_request_table_t build_request_counts();
+    bly_request_table_t counts;
+    int at;
+    at = REQUEST_FIRST_COUNT;
+    for (int order = 0; order < NUM_BLOCKS; order++) begin
+      counts[order] = SLOT_COUNT_W'(at);
+      at += int'(xform_beats(order_size(order))) + mip_table_rows(order_size(order)) + 1;
+    end
+    return counts;
+  endfunction
+
+  localparam bly_request_table_t REQUEST_COUNT = build_request_counts();
+
+  // BEAT READ COUNTS
+  // Beat j is read in the count after a MIP prediction of it would be stored, one count after
+  // beat j - 1, and late enough that the forward transform's spacing rule of 2B - B' takes the
+  // first beat of a TU three counts later.
+  typedef logic [CTU_BEATS-1:0][SLOT_COUNT_W-1:0] bly_beat_count_table_t;
+
+  function automatic int mip_stored_count(input int beat);
+    logic [1:0] size;
+    size = order_size(int'(beat_order(beat)));
+    return int'(REQUEST_COUNT[beat_order(beat)]) + PRED_LATENCY + mip_table_rows(size) + 1 +
+        int'(beat_in_block(beat));
+  endfunction
+
+  function automatic bly_beat_count_table_t build_beat_reads();
+    bly_beat_count_table_t counts;
+    int read;
+    int previous;
+    int beats;
+    int previous_beats;
+    previous = 0;
+    previous_beats = 0;
+    for (int beat = 0; beat < CTU_BEATS; beat++) begin
+      beats = int'(xform_beats(order_size(int'(beat_order(beat)))));
+      read = mip_stored_count(beat) + 1;
+      if (beat > 0 && read < previous + 1) read = previous + 1;
+      if (beat > 0 && beat_in_block(beat) == '0 &&
+          read < previous + 2 * previous_beats - 2 * beats + 1) begin
+        read = previous + 2 * previous_beats - 2 * beats + 1;
+      end
+      counts[beat] = SLOT_COUNT_W'(read);
+      previous = read;
+      previous_beats = beats;
+    end
+    return counts;
+  endfunction
+
+  localparam bly_beat_count_table_t BEAT_READ_COUNT = build_beat_reads();
+
+  // Last beat of a TU into the forward transform, and its last coefficient beat.
+  function automatic int last_residual_count(input int order);
+    int last;
+    last = 0;
+    for (int beat = 0; beat < CTU_BEATS; beat++) begin
+      if (int'(beat_order(beat)) == order) begin
+        last = int'(BEAT_READ_COUNT[beat]) + RESIDUAL_READ_LEAD;
+      end
+    end
+    return last;
+  endfunction
+
+  // Coefficient beat j leaves the forward transform after the last residual beat of its TU.
+  function automatic int coefficient_count(input int beat);
+    int order;
+    order = int'(beat_order(beat));
+    return last_residual_count(order) + fwd_xform_latency(order_size(order)) +
+        int'(beat_in_block(beat));
+  endfunction
+
+  function automatic int last_coefficient_count(input int order);
+    return last_residual_count(order) + fwd_xform_latency(order_size(order)) +
+        int'(xform_beats(order_size(order))) - 1;
+  endfunction
 
   // BEAT READS
   // Plane read of the original samples of each beat, in the lane order of the beat.
@@ -230,27 +329,40 @@ package bly_decide_pkg;
     logic [1:0]              log2_size_m2;
   } bly_trellis_feed_t;
 
-  // The 16x16 TU is read from the first even count after its last coefficient beat, because
-  // slot 0 presents at odd counts. Its last residual beat is set by the predictor and the reader.
-  localparam int LARGE_LAST_RESIDUAL_COUNT = 51;
-  localparam int LARGE_STORED_COUNT = LARGE_LAST_RESIDUAL_COUNT + fwd_xform_latency(SIZE_16) +
-      int'(xform_beats(SIZE_16)) - 1;
-  localparam int LARGE_FIRST_READ = LARGE_STORED_COUNT + 2 - LARGE_STORED_COUNT % 2;
+  // A feed reads the first group of TU i no earlier than the count after its last coefficient
+  // beat, at period x i after its first read. Slot 0 presents at odd counts and slot 1 at even
+  // counts, so the first read of slot 0 is even and that of slot 1 odd.
+  localparam int LARGE_LAST_RESIDUAL_COUNT = last_residual_count(0);
   localparam int LARGE_QUADS = 64;
   localparam int LARGE_DRAIN = 53;  // last quad to last level group, as unit-trellis measures
 
+  function automatic bly_trellis_feed_t trellis_feed_plan(input int feed, input int first_order,
+                                                          input int tus, input int period);
+    bly_trellis_feed_t plan;
+    int earliest;
+    earliest = 0;
+    for (int tu = 0; tu < tus; tu++) begin
+      if (last_coefficient_count(first_order + tu) + 1 - period * tu > earliest) begin
+        earliest = last_coefficient_count(first_order + tu) + 1 - period * tu;
+      end
+    end
+    if (earliest % 2 != feed % 2) earliest++;
+    plan.first_read = SLOT_COUNT_W'(earliest);
+    plan.period = 8'(period);
+    plan.tus = 5'(tus);
+    plan.first_order = WORK_ORDER_W'(first_order);
+    plan.log2_size_m2 = order_size(first_order);
+    return plan;
+  endfunction
+
   localparam bly_trellis_feed_t [TRELLIS_FEEDS-1:0] TRELLIS_FEED = '{
-      '{first_read: 9'd125, period: 8'd16, tus: 5'd8, first_order: 5'd13, log2_size_m2: SIZE_4},
-      '{first_read: 9'd116, period: 8'd16, tus: 5'd8, first_order: 5'd5, log2_size_m2: SIZE_4},
-      '{first_read: 9'd97, period: 8'd32, tus: 5'd4, first_order: 5'd1, log2_size_m2: SIZE_8},
-      '{
-          first_read: SLOT_COUNT_W'(LARGE_FIRST_READ),
-          period: 8'd128,
-          tus: 5'd1,
-          first_order: 5'd0,
-          log2_size_m2: SIZE_16
-      }
+      trellis_feed_plan(3, 13, 8, 16),
+      trellis_feed_plan(2, 5, 8, 16),
+      trellis_feed_plan(1, 1, 4, 32),
+      trellis_feed_plan(0, 0, 1, 128)
   };
+
+  localparam int LARGE_FIRST_READ = int'(TRELLIS_FEED[0].first_read);
 
   // Beat j of the levels is read at this count + j, once the 16x16 TU is stored.
   localparam int LEVEL_READ_COUNT = LARGE_FIRST_READ + FEED_READ_LEAD + 2 * (LARGE_QUADS - 1) +

@@ -117,15 +117,20 @@ module bly_decide_predict
   end
 
   // PREDICTION REQUESTS
-  // The list of the block presented next is read one cycle ahead, so its first mode is at the
-  // predictor together with its references.
+  // The list of the next block is read as the current request is taken, so its first mode reaches
+  // the predictor with its references. Each request waits for its count of REQUEST_COUNT, which
+  // leaves room for a MIP hold at every block before it.
   logic [WORK_ORDER_W-1:0] request_index;
   logic [BLOCK_ID_W-1:0] request_block;
+  logic request_due;
+  logic request_valid;
   logic request_accept;
   logic pred_ready;
 
   assign request_block = order_block(request_index);
-  assign request_accept = request_pending && pred_ready;
+  assign request_due = count >= REQUEST_COUNT[request_index];
+  assign request_valid = request_pending && request_due;
+  assign request_accept = request_valid && pred_ready;
 
   always_comb begin
     predict_cand_read  = 1'b0;
@@ -183,7 +188,7 @@ module bly_decide_predict
   bly_block_pred u_block_pred (
       .clk               (clk),
       .rst_n             (rst_n),
-      .stage_pred_valid  (request_pending),
+      .stage_pred_valid  (request_valid),
       .stage_pred_block  (request_block),
       .stage_pred_mode   (cand_predict_list[0].mode),
       .stage_pred_depth  (frame_depth),

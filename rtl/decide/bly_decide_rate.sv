@@ -14,6 +14,7 @@ module bly_decide_rate
     input logic [LUMA_CLASSES-1:0][   BIN_COST_W-1:0]            table_rate_sig1,
     input logic [             2:0][   BIN_COST_W-1:0]            table_rate_cbf0,
     input logic [             2:0][   BIN_COST_W-1:0]            table_rate_cbf1,
+    input logic                                                  frame_mts_en,
 
     input logic                                 quant_rate_valid,
     input logic                                 quant_rate_first,
@@ -227,6 +228,8 @@ module bly_decide_rate
   end
 
   // TU RATE
+  // With MTS enabled a TU with a nonzero level also carries 16 x mb(0) = 16 for its MTS index,
+  // which sits in bit 4 beside the constant 32n, so it needs no adder of its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rate_stage_valid <= 1'b0;
@@ -240,7 +243,8 @@ module bly_decide_rate
       if (s3_any) begin
         logic [RATE_W-1:0] gained;
         logic [RATE_W-1:0] saved;
-        gained = (RATE_W'(table_rate_cbf1[s3_size]) + RATE_W'(32 * (int'(s3_size) + 2))) + s3_total;
+        gained = (RATE_W'(table_rate_cbf1[s3_size]) +
+                  RATE_W'({3'(s3_size) + 3'd2, frame_mts_en, 4'b0000})) + s3_total;
         saved = (RATE_W'(s3_sig1) + RATE_W'(s3_tail[0])) +
             (RATE_W'(s3_tail[1]) + RATE_W'(s3_tail[2]));
         rate_stage_rate <= gained - saved;

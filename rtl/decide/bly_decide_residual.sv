@@ -67,8 +67,10 @@ module bly_decide_residual
   assign slot_start = slot_active && count == '0;
 
   // BEAT READS
-  // Beat j is read from the copy and the prediction store together, once its prediction is
-  // stored and the residual queue has room for it when it lands two cycles later.
+  // Beat j is read from the copy and the prediction store together at its count of
+  // BEAT_READ_COUNT, once its prediction is stored and the residual queue has room for it when it
+  // lands two cycles later. The count is that of a MIP prediction, so the reads and everything
+  // after them keep their counts whatever the modes.
   logic reading;
   logic [BEAT_INDEX_W-1:0] read_beat;
   logic read_issue;
@@ -78,7 +80,8 @@ module bly_decide_residual
   logic queue_pop;
   logic [LANES-1:0][SAMPLE_W-1:0] landed_pred;
 
-  assign read_issue = reading && (BEAT_INDEX_W + 1)'(read_beat) < pred_beats_stored &&
+  assign read_issue = reading && count >= BEAT_READ_COUNT[read_beat] &&
+      (BEAT_INDEX_W + 1)'(read_beat) < pred_beats_stored &&
       (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(issued[0]) +
       (QUEUE_COUNT_W + 1)'(issued[1]) < (QUEUE_COUNT_W + 1)'(QUEUE_ENTRIES) +
       (QUEUE_COUNT_W + 1)'(queue_pop);
@@ -95,7 +98,7 @@ module bly_decide_residual
       issued    <= '0;
     end else begin
       issued <= {issued[0], read_issue};
-      if (slot_active && count == SLOT_COUNT_W'(BEAT_READ_COUNT)) begin
+      if (slot_start) begin
         reading   <= 1'b1;
         read_beat <= '0;
       end else if (read_issue) begin

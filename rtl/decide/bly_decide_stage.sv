@@ -43,6 +43,7 @@ module bly_decide_stage
   bly_depth_e frame_depth;
   logic frame_chroma_420;
   logic frame_dq_en;
+  logic frame_mts_en;
 
   assign count = seq_decide_slot.count;
   assign slot_active = seq_decide_slot.busy;
@@ -50,6 +51,7 @@ module bly_decide_stage
   assign frame_depth = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].depth;
   assign frame_chroma_420 = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].chroma_420;
   assign frame_dq_en = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].dq_en;
+  assign frame_mts_en = ctrl_all_frame_ctx[seq_decide_slot.token.ctx].mts_en;
 
   // CTU COPY
   // References are read at counts 0 to 5 and original beats from count 32, so the two readers
@@ -269,6 +271,7 @@ module bly_decide_stage
       .table_rate_sig1 (cost_sig1),
       .table_rate_cbf0 (cost_cbf0),
       .table_rate_cbf1 (cost_cbf1),
+      .frame_mts_en    (frame_mts_en),
       .quant_rate_valid(level_valid),
       .quant_rate_first(level_first),
       .quant_rate_last (level_last),

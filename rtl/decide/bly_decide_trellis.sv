@@ -50,6 +50,16 @@ module bly_decide_trellis
 
   assign slot_start = slot_active && slot_count == '0;
 
+  // The feeds share the coefficient store's read port by their first reads modulo 8.
+  for (genvar feed = 1; feed < TRELLIS_FEEDS; feed++) begin : g_feed_residue
+    for (genvar other = 0; other < feed; other++) begin : g_other
+      if (TRELLIS_FEED[feed].first_read % 8 == TRELLIS_FEED[other].first_read % 8) begin : g_clash
+        $error("decide trellis feeds %0d and %0d read the coefficient store in one count", feed,
+               other);
+      end
+    end
+  end
+
   // RATE TABLES
   bly_trellis_rate_set_t rate_set;
   logic                  rates_valid;

@@ -1,15 +1,20 @@
 #!/usr/bin/env python3
 """Reference vectors for the search and decide unit test, written from the Encoder algorithm,
 the Decoding process and the Bitstream specification. Usage:
-    bly_decide_ref.py --seed N --out FILE [--ctus N] [--worst] [--dq]
+    bly_decide_ref.py --seed N --out FILE [--ctus N] [--worst] [--dq] [--mts] [--mip all|some]
+With --mip the MIP table goes to FILE.table, one 32-bit word of four bytes per line.
 """
 
 import argparse
 import math
+import os
 import random
 import sys
 
-RECORD_WORDS = 544
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "pred"))
+import pred_model  # noqa: E402
+
+RECORD_WORDS = 576
 WORD_DEPTH = 0
 WORD_QP = 1
 WORD_BASE_QP = 2
@@ -26,6 +31,11 @@ WORD_DISTORTION = 476
 WORD_RATE = 497
 WORD_DQ = 518
 WORD_DISTORTION_HIGH = 519
+WORD_MTS = 540
+WORD_MIP = 541
+WORD_MODE = 544
+HEADER_TABLE = 1
+MIP_TABLE_BYTES = 5120
 
 NUM_CONTEXTS = 128
 CTX_SPLIT16 = 2
@@ -37,6 +47,7 @@ CTX_PAR_LUMA = 105
 CTX_GT3_LUMA = 111
 
 MODE_BITS_DC = 3
+MODE_DC = 1
 SEARCH_LAMBDA_BASE = [193, 217, 244, 273, 307, 344]
 LAMBDA_FRAC = 8
 
@@ -159,6 +170,21 @@ def dc_prediction(ctu, block, depth_bits):
     for y in range(1, size):
         pred[y][0] = (left[y] + 3 * dc + 2) >> 2
     return pred
+
+
+def mip_prediction(ctu, block, depth_bits, mode, table):
+    """MIP prediction of the Decoding process from the substituted, unsmoothed references."""
+    _, _, size = geometry(block)
+    above, left, _ = substituted(ctu, block, depth_bits)
+    pred = pred_model.mip_predict(size, depth_bits, (mode >> 6) & 1, mode & 63, above, left, table)
+    return [[int(pred[y][x]) for x in range(size)] for y in range(size)]
+
+
+def mode_bits(mode, size):
+    """Search's mode bit estimate b(m) of a DC or MIP mode."""
+    if mode & 128:
+        return 6 if size == 4 else 5
+    return MODE_BITS_DC
 
 
 # HADAMARD
@@ -454,7 +480,7 @@ def decide_lambda(qp):
 
 
 # ONE CTU
-def encode_ctu(ctu):
+def encode_ctu(ctu, table):
     depth_bits = ctu["depth_bits"]
     qp = ctu["qp"]
     states = ctu["states"]
@@ -467,6 +493,9 @@ def encode_ctu(ctu):
         x0, y0, size = geometry(block)
         prediction = dc_prediction(ctu, block, depth_bits)
         result["cand_cost"][block] = satd_block(ctu, block, prediction) + dc_bits
+        mode = ctu["modes"][block]
+        if mode & 128:
+            prediction = mip_prediction(ctu, block, depth_bits, mode, table)
         original = sub_block(ctu["luma"], x0, y0, size)
         residual = [[original[y][x] - prediction[y][x] for x in range(size)] for y in range(size)]
         coefs = forward_transform(residual, size, depth_bits)
@@ -481,9 +510,12 @@ def encode_ctu(ctu):
                          for y in range(size) for x in range(size))
         scale = 12 + 2 * (depth_bits + int(math.log2(size)) - 15)
         rate = residual_rate(states, levels, size, ctu["dq"])
+        # Encoder algorithm, rate estimate: 16 x mb(0) for the MTS index of a coded TU
+        if ctu["mts"] and any(v != 0 for row in levels for v in row):
+            rate += 16
         result["distortion"][block] = distortion
         result["rate"][block] = rate
-        block_cost[block] = (distortion << scale) + lam * (16 * MODE_BITS_DC + rate)
+        block_cost[block] = (distortion << scale) + lam * (16 * mode_bits(mode, size) + rate)
 
     split8 = 0
     quadrant_cost = []
@@ -501,7 +533,7 @@ def encode_ctu(ctu):
 
 
 # STIMULUS
-def make_ctu(rng, index, count, worst, dq=False):
+def make_ctu(rng, index, count, worst, dq=False, mts=False, mip=None):
     depth_code = 2 if worst else rng.choice([0, 0, 1, 2])
     depth_bits = 8 + 2 * depth_code
     top = (1 << depth_bits) - 1
@@ -543,6 +575,16 @@ def make_ctu(rng, index, count, worst, dq=False):
         ctu["states"] = [64] * NUM_CONTEXTS
     else:
         ctu["states"] = [rng.randint(0, 127) for _ in range(NUM_CONTEXTS)]
+    # With --mts every CTU but each fourth sets mts_en. With --mip all every first candidate is a
+    # MIP mode, and with --mip some each block draws one.
+    ctu["mts"] = mts and index % 4 != 3
+    ctu["mip"] = mip is not None
+    ctu["modes"] = [MODE_DC] * 21
+    for block in range(21):
+        size = geometry(block)[2]
+        if mip == "all" or (mip == "some" and rng.random() < 0.5):
+            matrix = rng.randrange(pred_model.mip_matrices(size))
+            ctu["modes"][block] = 128 + 64 * rng.randint(0, 1) + matrix
     return ctu
 
 
@@ -565,6 +607,9 @@ def record(ctu, result):
     words[WORD_DISTORTION_HIGH:WORD_DISTORTION_HIGH + 21] = [d >> 32 for d in result["distortion"]]
     words[WORD_RATE:WORD_RATE + 21] = result["rate"]
     words[WORD_DQ] = int(ctu["dq"])
+    words[WORD_MTS] = int(ctu["mts"])
+    words[WORD_MIP] = int(ctu["mip"])
+    words[WORD_MODE:WORD_MODE + 21] = ctu["modes"]
     assert len(words) == RECORD_WORDS
     return words
 
@@ -576,14 +621,24 @@ def main():
     parser.add_argument("--ctus", type=int, default=6)
     parser.add_argument("--worst", action="store_true", help="12-bit white noise at QP 0")
     parser.add_argument("--dq", action="store_true", help="dependent quantization in every CTU")
+    parser.add_argument("--mts", action="store_true", help="mts_en in three CTUs of four")
+    parser.add_argument("--mip", choices=["all", "some"], help="MIP first candidates")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     header = [0] * RECORD_WORDS
     header[0] = args.ctus
+    table = None
+    if args.mip:
+        header[HEADER_TABLE] = 1
+        table = [rng.randrange(256) for _ in range(MIP_TABLE_BYTES)]
+        with open(args.out + ".table", "w") as handle:
+            for word in range(MIP_TABLE_BYTES // 4):
+                value = sum(table[4 * word + i] << (8 * i) for i in range(4))
+                handle.write(f"{value:08x}\n")
     lines = [f"{w:08x}" for w in header]
     for index in range(args.ctus):
-        ctu = make_ctu(rng, index, args.ctus, args.worst, args.dq)
-        lines += [f"{w:08x}" for w in record(ctu, encode_ctu(ctu))]
+        ctu = make_ctu(rng, index, args.ctus, args.worst, args.dq, args.mts, args.mip)
+        lines += [f"{w:08x}" for w in record(ctu, encode_ctu(ctu, table))]
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     return 0

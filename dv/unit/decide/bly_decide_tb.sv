@@ -2,9 +2,10 @@
 module bly_decide_tb;
 
   import bly_pkg::*;
+  import bly_search_pkg::*;
 
   // VECTOR LAYOUT, one record of 32-bit words per CTU
-  localparam int RECORD_WORDS = 544;
+  localparam int RECORD_WORDS = 576;
   localparam int MAX_CTUS = 64;
   localparam int WORD_DEPTH = 0;
   localparam int WORD_QP = 1;
@@ -22,7 +23,12 @@ module bly_decide_tb;
   localparam int WORD_RATE = 497;
   localparam int WORD_DQ = 518;
   localparam int WORD_DISTORTION_HIGH = 519;
-  localparam int WORD_CTUS = 0;  // word 0 of the file header record
+  localparam int WORD_MTS = 540;
+  localparam int WORD_MIP = 541;
+  localparam int WORD_MODE = 544;
+  localparam int WORD_CTUS = 0;  // words 0 and 1 of the file header record
+  localparam int WORD_TABLE = 1;
+  localparam int TABLE_WORDS = 1280;
   localparam int WATCHDOG_CYCLES = 448 * (MAX_CTUS + 4);
 
   logic clk;
@@ -44,6 +50,11 @@ module bly_decide_tb;
 
   bly_decision_t decision;
 
+  logic mip_prepare;
+  logic mip_write;
+  logic [MIP_ADDR_W-1:0] mip_address;
+  logic [31:0] mip_data;
+
   logic fetch_row_valid;
   bly_ctu_row_t fetch_row;
   logic cand_write;
@@ -55,10 +66,10 @@ module bly_decide_tb;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rst_warn                 (1'b0),
-      .ctrl_mip_wr_prepare      (1'b0),
-      .ctrl_mip_wr_valid        (1'b0),
-      .ctrl_mip_wr_addr         ('0),
-      .ctrl_mip_wr_data         ('0),
+      .ctrl_mip_wr_prepare      (mip_prepare),
+      .ctrl_mip_wr_valid        (mip_write),
+      .ctrl_mip_wr_addr         (mip_address),
+      .ctrl_mip_wr_data         (mip_data),
       .seq_decide_slot          (decide_slot),
       .ctrl_all_frame_ctx       (frame_ctx),
       .nbr_decide_above         (decide_above),
@@ -108,8 +119,31 @@ module bly_decide_tb;
     context_entry.base_qp = QP_W'(word(ctu, WORD_BASE_QP));
     context_entry.chroma_420 = 1'b1;
     context_entry.dq_en = word(ctu, WORD_DQ) != 0;
+    context_entry.mts_en = word(ctu, WORD_MTS) != 0;
+    context_entry.mip_en = word(ctu, WORD_MIP) != 0;
     return context_entry;
   endfunction
+
+  // MIP TABLE
+  // The table is written over the copy's write port before the first slot, one word in two
+  // cycles, the prepare cycle first, as the register file does.
+  logic [31:0] table_words[TABLE_WORDS];
+
+  task automatic load_mip_table();
+    $readmemh({vector_file, ".table"}, table_words);
+    for (int index = 0; index < TABLE_WORDS; index++) begin
+      mip_prepare = 1'b1;
+      mip_address = MIP_ADDR_W'(index);
+      mip_data = table_words[index];
+      @(posedge clk);
+      #1;
+      mip_prepare = 1'b0;
+      mip_write = 1'b1;
+      @(posedge clk);
+      #1;
+      mip_write = 1'b0;
+    end
+  endtask
 
   // SLOTS
   // Search holds CTU k in slot t(k) and decide in slot t(k) + 1. With +gap=j one slot without a
@@ -164,7 +198,7 @@ module bly_decide_tb;
     if (block >= 0 && block < NUM_BLOCKS) begin
       cand_write = 1'b1;
       cand_write_block = BLOCK_ID_W'(block);
-      cand_write_list[0].mode = '{mip: 1'b0, transpose: 1'b0, index: MODE_DC};
+      cand_write_list[0].mode = bly_luma_mode_t'(word(ctu, WORD_MODE + block));
       cand_write_list[0].cost = COST_W'(word(ctu, WORD_CAND_COST + block));
       for (int rank = 1; rank < CANDS_PER_BLOCK; rank++) begin
         cand_write_list[rank].mode = '0;
@@ -269,7 +303,26 @@ module bly_decide_tb;
   // The decision of CTU k is in the decision buffer from count 0 of the slot after its decide.
   task automatic check_decision(input int ctu);
     logic [3:0] expected_split8;
+    bly_luma_mode_t [CTU_SIZE-1:0] expected_modes;
     expected_split8 = 4'(word(ctu, WORD_SPLIT8));
+    expected_modes = '0;
+    if (word(ctu, WORD_SPLIT16) == 0) begin
+      expected_modes[0] = bly_luma_mode_t'(word(ctu, WORD_MODE + BLOCK_16X16));
+    end else begin
+      for (int quadrant = 0; quadrant < QUADRANTS; quadrant++) begin
+        if (expected_split8[quadrant]) begin
+          for (int part = 0; part < 4; part++) begin
+            expected_modes[4*quadrant+part] = bly_luma_mode_t'(word(ctu, WORD_MODE + 4 * quadrant + part));
+          end
+        end else begin
+          expected_modes[4*quadrant] = bly_luma_mode_t'(word(ctu, WORD_MODE + BLOCK_8X8_BASE + quadrant));
+        end
+      end
+    end
+    if (decision.luma_mode != expected_modes) begin
+      $display("BLY_TB ERROR ctu %0d luma modes of the decision", ctu);
+      errors++;
+    end
     if (decision.split16 != 1'(word(ctu, WORD_SPLIT16)) || decision.split8 != expected_split8) begin
       $display("BLY_TB ERROR ctu %0d split16 %0d split8 %b expected %0d %b", ctu, decision.split16,
                decision.split8, word(ctu, WORD_SPLIT16), expected_split8);
@@ -295,6 +348,10 @@ module bly_decide_tb;
     end
     if (!$value$plusargs("gap=%d", gap_after)) gap_after = -1;
     errors = 0;
+    mip_prepare = 1'b0;
+    mip_write = 1'b0;
+    mip_address = '0;
+    mip_data = '0;
     last_tu_count = 0;
     rates_checked = 0;
     distortions_checked = 0;
@@ -312,6 +369,7 @@ module bly_decide_tb;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     #1;
+    if (vectors[WORD_TABLE] != 0) load_mip_table();
 
     // In the slots after a bubble the decision buffer must still hold the last decision.
     for (slot = 0; slot <= search_slot_of(ctus - 1) + 1; slot++) begin

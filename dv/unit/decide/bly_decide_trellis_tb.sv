@@ -186,24 +186,24 @@ module bly_decide_trellis_tb;
   endfunction
 
   // SLOT DRIVER
-  // Every slot has a token. The coefficient beats leave at counts that drift by random gaps but
-  // stay inside the schedule.
+  // Every slot has a token. In every other slot the coefficient beats leave at the stage's own
+  // counts, and in the others earlier, at counts that drift by random gaps.
   int beat_count[CTU_BEATS];
 
-  task automatic plan_beats();
+  task automatic plan_beats(input logic stage_counts);
     int at;
     at = COEF_FIRST_COUNT;
     for (int beat = 0; beat < CTU_BEATS; beat++) begin
       if (random_range(0, 3) == 0 && at < COEF_FIRST_COUNT + COEF_GAP_LIMIT + beat) at++;
-      beat_count[beat] = at;
+      beat_count[beat] = stage_counts ? coefficient_count(beat) : at;
       at++;
     end
   endtask
 
-  task automatic run_slot();
+  task automatic run_slot(input logic stage_counts);
     int next_beat;
     next_beat = 0;
-    plan_beats();
+    plan_beats(stage_counts);
     for (int count = 0; count < SLOT_CYCLES; count++) begin
       slot_count = SLOT_COUNT_W'(count);
       slot_active = 1'b1;
@@ -295,7 +295,7 @@ module bly_decide_trellis_tb;
       depth = ctu_depth == 12 ? DEPTH_12 : ctu_depth == 10 ? DEPTH_10 : DEPTH_8;
       dq_en = ctu < ctus;
       next_level_beat = 0;
-      run_slot();
+      run_slot(1'(ctu % 2));
       if (dq_en && next_level_beat != CTU_BEATS) begin
         $display("ERROR CTU %0d returned %0d level beats", ctu, next_level_beat);
         errors++;

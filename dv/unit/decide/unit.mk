@@ -1,8 +1,12 @@
 # Decide's trellis against the C model's trellis, then search and decide against the Python
-# reference without and with dependent quantization, on fixed seeds.
+# reference without and with dependent quantization, on fixed seeds. The MIP runs make the first
+# candidate of every block, or of blocks drawn at random, a MIP mode, and the MTS runs set mts_en.
 DECIDE_UNIT_DIR   := $(BUILD)/unit/decide
 DECIDE_UNIT_SEEDS := 1 2 3 4 5
 DECIDE_DQ_SEEDS   := 11 12 13
+DECIDE_TOOL_RUNS  := 21:--mts 22:--mip=some 23:--mip=some:--mts 24:--mip=some:--mts:--dq \
+                     25:--mip=all:--dq 26:--mip=all:--mts
+DECIDE_WORST_RUNS := 102:--mip=all 103:--mip=all:--dq:--mts
 DECIDE_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv rtl/xform/bly_xform_pkg.sv \
                      rtl/ec/bly_ec_tables_pkg.sv rtl/ec/bly_ec_pkg.sv rtl/ec/bly_ec_bin_pkg.sv \
                      rtl/search/bly_search_pkg.sv \
@@ -78,3 +82,21 @@ unit-decide: unit-decide-trellis
 	$(DECIDE_UNIT_DIR)/obj/Vbly_decide_tb +verilator+rand+reset+2 +verilator+seed+101 \
 	  +vectors=$(DECIDE_UNIT_DIR)/vectors_dq_worst.txt | tee $(DECIDE_UNIT_DIR)/run_dq_worst.log
 	@grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/run_dq_worst.log
+	@for run in $(DECIDE_TOOL_RUNS); do \
+	  seed=$${run%%:*}; options=$$(echo $${run#*:} | tr ':' ' '); \
+	  $(PYTHON) dv/unit/decide/bly_decide_ref.py --seed $$seed --ctus 6 $$options \
+	    --out $(DECIDE_UNIT_DIR)/vectors_tools_$$seed.txt || exit 1; \
+	  $(DECIDE_UNIT_DIR)/obj/Vbly_decide_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +gap=$$((seed % 4)) +vectors=$(DECIDE_UNIT_DIR)/vectors_tools_$$seed.txt \
+	    | tee $(DECIDE_UNIT_DIR)/run_tools_$$seed.log; \
+	  grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/run_tools_$$seed.log || exit 1; \
+	done
+	@for run in $(DECIDE_WORST_RUNS); do \
+	  seed=$${run%%:*}; options=$$(echo $${run#*:} | tr ':' ' '); \
+	  $(PYTHON) dv/unit/decide/bly_decide_ref.py --seed $$seed --ctus 4 --worst $$options \
+	    --out $(DECIDE_UNIT_DIR)/vectors_tools_worst_$$seed.txt || exit 1; \
+	  $(DECIDE_UNIT_DIR)/obj/Vbly_decide_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +vectors=$(DECIDE_UNIT_DIR)/vectors_tools_worst_$$seed.txt \
+	    | tee $(DECIDE_UNIT_DIR)/run_tools_worst_$$seed.log; \
+	  grep -q "BLY_TB PASS" $(DECIDE_UNIT_DIR)/run_tools_worst_$$seed.log || exit 1; \
+	done

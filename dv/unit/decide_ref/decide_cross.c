@@ -5,7 +5,7 @@
 #include "bly_model_int.h"
 
 /* RECORD LAYOUT OF bly_decide_ref.py */
-#define RECORD_WORDS 544
+#define RECORD_WORDS 576
 #define WORD_DEPTH 0
 #define WORD_QP 1
 #define WORD_BASE_QP 2
@@ -19,6 +19,11 @@
 #define WORD_SPLIT16 474
 #define WORD_SPLIT8 475
 #define WORD_DQ 518
+#define WORD_MTS 540
+#define WORD_MIP 541
+#define WORD_MODE 544
+#define HEADER_TABLE 1
+#define TABLE_BYTES 5120
 
 #define FRAME_WIDTH (3 * CTU_SIZE)
 #define FRAME_HEIGHT (2 * CTU_SIZE)
@@ -42,8 +47,24 @@ static uint32_t *read_vectors(const char *path, long *count) {
   return words;
 }
 
+/* The MIP table of a vector file sits beside it in FILE.table, one word of four bytes a line */
+static int read_table(const char *vectors, uint8_t *table) {
+  char path[4096];
+  snprintf(path, sizeof(path), "%s.table", vectors);
+  long count;
+  uint32_t *words = read_vectors(path, &count);
+  if (!words || count != TABLE_BYTES / 4) {
+    free(words);
+    return -1;
+  }
+  for (long i = 0; i < count; i++)
+    for (int b = 0; b < 4; b++) table[4 * i + b] = (uint8_t)(words[i] >> (8 * b));
+  free(words);
+  return 0;
+}
+
 /* The CTU sits in row 1, in column 1 when it has a left neighbour, as in the reconstruct entry */
-static int check_ctu(int index, const uint32_t *record) {
+static int check_ctu(int index, const uint32_t *record, const uint8_t *table) {
   static uint16_t planes[2][FRAME_WIDTH * FRAME_HEIGHT];
   static uint16_t chroma[4][FRAME_WIDTH * FRAME_HEIGHT / 4];
   memset(planes, 0, sizeof(planes));
@@ -66,6 +87,9 @@ static int check_ctu(int index, const uint32_t *record) {
   frame.base_qp = (int)record[WORD_BASE_QP];
   frame.qp_max = 51 + 12 * frame.depth_code;
   frame.dq_en = record[WORD_DQ] != 0;
+  frame.mts_en = record[WORD_MTS] != 0;
+  frame.mip_en = record[WORD_MIP] != 0;
+  frame.mip_table = table;
   frame.inter_row_en = 1;
   frame.tools = BLY_MODEL_TOOLS_FIRST_RELEASE;
   frame.original[0] = planes[0];
@@ -116,6 +140,9 @@ static int check_ctu(int index, const uint32_t *record) {
       errors++;
     }
 
+  /* Decide prices the record's first candidates, which may be MIP modes that this search omits */
+  for (int b = 0; b < 21; b++) candidates.mode[b][0] = (uint8_t)record[WORD_MODE + b];
+
   pos.qp = (int)record[WORD_QP];
   bly_states_t snapshot;
   for (int c = 0; c < NUM_CONTEXTS; c++) snapshot.state[c] = (uint8_t)record[WORD_STATES + c];
@@ -143,8 +170,14 @@ int main(int argc, char **argv) {
       printf("BLY_TB FAIL cannot read %s\n", argv[arg]);
       return 1;
     }
+    static uint8_t table[TABLE_BYTES];
+    memset(table, 0, sizeof(table));
+    if (words[HEADER_TABLE] && read_table(argv[arg], table)) {
+      printf("BLY_TB FAIL cannot read the MIP table of %s\n", argv[arg]);
+      return 1;
+    }
     for (uint32_t k = 0; k < words[0]; k++) {
-      errors += check_ctu(ctus, &words[(k + 1) * RECORD_WORDS]);
+      errors += check_ctu(ctus, &words[(k + 1) * RECORD_WORDS], table);
       ctus++;
     }
     free(words);

@@ -3,6 +3,8 @@
 DECIDE_REF_UNIT_DIR := $(BUILD)/unit/decide_ref
 DECIDE_REF_SEEDS    := 1 2 3 4 5 6 7 8
 DECIDE_REF_DQ_SEEDS := 11 12 13 14
+DECIDE_REF_TOOL_RUNS := 21:--mts 22:--mip=some 23:--mip=some:--mts 24:--mip=some:--mts:--dq \
+                        25:--mip=all:--dq 26:--mip=all:--mts
 
 .PHONY: unit-decide_ref
 
@@ -22,6 +24,11 @@ unit-decide_ref:
 	  --out $(DECIDE_REF_UNIT_DIR)/vectors_worst.txt
 	$(PYTHON) dv/unit/decide/bly_decide_ref.py --seed 101 --ctus 4 --worst --dq \
 	  --out $(DECIDE_REF_UNIT_DIR)/vectors_dq_worst.txt
+	@for run in $(DECIDE_REF_TOOL_RUNS); do \
+	  seed=$${run%%:*}; options=$$(echo $${run#*:} | tr ':' ' '); \
+	  $(PYTHON) dv/unit/decide/bly_decide_ref.py --seed $$seed --ctus 6 $$options \
+	    --out $(DECIDE_REF_UNIT_DIR)/vectors_tools_$$seed.txt || exit 1; \
+	done
 	$(DECIDE_REF_UNIT_DIR)/decide_cross $(DECIDE_REF_UNIT_DIR)/vectors_*.txt \
 	  | tee $(DECIDE_REF_UNIT_DIR)/cross.log
 	@grep -q "BLY_TB PASS" $(DECIDE_REF_UNIT_DIR)/cross.log
