@@ -32,7 +32,9 @@ was read the same way after it was written and before it reached the main line, 
 R4-1 to R4-6. The rebuilt five-pair forward transform and its decide counts were read the same way
 and gave cases E3-1 to E3-7. The MIP lane of search was read the same way and gave cases M5-1 to
 M5-5, of which M5-1 is fixed in the Search and decide stages chapter. The other cases R4, E3 and M5
-are open, and their fix column gives the fix that was proposed. Each other finding below was fixed
+are open, and their fix column gives the fix that was proposed. Decide's fixed request and beat
+read counts for MIP first candidates, with the MTS term of the rate, were read the same way against
+the architecture, without the RTL, and gave cases D5-1 and D5-2. Each other finding below was fixed
 in the plan or the specification, or is marked open. The last column names the test or run that
 covers it, or says that it does not exist yet.
 
@@ -503,10 +505,17 @@ covers it, or says that it does not exist yet.
      - Decide's 96 MIP row reads delay ``bly_pred`` by one cycle per row, so in an all-MIP CTU the
        16x16 predictions end at 95 and the trellis runs pass the cost deadline.
      - high
-     - Stated in the decide schedule. With every tool decide has two predictors, each with its
-       own rows of the table, and every request sits at the count of a MIP request, so the hold is
-       in the schedule.
-     - not yet: decide predicts regular modes only
+     - Every request of decide sits at the count that a MIP request needs at its block, and every
+       beat is read at a fixed count of a CTU whose first candidates are all MIP (Search and decide
+       stages, section Prediction requests and residual reads). The feeds' first reads, the level
+       reads and the cost counts follow from those counts, so the last TU is measured at 347, the
+       cost count is 362 and the decision is final at 397 in every mode. With every tool decide has
+       two predictors, each with its own rows of the table, on the same rule.
+     - ``make unit-decide``, whose MIP runs make every first candidate or blocks drawn at random a
+       MIP mode, 12-bit noise included, with dependent quantization on and off, and whose checkers
+       assert every request, beat read, transform input and first group read at its count. The
+       MIP runs with dependent quantization fire ``a_coefficients_stored`` on the previous RTL.
+       The top-level tests ``search_mip`` and ``search_mip_schedule``
    * - W4
      - The write path ran from the APB pins through decode to six macros in three stages in one
        cycle, with no timing budget.
@@ -555,6 +564,24 @@ covers it, or says that it does not exist yet.
        table lists the six macros.
      - unit-pred, every row of each copy against a plain array after random-order loads
 
+   * - D5-1
+     - The predictor's hold after a MIP block is ``B + R + 1``, but the worst-case 16x16 chain
+       placed its MIP requests 12 cycles apart (``B + R`` at 64 lanes). At 13 the third request is
+       at 50, and the chain ends two counts later than stated, at 306 with the four-position step
+       and 432 with the two-position step. The sentence on the MIP table reads named no table and
+       contradicted the chain table.
+     - low
+     - The chain is restated at 13 cycles, ending at 306 and 432, both before the handoff at 447,
+       and the sentence names the chain table and says which requests it counts.
+     - none (documents). The worst-case chain is not built
+   * - D5-2
+     - Section Relation to the worst case still said that MIP or MTS needs the worst-case
+       schedule, while this change runs MIP first candidates and the MTS term in the DC-subset
+       schedule, which gave two rules for a frame with ``mip_en`` set.
+     - low
+     - The sentence now says that MIP first candidates and the MTS term of pair 0 run in the
+       schedule as built, and that more candidates or MTS pairs need the worst-case schedule.
+     - none (documents)
    * - Q1
      - Groups were read one per cycle while the chain takes one per two cycles, so at 16x16 about
        seven group matrices waited at once, and the inner states that the traceback selects had no
@@ -951,8 +978,10 @@ covers it, or says that it does not exist yet.
        would be measured past ``COST_COUNT``.
      - high
      - Decide's forward transform is built with ``FEEDS_INVERSE`` clear and applies ``2 B - B'``.
-       Feed 0 reads first at 94 and ``LEVEL_READ_COUNT`` is 277, both derived from
-       ``fwd_xform_latency``, so ``COST_COUNT`` is 354 and the decision is final at 389.
+       The first reads of the feeds and ``LEVEL_READ_COUNT`` are derived from
+       ``fwd_xform_latency`` and the beat read counts. With the MIP counts of W3 feed 0 reads
+       first at 102 and ``LEVEL_READ_COUNT`` is 285, so ``COST_COUNT`` is 362 and the decision is
+       final at 397.
      - ``make unit-decide``, whose checker asserts every first read against the coefficients
        written and every TU done at ``COST_COUNT``
    * - R3-1

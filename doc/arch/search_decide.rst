@@ -214,8 +214,8 @@ A 16x16 candidate holds one engine slot for its whole forward pass, and its leve
 engine about 50 cycles after its last step. The chain of the third 16x16 candidate is therefore the
 critical path of the stage. The table counts it with the latencies stated in Predictor,
 transforms and quantizer, with the predictor at 64 samples per cycle and five forward transforms
-at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request
-waits its table rows, so the 16x16 requests are 12 cycles apart. The last two columns are the
+at 64 lanes, and with every 16x16 candidate a MIP mode. A MIP request holds the predictor for its
+table rows plus one, so the 16x16 requests are 13 cycles apart. The last two columns are the
 engine with the two-position step and with the four-position step.
 
 .. list-table::
@@ -226,55 +226,55 @@ engine with the two-position step and with the four-position step.
      - ends at count
      - cycles, four positions per step
      - ends at count
-   * - third 16x16 request (24 + 2 x 12)
+   * - third 16x16 request (24 + 2 x 13)
      -
-     - 48
+     - 50
      -
-     - 48
+     - 50
    * - MIP prediction latency and four beats
      - 16 + 4
-     - 67
+     - 69
      - 16 + 4
-     - 67
+     - 69
    * - forward transforms, last coefficient beat
      - 13 + 4
-     - 84
+     - 86
      - 13 + 4
-     - 84
+     - 86
    * - sum of magnitudes of four beats, five ``M(p)`` compared, first step read
      - 8
-     - 92
+     - 94
      - 8
-     - 92
+     - 94
    * - 128 pairs or 64 quads on one slot
      - 254
-     - 346
+     - 348
      - 126
-     - 218
+     - 220
    * - step latency, end state and traceback of 16 groups
      - 51
-     - 397
+     - 399
      - 53
-     - 271
+     - 273
    * - dequantizer at 64 lanes
      - 7
-     - 404
+     - 406
      - 7
-     - 278
+     - 280
    * - coefficient error, square, group sum, ``Dt`` and ``J``
      - 11
-     - 415
+     - 417
      - 11
-     - 289
+     - 291
    * - block cost, partition and chroma choice, decision record
      - 15
-     - 430
+     - 432
      - 15
-     - 304
+     - 306
 
 Decide prices every candidate by its distortion in the transform domain, so the chain has no
-inverse transform and no reconstruction. With the two-position step it ends at 430, 17 counts
-before the handoff. With the four-position step (``STEP_POSITIONS`` 4) it ends at 304, so we
+inverse transform and no reconstruction. With the two-position step it ends at 432, 15 counts
+before the handoff. With the four-position step (``STEP_POSITIONS`` 4) it ends at 306, so we
 propose that step for decide. It halves the trellis work to 1,344 slot cycles, and the engines are
 about 19% occupied. A faster MIP issue in the predictor would move the whole chain earlier but is
 not needed.
@@ -300,7 +300,7 @@ What the worst case needs besides the engines
   snapshot travels with the decision record and reconstruct has a ``bly_trellis_rates`` of its
   own, valid at count 20.
 
-The table does not count the MIP table reads of decide's predictor. ``bly_pred`` holds the
+The chain table above counts the MIP hold of the three 16x16 requests only. ``bly_pred`` holds the
 request after a MIP block for one cycle per table row plus one, so a CTU whose 63 luma candidates
 are all MIP adds 159 cycles (96 rows and one more per block) to its requests. The schedule of
 section Search and decide with every tool takes that hold into its request counts (its section
@@ -685,9 +685,9 @@ transforms five MTS pairs for 63 luma candidates and six chroma TUs on a 64-lane
 needs up to eight engines. Here one candidate per block runs through the 16-lane datapath, and
 two engines are enough. The 16x16 chain has the same shape in both: its slot is held for 128
 cycles, and the TU leaves the engine about 53 cycles after its last quad. In the subset that chain
-ends at 284 and the decision at 397, while the worst case puts the decision at 304 with the
-four-position step. Adding MIP, MTS or more candidates requires the worst-case schedule, not an
-extension of this one.
+ends at 284 and the decision at 397, while the worst case puts the decision at 306 with the
+four-position step. MIP first candidates and the MTS term of pair 0 run in this schedule, and more
+candidates per block or more MTS pairs need the worst-case schedule.
 
 Checks
 ''''''
