@@ -353,5 +353,10 @@ random initial state. The input and line store tests run at ``MAX_WIDTH`` 3840 a
        wrappers
 
 The tests do not cover the saturation of waiting events or the encoder disabled during traffic.
+Several chroma lines in the lead window are exercised by the top-level test ``chroma_lead_lines``
+only (two lines, four lines, and a second line that ends at the luma marker). No test covers lines
+that join the queue after that, queued lines of a frame closed before they are written, the drop
+of several window lines, a line that ends at edge ``m + 4``, or a luma start of frame that cannot
+claim the first half for its held lines.
 A column read that starts at row 16 returns, in its lanes 8 to 15, words past the entry, which the
 reader must ignore. In the last entry these words lie past the banks, so their value is undefined.
