@@ -495,11 +495,13 @@ mixes versions, and the last column says which RTL each row was measured on.
      - +1,142 ps
      - unchanged since
    * - ``bly_input``, without the generic abc pass
-     - 23,276
-     - 103,751
-     - +285.8 ps
-     - this version, in a single-unit run. The version before the queue of held chroma lines
-       measured 21,430 cells, 103,550 and +232.7 ps in the same run
+     - 23,136
+     - 103,747
+     - +322.7 ps
+     - this version, in a single-unit run. Its worst path runs from the 4:2:0 flag of a context
+       through the claim of the held chroma lines into the chroma width register. The version
+       before the queue of held chroma lines measured 21,430 cells, 103,550 and +232.7 ps in the
+       same run
    * - ``bly_ec_ctx_store``
      - 56,372
      - 7,799
