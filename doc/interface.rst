@@ -678,7 +678,8 @@ the configuration.
      - one edge after the release
      - release as for ``STATUS.BUSY`` in Register timing
 
-When both streams raise the same event at one edge, the second is counted at ``K + 1``. Up to three
+When both streams raise the same event at one edge, the second is counted at ``K + 1``, and so is
+the second of two releases at one edge. Up to three
 events of one kind can wait. Only lines of one or two beats on both streams can exceed that, and the
 events beyond it are lost. Events of the core are not counted from the warning cycle of ``rst_n``
 until the core leaves reset.

@@ -192,6 +192,18 @@ module bly_frame_ctx_formal
     latched.capture_time = time_ns;
   end
 
+  // FRAME DONE COUNT
+  // Every release is counted once, at its own edge or, for the second of two, one edge later.
+  logic [1:0] done_owed_q;
+  logic [1:0] done_owed;
+
+  assign done_owed = done_owed_q + 2'(seq_ctrl_ctx_release[0]) + 2'(seq_ctrl_ctx_release[1]);
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) done_owed_q <= '0;
+    else done_owed_q <= done_owed - 2'(seq_ctrl_frame_done);
+  end
+
   // HISTORY
   logic                 core_rst_n_q;
   logic           [1:0] used_q;
@@ -225,7 +237,8 @@ module bly_frame_ctx_formal
       assert (sof_taken || !(ctrl_input_sof_grant || ctx_ctrl_config_error
           || ctx_ctrl_no_free_context));
       assert (core_ctrl_busy == (ctx_reg_used != 2'b00));
-      assert (seq_ctrl_frame_done == (seq_ctrl_ctx_release != 2'b00));
+      assert (seq_ctrl_frame_done == (done_owed != 2'd0));
+      assert (done_owed_q <= 2'd1);
     end
     if (core_rst_n && core_rst_n_q) begin
       for (int entry = 0; entry < 2; entry++) begin

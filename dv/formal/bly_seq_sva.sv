@@ -76,10 +76,25 @@ module bly_seq_sva
   assert property (@(posedge clk) disable iff (!checking) seq_ctrl_ctx_release == expect_release)
   else $error("entry released before its frame closed and its slots ended, or not released");
 
+  // Every release is counted once, at its own edge or, for the second of two, one edge later.
+  logic [1:0] done_owed_q;
+  logic [1:0] done_owed;
+
+  assign done_owed = done_owed_q + 2'(seq_ctrl_ctx_release[0]) + 2'(seq_ctrl_ctx_release[1]);
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) done_owed_q <= '0;
+    else done_owed_q <= done_owed - 2'(seq_ctrl_frame_done);
+  end
+
   a_frame_done :
   assert property (@(posedge clk) disable iff (!checking)
-      seq_ctrl_frame_done == (seq_ctrl_ctx_release != 2'b00))
+      seq_ctrl_frame_done == (done_owed != 2'd0))
   else $error("frame done differs from the releases");
+
+  a_frame_done_owed :
+  assert property (@(posedge clk) disable iff (!checking) done_owed_q <= 2'd1)
+  else $error("more than one release waits for its frame done");
 
   // STAGE SLOTS
   bly_slot_t [NUM_STAGES-1:0] slot;

@@ -338,7 +338,20 @@ module bly_seq
     end
   end
 
-  assign seq_ctrl_frame_done = |seq_ctrl_ctx_release;
+  // FRAME DONE
+  // Both entries can be released at one edge, while the counter takes one pulse per edge, so the
+  // second release is held and counted one edge later.
+  logic done_held_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      done_held_q <= 1'b0;
+    end else begin
+      done_held_q <= (&seq_ctrl_ctx_release) | (done_held_q & (|seq_ctrl_ctx_release));
+    end
+  end
+
+  assign seq_ctrl_frame_done = (|seq_ctrl_ctx_release) | done_held_q;
 
   // The frame's row count and the last code handoff are for the checker.
   logic unused;

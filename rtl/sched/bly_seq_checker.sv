@@ -19,7 +19,9 @@ module bly_seq_checker
     input logic                 input_seq_frame_ctx,
     input logic                 sched_seq_slot_end,
     input logic                 sched_seq_slot_ctx,
-    input logic      [1:0][3:0] outstanding_q
+    input logic      [1:0][3:0] outstanding_q,
+    input logic      [1:0]      seq_ctrl_ctx_release,
+    input logic                 done_held_q
 );
 
   // ROW QUEUE
@@ -56,6 +58,12 @@ module bly_seq_checker
       outstanding_q[0] <= 4'd7 && outstanding_q[1] <= 4'd7)
   else $error("more rows outstanding than the queue and slots can hold");
 
+  // FRAME DONE
+  a_done_held_once :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      done_held_q |-> seq_ctrl_ctx_release != 2'b11)
+  else $error("frame done held while both entries are released again");
+
 endmodule
 
 bind bly_seq bly_seq_checker u_seq_checker (
@@ -74,5 +82,7 @@ bind bly_seq bly_seq_checker u_seq_checker (
     .input_seq_frame_ctx  (input_seq_frame_ctx),
     .sched_seq_slot_end   (sched_seq_slot_end),
     .sched_seq_slot_ctx   (sched_seq_slot_ctx),
-    .outstanding_q        (outstanding_q)
+    .outstanding_q        (outstanding_q),
+    .seq_ctrl_ctx_release (seq_ctrl_ctx_release),
+    .done_held_q          (done_held_q)
 );
