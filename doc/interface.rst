@@ -291,8 +291,9 @@ timing and configuration alone.
      - ``(W + 4) x 448 + T_FLUSH``
      - smallest legal offset
    * - ``OFFSET_MAX``
-     - ``2 x P + 4 x 448 - SLOT_BEATS``
-     - largest legal offset, set by the two halves of the slice buffer
+     - ``2 x P - SLOT_BEATS - D_READY``
+     - largest legal offset, so that a row that is not late sends its last beat before
+       ``ready(n) + 2 x P``
 
 Row start
 ~~~~~~~~~
@@ -323,7 +324,7 @@ A row is late when it starts after ``ready(n) + D_READY``. Its slot moves with i
 (``CNT_ROW_LATE``), raises ``IRQ_STATUS.ROW_LATE`` and has the late flag set in its header.
 
 At 3840 x 2160 and 30 frames per second with 3 bits per pixel, ``P`` is 107,520 cycles,
-``OFFSET_MIN`` is 109,376, ``SLOT_BEATS`` is 2,884 and ``OFFSET_MAX`` is 213,948.
+``OFFSET_MIN`` is 109,376, ``SLOT_BEATS`` is 2,884 and ``OFFSET_MAX`` is 212,140.
 
 Frame contexts and configuration
 --------------------------------

@@ -145,7 +145,8 @@ static inline uint32_t bly_offset_min(uint32_t width) {
 }
 
 static inline uint32_t bly_offset_max(uint32_t width, uint32_t bpp16) {
-  return 2u * bly_row_period(width) + 4u * BLY_SLOT_CYCLES - bly_slot_beats(width, bpp16);
+  const uint32_t ready_delay = 16u; /* D_READY */
+  return 2u * bly_row_period(width) - bly_slot_beats(width, bpp16) - ready_delay;
 }
 
 #endif

@@ -17,7 +17,7 @@ module bly_cfg_check
   localparam int COLS_W = CTU_COL_W + 1;
   localparam int PRODUCT_W = BPP16_W + COLS_W;  // bpp16 x W
   localparam logic [COLS_W-1:0] MIN_SLOTS = COLS_W'(R_MIN);
-  localparam logic [SLOT_TIME_W-1:0] CODE_LEAD = SLOT_TIME_W'(FLUSH_CODE_CYCLES);
+  localparam logic [SLOT_TIME_W-1:0] READY_DELAY = SLOT_TIME_W'(D_READY);
 
   // STAGE 1: FIELD LIMITS
   logic                basic_ok_s1;
@@ -83,7 +83,7 @@ module bly_cfg_check
       offset_s3      <= '0;
     end else begin
       lower_ok_s3 <= basic_ok_s2 && (SLOT_TIME_W'(offset_s2) >= offset_min_s2);
-      upper_limit_s3 <= (period_s2 << 1) + CODE_LEAD;
+      upper_limit_s3 <= (period_s2 << 1) - READY_DELAY;
       slot_beats_s3 <= SLOT_TIME_W'(slot_beat_count(product_s2));
       offset_s3 <= offset_s2;
     end

@@ -465,11 +465,11 @@ module bly_ctrl_tb;
     write_config(320, 128, 3, 40, 30, OFFSET_MIN_320);
     idle(5);
     check_reg(A_STATUS, 32'h00);
-    // OFFSET_MAX = 2 x 20 x 448 + 4 x 448 - (4 + 40 x 20 / 4)
-    write_config(320, 128, 0, 40, 30, 2 * 20 * 448 + 4 * 448 - 204);
+    // OFFSET_MAX = 2 x 20 x 448 - (4 + 40 x 20 / 4) - 16
+    write_config(320, 128, 0, 40, 30, 2 * 20 * 448 - 204 - 16);
     idle(5);
     check_reg(A_STATUS, 32'h20);
-    write_config(320, 128, 0, 40, 30, 2 * 20 * 448 + 4 * 448 - 203);
+    write_config(320, 128, 0, 40, 30, 2 * 20 * 448 - 204 - 15);
     idle(5);
     check_reg(A_STATUS, 32'h00);
     write_config(320, 128, 0, 40, 30, OFFSET_MIN_320);

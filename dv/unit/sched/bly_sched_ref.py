@@ -97,7 +97,7 @@ class Frame:
         self.slot_beats = HEADER_BEATS + (budget_bits + 63) // 64
         self.budget_bytes = budget_bits // 8
         self.offset_min = (self.cols + 4) * SLOT + T_FLUSH
-        self.offset_max = 2 * self.period + CODE_LEAD - self.slot_beats
+        self.offset_max = 2 * self.period - self.slot_beats - D_READY
         self.ctx = None
         self.close_edge = None
         self.last_slot_end = None
@@ -255,12 +255,12 @@ def scenario(name, rng):
         stalls.append((slots[2] + 10, slots[3] - 2))
         stalls.append((slots[4] + frame.slot_beats - 1, slots[5] - 2))
     elif name == "frames":
-        first = make_frame(4, 320, 32, 48, 26)
+        first = make_frame(4, 320, 32, 48, 26, offset_extra=6000)
         start = 100
         readies = [start + 2000 + n * 6000 for n in range(first.rows)]
         plan.append((start, first, readies, readies[-1] + 4))
-        # a narrow frame right behind it, at a long offset, waits for the wide frame's slots
-        second = make_frame(5, 64, 48, 16, 35, offset_extra=2000)
+        # a narrow frame right behind it, at its longest offset, waits for the wide frame's slots
+        second = make_frame(5, 64, 48, 16, 35, offset_extra=796)
         start2 = readies[-1] + 40
         readies2 = [start2 + 600 + n * 700 for n in range(second.rows)]
         plan.append((start2, second, readies2, readies2[-1] + 4))
