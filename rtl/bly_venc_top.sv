@@ -50,25 +50,21 @@ module bly_venc_top
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
-  logic apb_rst_gate_next;
-  logic core_rst_gate_next;
 
   bly_reset_sync u_core_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
       .rst_n_out(core_rst_n),
-      .rst_warn     (core_rst_warn),
-      .rst_gate     (core_rst_gate),
-      .rst_gate_next(core_rst_gate_next)
+      .rst_warn (core_rst_warn),
+      .rst_gate (core_rst_gate)
   );
 
   bly_reset_sync u_apb_reset_sync (
       .clk      (clk),
       .rst_n_in (preset_n),
       .rst_n_out(apb_rst_n),
-      .rst_warn     (apb_rst_warn),
-      .rst_gate     (apb_rst_gate),
-      .rst_gate_next(apb_rst_gate_next)
+      .rst_warn (apb_rst_warn),
+      .rst_gate (apb_rst_gate)
   );
 
   // REGISTERS AND FRAME CONTEXTS
@@ -108,7 +104,6 @@ module bly_venc_top
       .apb_rst_n              (apb_rst_n),
       .apb_rst_gate           (apb_rst_gate),
       .core_rst_gate          (core_rst_gate),
-      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -550,8 +545,7 @@ module bly_venc_top
   logic unused_top;
   assign unused_top = ^{
           core_ctrl_busy,
-          apb_rst_warn,
-          apb_rst_gate_next
+          apb_rst_warn
       };
 
 endmodule

@@ -17,15 +17,13 @@ module bly_formal_tb;
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
-  logic core_rst_gate_next;
 
   bly_reset_sync u_core_sync (
-      .clk          (clk),
-      .rst_n_in     (rst_n_in),
-      .rst_n_out    (core_rst_n),
-      .rst_warn     (core_rst_warn),
-      .rst_gate     (core_rst_gate),
-      .rst_gate_next(core_rst_gate_next)
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(core_rst_n),
+      .rst_warn (core_rst_warn),
+      .rst_gate (core_rst_gate)
   );
 
   // FRAME CONTEXTS
@@ -205,7 +203,6 @@ module bly_formal_tb;
       .apb_rst_n              (apb_rst_n),
       .apb_rst_gate           (apb_rst_gate),
       .core_rst_gate          (core_rst_gate),
-      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),

@@ -5,7 +5,6 @@ module bly_reg_file_formal
     input logic clk,
     input logic preset_n_in,
     input logic core_rst_gate,
-    input logic core_rst_gate_next,
 
     input logic                  psel,
     input logic                  penable,
@@ -43,13 +42,6 @@ module bly_reg_file_formal
 
   always_comb assume (!init_q || !apb_rst_n);
 
-  // The core gate follows the value announced one cycle earlier, as the reset synchronizer drives it.
-  logic core_gate_next_q;
-
-  always_ff @(posedge clk) core_gate_next_q <= core_rst_gate_next;
-
-  always_comb assume (init_q || (core_rst_gate == core_gate_next_q));
-
   // REGISTER FILE
   logic          [    APB_DATA_W-1:0] prdata;
   logic                               pready;
@@ -71,7 +63,6 @@ module bly_reg_file_formal
       .apb_rst_n              (apb_rst_n),
       .apb_rst_gate           (apb_rst_gate),
       .core_rst_gate          (core_rst_gate),
-      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -154,7 +145,8 @@ module bly_reg_file_formal
   assign in_map = (paddr <= 16'h0028) || ((paddr >= 16'h0040) && (paddr <= 16'h0080)) || mip;
   assign read_only = (paddr == 16'h0000) || (paddr == 16'h0008) || (paddr == 16'h000C)
       || (paddr == 16'h0028);
-  assign refused = model_enable_q || (ctx_reg_used != 2'b00) || !core_rst_gate_next || (pstrb != 4'hF);
+  assign refused = model_enable_q || (ctx_reg_used != 2'b00) || (penable && !core_rst_gate)
+      || (pstrb != 4'hF);
   assign expect_error = !aligned || !in_map || (pwrite && read_only) || (!pwrite && mip)
       || (pwrite && mip && refused);
   assign access_done = psel && penable && pready;
@@ -187,6 +179,7 @@ module bly_reg_file_formal
       assert (ctrl_core_enable == (model_enable_q && apb_rst_gate));
       assert (ctrl_mip_wr_valid == (access_done && pwrite && mip && !pslverr));
       assert (!(access_done && !pwrite && (paddr == 16'h0000)) || (prdata == ID_VALUE));
+      assert (!(access_done && !pwrite && (paddr == 16'h0008)) || (prdata[4] == !core_rst_gate));
       assert (!(access_done && !pwrite && (paddr == 16'h0004) && !pslverr)
           || ((prdata[0] == model_enable_prev_q) && (prdata[31:2] == '0)));
 

@@ -5,7 +5,6 @@ module bly_reg_file_sva
     input logic                  apb_rst_n,
     input logic                  apb_rst_gate,
     input logic                  core_rst_gate,
-    input logic                  core_rst_gate_next,
     input logic                  psel,
     input logic                  penable,
     input logic                  pwrite,
@@ -47,7 +46,8 @@ module bly_reg_file_sva
   assign in_map = (paddr <= 16'h0028) || ((paddr >= 16'h0040) && (paddr <= 16'h0080)) || mip;
   assign read_only = (paddr == 16'h0000) || (paddr == 16'h0008) || (paddr == 16'h000C)
       || (paddr == 16'h0028);
-  assign refused = model_enable_q || (ctx_reg_used != 2'b00) || !core_rst_gate_next || (pstrb != 4'hF);
+  assign refused = model_enable_q || (ctx_reg_used != 2'b00) || (penable && !core_rst_gate)
+      || (pstrb != 4'hF);
   assign expect_error = !aligned || !in_map || (pwrite && read_only) || (!pwrite && mip)
       || (pwrite && mip && refused);
   assign access_done = psel && penable && pready;
@@ -110,6 +110,11 @@ module bly_reg_file_sva
       access_done && !pwrite && (paddr == 16'h0000) |-> prdata == ID_VALUE)
   else $error("ID read wrong");
 
+  a_core_reset_read :
+  assert property (@(posedge clk) disable iff (!checking)
+      access_done && !pwrite && (paddr == 16'h0008) |-> prdata[4] == !core_rst_gate)
+  else $error("STATUS.CORE_RESET differs from the core reset in the cycle the read completes");
+
   a_ctrl_read :
   assert property (@(posedge clk) disable iff (!checking)
       access_done && !pwrite && (paddr == 16'h0004) && !pslverr
@@ -125,7 +130,6 @@ bind bly_reg_file bly_reg_file_sva u_reg_file_sva (
     .apb_rst_n        (apb_rst_n),
     .apb_rst_gate     (apb_rst_gate),
     .core_rst_gate    (core_rst_gate),
-    .core_rst_gate_next(core_rst_gate_next),
     .psel             (psel),
     .penable          (penable),
     .pwrite           (pwrite),

@@ -9,7 +9,6 @@ module bly_reg_file
     input logic apb_rst_n,
     input logic apb_rst_gate,
     input logic core_rst_gate,
-    input logic core_rst_gate_next,
 
     input  logic                  psel,
     input  logic                  penable,
@@ -87,6 +86,7 @@ module bly_reg_file
   logic                  ready_q;
   logic                  error_q;
   logic                  mip_access_q;
+  logic                  status_read_q;
   logic [APB_DATA_W-1:0] read_data_q;
   logic [APB_DATA_W-1:0] read_data;
   logic                  access_done;
@@ -99,8 +99,11 @@ module bly_reg_file
   logic                  mip_write_q;
 
   // A window write whose row was not read in the cycle before is refused as well, so a refusal
-  // that ends between the two decodes cannot let a write through without its merge data.
-  assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || !core_rst_gate_next || (pstrb != '1);
+  // that ends between the two decodes cannot let a write through without its merge data. A core
+  // reset in the first access cycle is caught by the decode of that cycle, and one in the second
+  // by the gate at completion, which also holds back the table write.
+  assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || (penable && !core_gate)
+      || (pstrb != '1);
   assign mip_unprepared = pwrite && hit_mip && !mip_read_q;
   assign decode_error = !aligned || (!hit_register && !hit_mip) || (pwrite && hit_read_only)
       || (!pwrite && hit_mip) || (pwrite && hit_mip && mip_refused);
@@ -109,21 +112,27 @@ module bly_reg_file
     if (!apb_rst_n) begin
       ready_q      <= 1'b0;
       error_q      <= 1'b0;
-      mip_access_q <= 1'b0;
-      read_data_q  <= '0;
+      mip_access_q  <= 1'b0;
+      status_read_q <= 1'b0;
+      read_data_q   <= '0;
     end else begin
       ready_q <= apb_gate;
       if (psel) begin
-        error_q      <= decode_error || mip_unprepared;
-        mip_access_q <= hit_mip;
-        read_data_q  <= decode_error ? '0 : read_data;
+        error_q       <= decode_error || mip_unprepared;
+        mip_access_q  <= hit_mip;
+        status_read_q <= !pwrite && (paddr == ADDR_STATUS);
+        read_data_q   <= decode_error ? '0 : read_data;
       end
     end
   end
 
   assign pready = apb_gate & ready_q & ~(mip_write_access & ~mip_second_q);
   assign pslverr = error_q | (mip_access_q & ~core_gate);
-  assign prdata = read_data_q;
+
+  // STATUS.CORE_RESET is taken from the gate of the cycle in which the read completes. Registering
+  // it with the other bits would need the gate one cycle ahead, which only the first flop of the
+  // reset synchronizer knows.
+  assign prdata = read_data_q | (APB_DATA_W'(status_read_q && !core_gate) << STATUS_CORE_RESET);
   assign access_done = psel & penable & pready;
   assign write_done = access_done & pwrite & ~pslverr;
 
@@ -398,7 +407,6 @@ module bly_reg_file
     status_word[STATUS_COMMIT_PENDING] = pending_q;
     status_word[STATUS_CTX0_USED] = ctx_reg_used[0];
     status_word[STATUS_CTX1_USED] = ctx_reg_used[1];
-    status_word[STATUS_CORE_RESET] = !core_rst_gate_next;
     status_word[STATUS_SHADOW_VALID] = shadow_valid;
   end
 
@@ -455,7 +463,7 @@ module bly_reg_file
     end
   end
 
-  assign ctrl_mip_wr_prepare = mip_read_q;
-  assign ctrl_mip_wr_valid   = mip_write_q & apb_gate & ready_q;
+  assign ctrl_mip_wr_prepare = mip_read_q & core_gate;
+  assign ctrl_mip_wr_valid   = mip_write_q & apb_gate & ready_q & core_gate;
 
 endmodule

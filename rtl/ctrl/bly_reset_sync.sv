@@ -4,13 +4,13 @@ module bly_reset_sync (
     input  logic rst_n_in,
     output logic rst_n_out,
     output logic rst_warn,
-    output logic rst_gate,      // out of reset and not warning, for use as data
-    output logic rst_gate_next  // rst_gate of the next cycle
+    output logic rst_gate   // out of reset and not warning, for use as data
 );
 
   // SYNCHRONIZER
   // No flop here has an asynchronous reset, so assertion also reaches the logic on a clock edge
   // and the warning can precede it by exactly one cycle. clk must run while rst_n_in is low.
+  // sample_q[0] can be metastable, so nothing but sample_q[1] reads it.
   logic [1:0] sample_q;
   logic       reset_n_q;
 
@@ -22,8 +22,5 @@ module bly_reset_sync (
   assign rst_n_out = reset_n_q;
   assign rst_warn  = reset_n_q & ~sample_q[1];
   assign rst_gate  = reset_n_q & sample_q[1];
-
-  // A response registered one cycle before it completes must see the gate of its own cycle.
-  assign rst_gate_next = sample_q[1] & sample_q[0];
 
 endmodule

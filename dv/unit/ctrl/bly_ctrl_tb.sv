@@ -40,7 +40,6 @@ module bly_ctrl_tb;
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
-  logic core_rst_gate_next;
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
@@ -90,9 +89,8 @@ module bly_ctrl_tb;
       .clk      (clk),
       .rst_n_in (rst_n_raw),
       .rst_n_out(core_rst_n),
-      .rst_warn     (core_rst_warn),
-      .rst_gate     (core_rst_gate),
-      .rst_gate_next(core_rst_gate_next)
+      .rst_warn (core_rst_warn),
+      .rst_gate (core_rst_gate)
   );
 
   bly_reset_sync u_apb_reset (
@@ -114,7 +112,6 @@ module bly_ctrl_tb;
       .apb_rst_n              (apb_rst_n),
       .apb_rst_gate           (apb_rst_gate),
       .core_rst_gate          (core_rst_gate),
-      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
