@@ -127,7 +127,8 @@ the new frame.
 The input never stalls the ISP. Both ``tready`` outputs are low while the video core is in reset or
 in its warning cycle, rise one cycle after the core reset is released and then stay high in every
 mode until the next core reset. While the last frame opened is 4:0:0, the chroma stream is accepted
-and discarded without any count, markers included.
+and discarded without any count, markers included, except a marker that pairs in the lead window of
+a 4:2:0 frame.
 
 Start of frame and pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,6 +156,9 @@ Row ``n`` of a frame is ready when both its components are complete: luma line `
 frame's last line) and, in 4:2:0, chroma line ``8n + 7`` (or the last chroma line). ``ready(n)`` is the
 cycle in which the beat with ``tlast`` that completes the later of the two is accepted. A frame is
 closed when its last row is ready, or earlier by the next start of frame or an overrun.
+
+The rows of a frame take the two halves of the row buffer in turn. A frame's first row takes the
+half after the one whose row became ready last, half 0 after a core reset.
 
 Output stream
 -------------
@@ -358,6 +362,8 @@ A start of frame while ``CTRL.ENABLE`` is set is numbered and then handled as fo
    * - otherwise
      - the frame opens in the free entry with the lower index, and the configuration, the frame
        number and the capture time are latched into it
+
+The first row whose condition holds applies.
 
 A configuration is in range when all of these hold:
 
@@ -714,12 +720,13 @@ MIP table window
 Word ``a`` of the window (byte address ``0x1000 + 4a``) holds table bytes ``4a`` to ``4a + 3``, byte
 ``4a`` in bits 7:0. The table layout is that of the Decoding process. A write must have ``pstrb`` =
 4'hF. Every write to the window has one wait state, so its access phase lasts two cycles whether it
-is accepted or refused. It is refused if ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set in its setup
-cycle or in the first cycle of its access phase, if ``STATUS.CORE_RESET`` is set in either cycle of
-its access phase, or when ``pstrb`` is not 4'hF. Software can therefore poll ``CTRL.ENABLE``,
-``STATUS.BUSY`` and ``STATUS.CORE_RESET`` to know that a load will be taken. The window cannot be
-read. The table keeps its contents through both resets. It has no reset value, so software must
-write all 1,280 words before it sets ``MIP_EN``.
+is accepted or refused. Every write to 0x1000 to 0x23FF has it, a misaligned one too. A write is
+refused if ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set in its setup cycle or in the first cycle of its
+access phase, if ``STATUS.CORE_RESET`` is set in either cycle of its access phase, or when ``pstrb``
+is not 4'hF. Software can therefore poll ``CTRL.ENABLE``, ``STATUS.BUSY`` and ``STATUS.CORE_RESET``
+to know that a load will be taken. The window cannot be read. The table keeps its contents through
+both resets. It has no reset value, so software must write all 1,280 words before it sets
+``MIP_EN``.
 
 Resets
 ------
