@@ -256,7 +256,7 @@ package bly_tb_pkg;
   endfunction
 
   function automatic int offset_max(input int width, input int bpp16);
-    return 2 * row_period(width) + 4 * SLOT_CYCLES - slot_beats(width, bpp16);
+    return 2 * row_period(width) - slot_beats(width, bpp16) - D_READY;
   endfunction
 
   // FRAME
