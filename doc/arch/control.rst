@@ -301,7 +301,7 @@ Timing that other units must meet
 Verification
 """"""""""""
 
-Two unit tests run under ``make test``.
+Three unit tests run under ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +327,10 @@ Two unit tests run under ``make test``.
        on fixed seeds. Three ``readback`` runs drive a slice buffer of their own and check every
        word read back against the word written and the slice record in every read cycle, with
        reads of the two halves back to back across ``sched_sbuf_slot_done``
+   * - ``unit-sync_stage``
+     - the netlist of the top, elaborated and flattened by Yosys with every other unit a black box
+     - the flop that samples ``rst_n`` or ``preset_n`` drives only the data input of the next
+       synchronizer flop, and no logic or port reads it
 
 ``unit-sched`` also applies a core reset in the middle of a slot and checks that the slice stops
 there, the frame is abandoned and the next frame starts from a clean state. Not covered by these
