@@ -72,8 +72,8 @@ def main():
                 output_bits.setdefault(bit, []).append(port)
 
     # FIRST STAGES
-    # A flop whose data input is a bit of an asynchronous input port is a first stage. Its output
-    # must feed exactly one reader, the data input of a plain flop.
+    # An asynchronous input port may feed only the data input of plain flops, the first stages.
+    # The output of a first stage must feed exactly one reader, the data input of a plain flop.
     errors = []
     checked = 0
     for port in args.inputs.split(","):
@@ -81,6 +81,11 @@ def main():
         if info is None or info["direction"] != "input":
             fail(f"{args.top} has no input {port}")
         for bit in info["bits"]:
+            for load, load_port in readers.get(bit, []):
+                load_cell = module["cells"][load]
+                if load_cell["type"] != "$dff" or load_port != "D":
+                    errors.append(f"{port} is read by {load} ({load_cell['type']}.{load_port}), "
+                                  f"not by a synchronizer flop")
             first_stages = [name for name, cell in flops.items()
                             if bit in cell["connections"]["D"]]
             if not first_stages:
