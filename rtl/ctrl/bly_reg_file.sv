@@ -110,8 +110,8 @@ module bly_reg_file
 
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
-      ready_q      <= 1'b0;
-      error_q      <= 1'b0;
+      ready_q       <= 1'b0;
+      error_q       <= 1'b0;
       mip_access_q  <= 1'b0;
       status_read_q <= 1'b0;
       read_data_q   <= '0;

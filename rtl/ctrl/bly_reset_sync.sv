@@ -4,7 +4,7 @@ module bly_reset_sync (
     input  logic rst_n_in,
     output logic rst_n_out,
     output logic rst_warn,
-    output logic rst_gate   // out of reset and not warning, for use as data
+    output logic rst_gate    // out of reset and not warning, for use as data
 );
 
   // SYNCHRONIZER
