@@ -51,13 +51,17 @@ the value captured at the end of the cycle before it. ``pready`` is ``rst_gate``
 domain ANDed with a copy of it delayed by one cycle. The delay makes the first access after a
 register reset wait one extra cycle, so its read data is never captured while the flops are still
 in reset. The decode error is captured with the read data, and ``pslverr`` also rises when a MIP
-table access meets the core reset.
+table access meets the core reset. ``STATUS.CORE_RESET`` is the one bit not taken from the
+captured data. It is the core's ``rst_gate`` of the completing cycle, because a registered copy
+would need the gate a cycle ahead, which only the synchronizer's first flop knows.
 
 A write to the MIP table window has one wait state. Two flops follow it through its access phase:
 the first raises ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, the second raises
 ``ctrl_mip_wr_valid`` and ``pready`` together. ``pready`` is high for a MIP window write only in
 the second access cycle, so an access held by the register reset starts the two flops again after
-release (see MIP table copies).
+release (see MIP table copies). Both strobes are also gated by the core's ``rst_gate`` of their own
+cycle. A core reset in the first access cycle refuses the write through the decode of that cycle,
+and one in the second through ``pslverr``, which rises as the strobe is held back.
 
 Shadow writes merge by byte lane. A commit copies the whole shadow bank into the pending bank
 and loads a settle counter with ``COMMIT_SETTLE - 1``. A ``bly_cfg_check`` instance checks the
@@ -73,9 +77,9 @@ pending bank in four pipeline stages:
    * - 2
      - ``P``, ``OFFSET_MIN`` and the product ``bpp16 x W``
    * - 3
-     - ``SLOT_BEATS``, ``2 P + 4 x 448`` and the lower offset bound
+     - ``SLOT_BEATS``, ``2 P - D_READY`` and the lower offset bound
    * - 4
-     - the upper offset bound, ``OFFSET + SLOT_BEATS <= 2 P + 4 x 448``
+     - the upper offset bound, ``OFFSET + SLOT_BEATS <= 2 P - D_READY``
 
 Each multiply by 448 is two shifts and a subtract. The pending bank is offered to a start of frame
 only when the settle counter is zero, which is exactly when the check result belongs to it. A
