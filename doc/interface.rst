@@ -295,8 +295,9 @@ timing and configuration alone.
      - ``(W + 4) x 448 + T_FLUSH``
      - smallest legal offset
    * - ``OFFSET_MAX``
-     - ``2 x P + 4 x 448 - SLOT_BEATS``
-     - largest legal offset, set by the two halves of the slice buffer
+     - ``2 x P - SLOT_BEATS - D_READY``
+     - largest legal offset, so that a row that is not late sends its last beat before
+       ``ready(n) + 2 x P``
 
 Row start
 ~~~~~~~~~
@@ -327,7 +328,7 @@ A row is late when it starts after ``ready(n) + D_READY``. Its slot moves with i
 (``CNT_ROW_LATE``), raises ``IRQ_STATUS.ROW_LATE`` and has the late flag set in its header.
 
 At 3840 x 2160 and 30 frames per second with 3 bits per pixel, ``P`` is 107,520 cycles,
-``OFFSET_MIN`` is 109,376, ``SLOT_BEATS`` is 2,884 and ``OFFSET_MAX`` is 213,948.
+``OFFSET_MIN`` is 109,376, ``SLOT_BEATS`` is 2,884 and ``OFFSET_MAX`` is 212,140.
 
 Frame contexts and configuration
 --------------------------------
@@ -684,7 +685,8 @@ the configuration.
      - one edge after the release
      - release as for ``STATUS.BUSY`` in Register timing
 
-When both streams raise the same event at one edge, the second is counted at ``K + 1``. Up to three
+When both streams raise the same event at one edge, the second is counted at ``K + 1``, and so is
+the second of two releases at one edge. Up to three
 events of one kind can wait. Only lines of one or two beats on both streams can exceed that, and the
 events beyond it are lost. Events of the core are not counted from the warning cycle of ``rst_n``
 until the core leaves reset.
