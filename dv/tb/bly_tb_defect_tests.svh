@@ -149,6 +149,21 @@ task automatic test_input_high_bits();
   expect_counter(EVENT_FRAME_DONE, 3);
 endtask
 
+// One error that names every counter that differs. The list is in event order, -1 for a counter
+// that is not checked.
+task automatic expect_counter_set(string what, int expected[$]);
+  string differ = "";
+  foreach (expected[i]) begin
+    logic [31:0] value;
+    bly_tb_event_e event_bit = bly_tb_event_e'(i);
+    if (expected[i] < 0) continue;
+    apb.read(counter_address(event_bit), value);
+    if (value != expected[i])
+      differ = {differ, $sformatf(" %s %0d (expected %0d)", event_bit.name(), value, expected[i])};
+  end
+  if (differ != "") report_error({what, ": counters", differ});
+endtask
+
 // CHROMA LINES IN THE LEAD WINDOW
 // The chroma marker and whole chroma lines of one beat come before the luma marker at edge t.
 // Each held line is a short line of the frame opened at t, replicated from its last pair, and the
@@ -188,25 +203,25 @@ task automatic lead_lines_case(string name, int x0, int lead, int lines[$], int 
   if (!frame.granted) report_error({name, ": the luma marker opened no frame"});
   wait_sent(frame);
   drain(4 * longint'(frame.slot_offset) + 4 * row_period(frame.width));
-  expect_counter(EVENT_LINE_SHORT, short_lines);
-  expect_counter(EVENT_LINE_LONG, 0);
-  expect_counter(EVENT_NO_SOF_LINE, 0);
-  expect_counter(EVENT_FRAME_SHORT, 0);
-  expect_counter(EVENT_EXTRA_LINE, 0);
-  expect_counter(EVENT_SLICE_SENT, frame.ctu_rows());
-  expect_counter(EVENT_FRAME_DONE, 1);
+  expect_counter_set(name, '{short_lines, 0, 0, 0, 0, -1, 0, 0, 0, -1, frame.ctu_rows(), -1, -1, -1,
+                            1});
   expect_flagged(1 << EVENT_LINE_SHORT,
                  1 << EVENT_NO_SOF_LINE | 1 << EVENT_FRAME_SHORT | 1 << EVENT_LINE_LONG);
   apb.check(REG_STATUS, 0, 32'h1 << STATUS_BUSY);
   print_counters({"after ", name});
 endtask
 
+// +lead_case runs one of the three cases alone.
 task automatic test_chroma_lead_lines();
   bly_tb_frame frame = make_frame("lead-lines-config", "texture_256x64_10", 64, 32, 8);
+  int lead_case = -1;
+  void'($value$plusargs("lead_case=%d", lead_case));
   configure(frame);
-  lead_lines_case("lead-two-lines", 0, 3, '{0, 1}, '{1, 1});
-  lead_lines_case("lead-line-at-marker", 16, 3, '{0, 1}, '{1, 3});
-  lead_lines_case("lead-four-lines", 32, CHROMA_LEAD, '{0, 1, 2, 3}, '{1, 1, 1, 1});
+  if (lead_case < 0 || lead_case == 0) lead_lines_case("lead-two-lines", 0, 3, '{0, 1}, '{1, 1});
+  if (lead_case < 0 || lead_case == 1)
+    lead_lines_case("lead-line-at-marker", 16, 3, '{0, 1}, '{1, 3});
+  if (lead_case < 0 || lead_case == 2)
+    lead_lines_case("lead-four-lines", 32, CHROMA_LEAD, '{0, 1, 2, 3}, '{1, 1, 1, 1});
 endtask
 
 // TWO RELEASES AT ONE EDGE
