@@ -14,8 +14,17 @@ package bly_tb_pkg;
   localparam int SLICE_BUFFER_SLOTS = 4;  // fourth term of the row start
   localparam int COMMIT_SETTLE = 5;
   localparam int RESET_EDGES = 3;  // from a reset input edge to the logic
+  localparam int HEADER_PAYLOAD_LENGTH = 18;  // two bytes, then the slice QP
+  localparam int HEADER_SLICE_QP = 20;
   localparam int HEADER_SLICE_FLAGS = 23;  // byte with the late flag in bit 0
+  localparam int HEADER_BYTES = 8 * HEADER_BEATS;
   localparam int CHROMA_LEAD = 4;  // chroma marker ahead of the luma marker that it pairs with
+
+  // decoder results of the budget class
+  localparam int DECODER_LENGTH = -5;
+  localparam int DECODER_BIN_LIMIT = -9;
+  localparam int DECODER_CYCLES = -10;
+  localparam int DECODER_COMMIT = -11;
 
   // encoder tool sets of the C model
   localparam int MODEL_TOOLS_STAGES = 'h1B;  // regular and MIP search, DQ, decide on the first candidate
@@ -218,14 +227,62 @@ package bly_tb_pkg;
   import "DPI-C" function int bly_tb_mip_table_word(input int index);
 
   // ERRORS
-  int unsigned error_count = 0;
+  // Every error has a class, named in its line and counted in the verdict. A decision error is a
+  // slice byte, reconstructed sample or CU decision that differs from the model while the frame
+  // stays inside its timing, budget and decoder checks. It never stops a run, so the later frames
+  // of a test are still timed and decoded. The other classes stop the run at ERROR_LIMIT.
+  typedef enum int {
+    ERROR_DECISIONS,
+    ERROR_TIMING,  // slot timing, stage slots, cut and drop rules, missing slices
+    ERROR_BUDGET,  // slice budget, context-coded bins and the commit rule, from the decoder
+    ERROR_DECODER,  // decode of the RTL slice against the RTL reconstruction
+    ERROR_HEADER,  // header fields that no decision changes
+    ERROR_STIMULUS,  // a test that did not reach what it was written to force
+    ERROR_WATCHDOG,
+    ERROR_OTHER
+  } bly_tb_error_e;
+
+  localparam int ERROR_CLASSES = 8;
   localparam int ERROR_LIMIT = 20;
 
-  function automatic void report_error(input string message);
+  int unsigned error_count = 0;  // every class
+  int unsigned fatal_count = 0;  // every class but decisions
+  int unsigned class_count[ERROR_CLASSES];
+
+  function automatic string error_class_name(input bly_tb_error_e kind);
+    case (kind)
+      ERROR_DECISIONS: return "decisions";
+      ERROR_TIMING: return "timing";
+      ERROR_BUDGET: return "budget";
+      ERROR_DECODER: return "decoder";
+      ERROR_HEADER: return "header";
+      ERROR_STIMULUS: return "stimulus";
+      ERROR_WATCHDOG: return "watchdog";
+      default: return "other";
+    endcase
+  endfunction
+
+  // counts of every class, as in the verdict line
+  function automatic string error_classes();
+    string text = "";
+    for (int i = 0; i < ERROR_CLASSES; i++)
+      text = {text, i == 0 ? "" : " ", $sformatf("%s=%0d", error_class_name(bly_tb_error_e'(i)),
+                                                  class_count[i])};
+    return text;
+  endfunction
+
+  // The tests name a miss of their own stimulus by a leading "stimulus:", so those errors are
+  // given their class here.
+  function automatic void report_error(input string message,
+                                       input bly_tb_error_e kind = ERROR_OTHER);
+    if (kind == ERROR_OTHER && message.substr(0, 9) == "stimulus: ") kind = ERROR_STIMULUS;
     error_count++;
-    $display("BLY_TB ERROR %0t: %s", $time, message);
-    if (error_count >= ERROR_LIMIT) begin
-      $display("BLY_TB FAIL: stopped after %0d errors", error_count);
+    class_count[kind]++;
+    $display("BLY_TB ERROR %s %0t: %s", error_class_name(kind), $time, message);
+    if (kind == ERROR_DECISIONS) return;
+    fatal_count++;
+    if (fatal_count >= ERROR_LIMIT) begin
+      $display("BLY_TB FAIL stopped after %0d errors: %s", fatal_count, error_classes());
       $fatal(1, "too many errors");
     end
   endfunction

@@ -181,7 +181,8 @@ task automatic check_slice(bly_tb_slice slice);
     return;
   end
   if (slice.discarded) begin
-    report_error($sformatf("slice starting in cycle %0d was never closed", slice.start_cycle));
+    report_error($sformatf("slice starting in cycle %0d was never closed", slice.start_cycle),
+                 ERROR_TIMING);
     return;
   end
 
@@ -199,7 +200,7 @@ task automatic check_slice(bly_tb_slice slice);
                  slice.start_cycle,
                  slice.header_frame_number(),
                  slice.header_row()
-                 ));
+                 ), ERROR_TIMING);
     return;
   end
   repeat (match) begin
@@ -214,7 +215,7 @@ task automatic check_slice(bly_tb_slice slice);
                    slice.header_frame_number(),
                    slice.header_row(),
                    slice.start_cycle
-                   ));
+                   ), ERROR_TIMING);
   end
   slot  = planned.pop_front();
   frame = slot.frame;
@@ -227,7 +228,7 @@ task automatic check_slice(bly_tb_slice slice);
                  row,
                  slice.start_cycle,
                  last_slice_end
-                 ));
+                 ), ERROR_TIMING);
   last_slice_end = slice.end_cycle;
 
   // slot timing
@@ -241,7 +242,7 @@ task automatic check_slice(bly_tb_slice slice);
                  row,
                  slice.start_cycle,
                  slot.slot_start
-                 ));
+                 ), ERROR_TIMING);
 
   // length, markers and cut
   beats = slot_beats(frame.width, frame.bpp16);
@@ -249,10 +250,12 @@ task automatic check_slice(bly_tb_slice slice);
     slices_cut++;
     compare_bytes = (slice.beats.size() - 1) * 8;
     if (slice.stall_cycles == 0)
-      report_error($sformatf("%s row %0d: cut flag without a stall", frame.name, row));
+      report_error($sformatf("%s row %0d: cut flag without a stall", frame.name, row),
+                   ERROR_TIMING);
     if (slice.beats[$] != 0)
       report_error($sformatf(
-                   "%s row %0d: closing beat carries 0x%016h", frame.name, row, slice.beats[$]));
+                   "%s row %0d: closing beat carries 0x%016h", frame.name, row, slice.beats[$]),
+                   ERROR_TIMING);
     if (slice.beats.size() > beats)
       report_error($sformatf(
                    "%s row %0d: cut slice of %0d beats in a slot of %0d",
@@ -260,18 +263,18 @@ task automatic check_slice(bly_tb_slice slice);
                    row,
                    slice.beats.size(),
                    beats
-                   ));
+                   ), ERROR_TIMING);
   end else begin
     compare_bytes = slice.byte_count();
     if (slice.stall_cycles != 0) last_beat_stalls++;
     if (slice.beats.size() != beats)
       report_error($sformatf(
                    "%s row %0d: %0d beats, expected %0d", frame.name, row, slice.beats.size(), beats
-                   ));
+                   ), ERROR_TIMING);
     if (slice.stall_cycles == 0 && slice.gap_cycles != 0)
       report_error($sformatf(
                    "%s row %0d: %0d idle cycles inside the slot", frame.name, row, slice.gap_cycles
-                   ));
+                   ), ERROR_TIMING);
     if (slice.stall_cycles == 0 && slice.end_cycle != slot.slot_end - 1)
       report_error($sformatf(
                    "%s row %0d: last beat in cycle %0d, expected %0d",
@@ -279,7 +282,7 @@ task automatic check_slice(bly_tb_slice slice);
                    row,
                    slice.end_cycle,
                    slot.slot_end - 1
-                   ));
+                   ), ERROR_TIMING);
   end
 
   // latency from the row's last input pixel to the slice's last beat
@@ -290,7 +293,8 @@ task automatic check_slice(bly_tb_slice slice);
   end
 
   // Bytes are compared with the model, except the late flag, which depends on input timing that
-  // the model never sees.
+  // the model never sees. The payload length and slice QP follow the decisions of the rows before,
+  // so they count with the payload, and every other header byte must match whatever was decided.
   if (frame.encoding < 0) begin
     report_error($sformatf("%s row %0d: no model result to compare with", frame.name, row));
     return;
@@ -305,29 +309,9 @@ task automatic check_slice(bly_tb_slice slice);
                  ),
                  beats * 8
                  ));
-  for (int i = 0; i < compare_bytes; i++) begin
-    int expected = bly_tb_model_slice_byte(frame.encoding, row, i);
-    if (i == HEADER_SLICE_FLAGS) expected = expected | int'(slot.late);
-    if (int'(slice.get_byte(i)) != expected) begin
-      if (first_mismatch < 0) begin
-        first_mismatch = i;
-        first_expected = expected;
-      end
-      mismatches++;
-    end
-  end
-  if (mismatches != 0)
-    report_error($sformatf(
-                 "%s row %0d: %0d bytes differ from the model, first at byte %0d (0x%02h, expected 0x%02h)",
-                 frame.name,
-                 row,
-                 mismatches,
-                 first_mismatch,
-                 slice.get_byte(
-                     first_mismatch
-                 ),
-                 first_expected
-                 ));
+  compare_payload(slice, slot, compare_bytes);
+
+  // decode of the slice as sent
   if (slice.cut) bly_tb_slice_skip(frame.encoding, row);
   else begin
     int status;
@@ -335,8 +319,15 @@ task automatic check_slice(bly_tb_slice slice);
     foreach (slice.beats[i]) bly_tb_slice_push(slice.beats[i]);
     status = bly_tb_slice_decode(frame.encoding, row);
     if (status != 0)
-      report_error($sformatf("%s row %0d: decoder rejected the slice (%0d)", frame.name, row, status
-                   ));
+      report_error($sformatf(
+                   "%s row %0d: decoder rejected the slice (%0d, %s)",
+                   frame.name,
+                   row,
+                   status,
+                   decoder_status_text(
+                       status
+                   )
+                   ), decoder_status_class(status));
     else if (bly_tb_slice_mismatches(frame.encoding, row) != 0)
       report_error($sformatf(
                    "%s row %0d: %0d decoded samples differ from the observed reconstruction",
@@ -345,9 +336,73 @@ task automatic check_slice(bly_tb_slice slice);
                    bly_tb_slice_mismatches(
                        frame.encoding, row
                    )
-                   ));
+                   ), ERROR_DECODER);
   end
 endtask
+
+function automatic bit decision_byte(int index);
+  return index >= HEADER_PAYLOAD_LENGTH && index <= HEADER_SLICE_QP || index >= HEADER_BYTES;
+endfunction
+
+// Header bytes and decision bytes are counted apart, each with its first difference.
+function automatic void compare_payload(bly_tb_slice slice, bly_tb_slot slot, int compare_bytes);
+  int mismatches[2] = '{0, 0};
+  int first[2] = '{-1, -1};
+  int first_expected[2];
+  string parts[2] = '{"header", "payload"};
+  for (int i = 0; i < compare_bytes; i++) begin
+    int expected = bly_tb_model_slice_byte(slot.frame.encoding, slot.row, i);
+    int part = int'(decision_byte(i));
+    if (i == HEADER_SLICE_FLAGS) expected = expected | int'(slot.late);
+    if (int'(slice.get_byte(i)) == expected) continue;
+    if (first[part] < 0) begin
+      first[part] = i;
+      first_expected[part] = expected;
+    end
+    mismatches[part]++;
+  end
+  for (int part = 0; part < 2; part++)
+    if (mismatches[part] != 0)
+      report_error($sformatf(
+                   "%s row %0d: %0d %s bytes differ from the model, first at byte %0d (0x%02h, expected 0x%02h)",
+                   slot.frame.name,
+                   slot.row,
+                   mismatches[part],
+                   parts[part],
+                   first[part],
+                   slice.get_byte(
+                       first[part]
+                   ),
+                   first_expected[part]
+                   ), part == 0 ? ERROR_HEADER : ERROR_DECISIONS);
+endfunction
+
+// The decoder's own checks of the budget, the context-coded bins, the coder cycles and the commit
+// rule are the budget class.
+function automatic bly_tb_error_e decoder_status_class(int status);
+  case (status)
+    DECODER_LENGTH, DECODER_BIN_LIMIT, DECODER_CYCLES, DECODER_COMMIT: return ERROR_BUDGET;
+    default: return ERROR_DECODER;
+  endcase
+endfunction
+
+function automatic string decoder_status_text(int status);
+  case (status)
+    -2: return "short slice";
+    -3: return "sync word";
+    -4: return "header field";
+    DECODER_LENGTH: return "payload length over the budget, the slot or the coded bits";
+    -6: return "syntax";
+    -7: return "MIP CU without a table";
+    -8: return "nonzero padding";
+    DECODER_BIN_LIMIT: return "CTU over 768 context-coded bins";
+    DECODER_CYCLES: return "CTU over C_MAX coder cycles";
+    DECODER_COMMIT: return "CTU breaks the commit rule";
+    -12: return "slice QP unlike its first CTU";
+    -100: return "no decoder in this build";
+    default: return "unknown status";
+  endcase
+endfunction
 
 // RECONSTRUCTION CHECK
 task automatic check_ctu(bly_tb_ctu ctu);
@@ -360,7 +415,8 @@ task automatic check_ctu(bly_tb_ctu ctu);
   if (frame == null || frame.encoding < 0) begin
     report_error(
         $sformatf(
-        "CTU (%0d, %0d) of context %0d has no frame", ctu.token.col, ctu.token.row, ctu.token.ctx));
+        "CTU (%0d, %0d) of context %0d has no frame", ctu.token.col, ctu.token.row, ctu.token.ctx
+        ));
     return;
   end
   ctus_checked++;
@@ -394,7 +450,7 @@ task automatic check_ctu(bly_tb_ctu ctu);
                  bly_tb_model_ctu(frame.encoding, row, col, MODEL_CTU_PARTITION),
                  mismatches,
                  first_mismatch
-                 ));
+                 ), ERROR_DECISIONS);
   end
 endtask
 
@@ -445,7 +501,7 @@ task automatic check_decision(bly_tb_decision decision);
                  decision.qp,
                  partition,
                  qp
-                 ));
+                 ), ERROR_DECISIONS);
 endtask
 
 initial begin
@@ -562,7 +618,7 @@ task automatic drain(longint unsigned limit);
   while (planned.size() != 0 && planned[0].slot_end + 64 < cycle) begin
     report_error($sformatf(
                  "%s row %0d: no slice by cycle %0d", planned[0].frame.name, planned[0].row, cycle
-                 ));
+                 ), ERROR_TIMING);
     void'(planned.pop_front());
   end
   if (planned.size() != 0)
@@ -572,12 +628,12 @@ task automatic drain(longint unsigned limit);
                  planned[0].row,
                  planned[0].slot_start,
                  limit
-                 ));
+                 ), ERROR_TIMING);
   if (live_frames.size() != 0)
     report_error($sformatf(
                  "%s: rows %0d to %0d never became ready",
                  live_frames[0].name,
                  live_frames[0].rows_planned,
                  live_frames[0].rows_expected - 1
-                 ));
+                 ), ERROR_TIMING);
 endtask

@@ -9,7 +9,7 @@ int images[string];
 initial begin
   void'($value$plusargs("max_cycles=%d", max_cycles));
   wait (cycle >= max_cycles);
-  report_error($sformatf("watchdog: %0d cycles", max_cycles));
+  report_error($sformatf("watchdog: %0d cycles", max_cycles), ERROR_WATCHDOG);
   finish_test();
 end
 
@@ -188,7 +188,7 @@ task automatic finish_test();
     report_error($sformatf("input stalled for %0d cycles outside reset", isp.stall_cycles));
   if (serializer.slice_count == 0 && test_name != "registers") report_error("no slice was seen");
   if (error_count == 0) $display("BLY_TB PASS %s seed %0d", test_name, seed);
-  else $display("BLY_TB FAIL %s seed %0d: %0d errors", test_name, seed, error_count);
+  else $display("BLY_TB FAIL %s seed %0d: %s", test_name, seed, error_classes());
   $finish;
 endtask
 
