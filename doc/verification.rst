@@ -98,8 +98,8 @@ computed outside the state machine, and the message no longer appears.
 
 Each check is run with a time limit and leaves ``build/results/<check>.result`` and a log beside
 it. A check that does not run, times out, crashes or never prints its verdict fails. The closing
-line is ``N passed, N failed``. A failure listed in ``dv/tests/known_issues.txt``, with its reason,
-is still counted as failed, but it does not fail the make target.
+line is ``N passed, N failed``. A failure excused by ``dv/tests/known_issues.txt`` (see Known
+issues below) is still counted as failed, but it does not fail the make target.
 
 A single top-level test is run with ``make run-top-<test>``, which builds the testbench first.
 The test list gives each test its plusargs: ``+test``, ``+seed`` (also the seed of
@@ -151,10 +151,12 @@ header, and then checked for:
 - exactly ``SLOT_BEATS`` beats with no gap and its last beat in ``slot_end - 1`` when ``tready``
   stayed high,
 - the pending beat and one zero closing beat with ``tuser`` = 2'b10 when it was cut,
-- every byte equal to the model's slot, except the late flag, which the testbench sets from its own
-  placement,
+- every header byte equal to the model's, except the late flag, which the testbench sets from its
+  own placement,
+- every payload byte equal to the model's,
 - a clean decode by the C decoder, whose output must equal the reconstruction the testbench
-  rebuilds from the reconstruct stage.
+  rebuilds from the reconstruct stage. The decoder applies its own checks of the slice budget,
+  the 768 context-coded bins and ``C_MAX`` coder cycles of a CTU and the commit rule.
 
 The reconstruct stage has no observation port. A testbench monitor (``bly_tb_recon_monitor``)
 follows the rebuilt beats of the luma and chroma lanes, the six flat fallback values and the commit
@@ -185,6 +187,71 @@ Every run prints these lines, marked ``BLY_TB MEASURE``:
      - at most 32 line times at 3840 x 2160 and 30 frames per second
    * - slices checked, cut and dropped, late rows, CTUs observed and fallbacks
      - as the test expects
+
+Error classes
+~~~~~~~~~~~~~
+
+Every error line of the testbench names its class, and a failing test ends with the count of
+each class, for example
+``BLY_TB FAIL tools seed 1: decisions=37 timing=0 budget=0 decoder=0 header=0 stimulus=0 watchdog=0 other=0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - errors
+   * - ``decisions``
+     - a payload byte, the payload length or slice QP of a header, a reconstructed sample, or the
+       partition or QP' of a CTU that differs from the model's
+   * - ``timing``
+     - first and last beat, beat count, idle cycles, overlapping slots, cut rules, a planned slot
+       without its slice and a slice without a slot
+   * - ``budget``
+     - a decoder rejection for the budget, the context-coded bins, the coder cycles or the commit
+       rule
+   * - ``decoder``
+     - any other decoder rejection, and decoded samples that differ from the observed
+       reconstruction
+   * - ``header``
+     - a header byte that no decision changes
+   * - ``stimulus``
+     - a test that did not reach what it forces (its message begins with ``stimulus:``)
+   * - ``watchdog``
+     - the cycle watchdog
+   * - ``other``
+     - every other check, among them the stage slot lengths, the serializer's protocol checks,
+       counters, registers and interrupts
+
+Decision errors never stop a run, so the frames after a decision mismatch are still timed,
+decoded and checked for their budget. The decoder check keeps its meaning when the decisions
+differ from the model's, because the decoder decodes the slice that the encoder sent and compares
+it with the encoder's own reconstruction. The run stops when the errors of the other classes
+reach 20 together, and at once on a failed concurrent assertion, as Verilator does by default.
+
+Known issues
+~~~~~~~~~~~~
+
+A line of ``dv/tests/known_issues.txt`` names a check, the class of failure that it excuses, an
+optional extended regular expression in double quotes that the failure's message must match, and
+the reason::
+
+    top-dq_depths  stimulus  "codes no CTU normally at QP' 63$"  with the load floor the ...
+
+``dv/tools/bly_summary.sh`` excuses a failed check only when every one of its failures matches a
+line of the same check and class. The failures of a top-level test are its error lines and any
+failed assertion, which has the class ``assertion`` and is matched on its scope. A measurement or
+coverage check fails by its ``missed`` verdict lines, the total and every missed cover point each
+counting as one. These always fail CI:
+
+- a check with no result or no log,
+- a time-out,
+- a run that ended with no verdict and no failed assertion, or that crashed,
+- a stop at the error limit,
+- a verdict whose counts differ from the error lines of the log,
+- an error line or a known-issue line that cannot be parsed.
+
+The class ``weakness`` lists a weakness that no check shows and excuses nothing. A check that
+passes while it still has a line is printed as a note, so the line can be removed.
 
 Model measurements
 ~~~~~~~~~~~~~~~~~~
