@@ -237,6 +237,10 @@ the reason::
 
     top-dq_depths  stimulus  "codes no CTU normally at QP' 63$"  with the load floor the ...
 
+The fields are separated by spaces and the pattern holds no double quote. A check that fails in
+more than one class has one line for each class, and a line without a pattern excuses every
+failure of its class in that check.
+
 ``dv/tools/bly_summary.sh`` excuses a failed check only when every one of its failures matches a
 line of the same check and class. The failures of a top-level test are its error lines and any
 failed assertion, which has the class ``assertion`` and is matched on its scope. A measurement or
