@@ -10,9 +10,9 @@ come from the design.
 
 Where a unit reference and the C model both implement a rule of the Encoder algorithm, we hold
 them to each other without the RTL. ``make unit-decide_ref`` runs the Python reference of the
-decide unit test on twelve seeds and its two worst-case draws (104 CTUs, with and without
-dependent quantization) and checks the model's complexity, DC candidate costs and partition of
-every CTU against it.
+decide unit test on twelve seeds, its two worst-case draws and six draws with MTS and MIP first
+candidates over a random table (140 CTUs, with and without dependent quantization) and checks the
+model's complexity, DC candidate costs and partition of every CTU against it.
 
 ``make unit-model`` also holds the model's first-candidate limit of the second release to the
 Encoder algorithm (Tools and releases). On 24 CTUs of directional and flat content it runs the

@@ -572,7 +572,7 @@ measured 12. The first reads are set by the coefficients:
      - 127 + 16i
 
 The residual beats enter the forward transform at the fixed counts of section Prediction requests
-and residual reads. The last residual beat of block 20 is at 60 (``LARGE_LAST_RESIDUAL_COUNT``), and
+and residual reads. The last residual beat of block 20 is at 60, and
 a TU's last coefficient beat follows its last residual beat by ``fwd_xform_latency`` plus ``B -
 1``, which is ``9 + 2B``. The package derives every first read from these counts. The first read
 of a feed is the first count of its slot's parity (even for slot 0, odd for slot 1) after the last

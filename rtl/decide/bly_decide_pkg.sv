@@ -135,8 +135,8 @@ package bly_decide_pkg;
     endcase
   endfunction
 
-  function automatic logic [1:0] order_size(input int order);
-    return block_geometry(order_block(WORK_ORDER_W'(order))).log2_size_m2;
+  function automatic logic [1:0] order_size(input logic [WORK_ORDER_W-1:0] order);
+    return block_geometry(order_block(order)).log2_size_m2;
   endfunction
 
   typedef logic [NUM_BLOCKS-1:0][SLOT_COUNT_W-1:0] bly_request_table_t;
@@ -147,7 +147,8 @@ package bly_decide_pkg;
     at = REQUEST_FIRST_COUNT;
     for (int order = 0; order < NUM_BLOCKS; order++) begin
       counts[order] = SLOT_COUNT_W'(at);
-      at += int'(xform_beats(order_size(order))) + mip_table_rows(order_size(order)) + 1;
+      at += int'(xform_beats(order_size(WORK_ORDER_W'(order)))) +
+          mip_table_rows(order_size(WORK_ORDER_W'(order))) + 1;
     end
     return counts;
   endfunction
@@ -162,7 +163,7 @@ package bly_decide_pkg;
 
   function automatic int mip_stored_count(input int beat);
     logic [1:0] size;
-    size = order_size(int'(beat_order(beat)));
+    size = order_size(beat_order(beat));
     return int'(REQUEST_COUNT[beat_order(beat)]) + PRED_LATENCY + mip_table_rows(size) + 1 +
         int'(beat_in_block(beat));
   endfunction
@@ -176,7 +177,7 @@ package bly_decide_pkg;
     previous = 0;
     previous_beats = 0;
     for (int beat = 0; beat < CTU_BEATS; beat++) begin
-      beats = int'(xform_beats(order_size(int'(beat_order(beat)))));
+      beats = int'(xform_beats(order_size(beat_order(beat))));
       read = mip_stored_count(beat) + 1;
       if (beat > 0 && read < previous + 1) read = previous + 1;
       if (beat > 0 && beat_in_block(beat) == '0 &&
@@ -208,13 +209,13 @@ package bly_decide_pkg;
   function automatic int coefficient_count(input int beat);
     int order;
     order = int'(beat_order(beat));
-    return last_residual_count(order) + fwd_xform_latency(order_size(order)) +
+    return last_residual_count(order) + fwd_xform_latency(order_size(WORK_ORDER_W'(order))) +
         int'(beat_in_block(beat));
   endfunction
 
   function automatic int last_coefficient_count(input int order);
-    return last_residual_count(order) + fwd_xform_latency(order_size(order)) +
-        int'(xform_beats(order_size(order))) - 1;
+    return last_residual_count(order) + fwd_xform_latency(order_size(WORK_ORDER_W'(order))) +
+        int'(xform_beats(order_size(WORK_ORDER_W'(order)))) - 1;
   endfunction
 
   // BEAT READS
@@ -332,7 +333,6 @@ package bly_decide_pkg;
   // A feed reads the first group of TU i no earlier than the count after its last coefficient
   // beat, at period x i after its first read. Slot 0 presents at odd counts and slot 1 at even
   // counts, so the first read of slot 0 is even and that of slot 1 odd.
-  localparam int LARGE_LAST_RESIDUAL_COUNT = last_residual_count(0);
   localparam int LARGE_QUADS = 64;
   localparam int LARGE_DRAIN = 53;  // last quad to last level group, as unit-trellis measures
 
@@ -351,7 +351,7 @@ package bly_decide_pkg;
     plan.period = 8'(period);
     plan.tus = 5'(tus);
     plan.first_order = WORK_ORDER_W'(first_order);
-    plan.log2_size_m2 = order_size(first_order);
+    plan.log2_size_m2 = order_size(WORK_ORDER_W'(first_order));
     return plan;
   endfunction
 
