@@ -1840,7 +1840,12 @@ initial begin
       "overrun_chroma",
       "decide_worst",
       "search_mip",
-      "search_mip_schedule"
+      "search_mip_schedule",
+      "input_high_bits",
+      "chroma_lead_lines",
+      "frame_done_pair",
+      "latency_offset_max",
+      "mts_rate"
   };
   wait (test_started);
   if (!(test_name inside {known})) begin
