@@ -928,6 +928,9 @@ kill, so it was never counted.
    * - M37
      - left when the search took up its predictor lane and its line went away
      - killed
+   * - M38
+     - left when the chroma lead window became a queue of held lines and its line went away
+     - killed by ``run-top-chroma_lead``
    * - first draw, one row
      - did not build, so it left before the table was committed
      - not built
