@@ -144,6 +144,23 @@ is accepted. The chroma marker may also arrive up to ``CHROMA_LEAD`` = 4 cycles 
 marker, in which case it pairs with the frame that marker opens. A chroma marker that finds no luma
 frame to pair with opens nothing, and its lines are dropped.
 
+With the chroma marker at edge ``m``, a luma start of frame at edges ``m`` to ``m + 4`` pairs with
+it. Chroma lines that end at edges ``m`` to ``m + 3`` are held until then. There are at most
+``CHROMA_LEAD`` of them, each of at most ``CHROMA_LEAD`` beats and therefore short. When the start of
+frame opens the frame, the held lines become its chroma lines 0, 1 and so on. From that edge on,
+chroma lines are written one per cycle in the order of the lines, and a line that ends while
+earlier lines wait is written behind them. A waiting line whose frame is closed by a start of frame
+or an overrun still takes its turn and counts as a line of that frame. A luma start of frame is
+handled before the chroma beat of the same edge, so a chroma line that ends at the edge of the start
+of frame is not held, and a line that ends at ``m + 4`` with no start of frame at that edge can no
+longer pair.
+
+The held lines are dropped without pairing in three cases: the window runs out at ``m + 5``, another
+chroma marker arrives, or the luma start of frame cannot take the row buffer half for its first
+row (see Errors). A refused start of frame pairs nothing, and the window then runs out. A 4:0:0 frame
+opened in the window also drops the held lines. Events, counters and interrupt gives the edges at
+which held and dropped lines are counted.
+
 The largest skew between the streams is set by the row buffer. Chroma line ``8n + 7`` (or the
 frame's last chroma line) must complete before the first beat of luma line ``16n + 32`` is
 accepted, and luma line ``16n + 15`` must complete before the first beat of chroma line ``8n + 16``.
@@ -634,12 +651,14 @@ Every event has a bit in ``IRQ_STATUS`` and ``IRQ_ENABLE`` and a counter at ``0x
      - ``CNT_FRAME_DONE``
      - a frame context entry was released
 
-The line events (bits 0, 1, 2 and 4) are counted once per line and stream, at the accepted beat
-with ``tlast``. ``NO_SOF_LINE`` is not counted while ``CTRL.ENABLE`` is clear. A line counts as
-``NO_SOF_LINE`` whenever no frame is open on its stream when its ``tlast`` is taken. This includes
-the line in which an overrun closes a frame and every later line of that frame, and the lines after
-a start of frame that opened no frame (``CONFIG_ERROR`` or ``FRAME_DROP``). Lines past the height of
-a frame that was closed by its last row count as ``EXTRA_LINE`` instead.
+The line events (bits 0, 1, 2 and 4) are counted once per line and stream. ``NO_SOF_LINE`` is not
+counted while ``CTRL.ENABLE`` is clear. A line counts as ``NO_SOF_LINE`` whenever no frame is open on
+its stream when its ``tlast`` is taken. This includes the line in which an overrun closes a frame
+and every later line of that frame, and the lines after a start of frame that opened no frame
+(``CONFIG_ERROR`` or ``FRAME_DROP``). Held chroma lines that are dropped without pairing (see Start of
+frame and pairing) count as ``NO_SOF_LINE`` as well, unless the drop is caused by a 4:0:0 frame or
+happens while the last frame opened is 4:0:0, in which case they are discarded without a count.
+Lines past the height of a frame that was closed by its last row count as ``EXTRA_LINE`` instead.
 
 An event sets its ``IRQ_STATUS`` bit and adds to its counter at one edge, ``K``, counted as in the
 table from the port event that causes it. The edges are fixed by the pipeline and do not depend on
@@ -652,14 +671,16 @@ the configuration.
      - ``K``
      - counted from
    * - ``LINE_SHORT``, ``LINE_LONG``
-     - ``x + 4``
-     - ``x``, the edge at which the ``tlast`` beat of the line is transferred. For a chroma line
-       held in the lead window (see Start of frame and pairing), ``x`` is the edge of the luma
-       start-of-frame beat that pairs it
+     - ``x + 4`` for a luma line, ``w + 4`` for a chroma line
+     - ``x``, the edge at which the ``tlast`` beat of the line is transferred, or for a held chroma
+       line the edge of the luma start of frame that pairs it. A chroma line is written at
+       ``w = max(x, w' + 1)``, ``w'`` being the edge at which the chroma line before it was written
    * - ``NO_SOF_LINE``, ``EXTRA_LINE``
-     - ``x + 3``
-     - ``x``, the edge of the ``tlast`` beat. A chroma line held in the lead window that pairs with
-       no luma frame counts at ``m + CHROMA_LEAD + 4``, ``m`` being the edge of its chroma marker
+     - ``x + 3``, and ``max(x + 3, K' + 1)`` for a chroma ``NO_SOF_LINE``
+     - ``x``, the edge of the ``tlast`` beat. A dropped held line takes as ``x`` the edge of its
+       drop: ``m + CHROMA_LEAD + 1`` when the window of its chroma marker at ``m`` runs out, the
+       edge of the next chroma marker, or the edge of the luma start of frame that cannot take its
+       first half. ``K'`` is the edge of the chroma ``NO_SOF_LINE`` counted before it
    * - ``FRAME_SHORT``
      - ``x + 3``
      - ``x``, the edge of the start-of-frame beat or of the beat that overruns
@@ -684,6 +705,11 @@ the configuration.
    * - ``FRAME_DONE``
      - one edge after the release
      - release as for ``STATUS.BUSY`` in Register timing
+
+Held lines count in the order of their lines, one edge apart. The chroma ``NO_SOF_LINE`` events
+are counted one per edge in the order of the lines as well, so the held lines of a window that runs
+out count from ``m + CHROMA_LEAD + 4``, and a frameless chroma line that ends behind them counts
+after them.
 
 When both streams raise the same event at one edge, the second is counted at ``K + 1``, and so is
 the second of two releases at one edge. Up to three
@@ -805,12 +831,14 @@ Errors
      - the partial row is dropped with no slice, started rows finish, ``FRAME_SHORT``
    * - lines beyond the height
      - dropped until the next start of frame, ``EXTRA_LINE`` once per line
-   * - lines with no open frame
+   * - lines with no open frame, held chroma lines that pair with no frame
      - dropped, ``NO_SOF_LINE`` once per line
    * - input faster than the encoder
      - rows start late (``ROW_LATE``), and a write into a row buffer half not yet fetched closes the
        frame as short (``OVERRUN`` and ``FRAME_SHORT``). The rest of its lines are dropped as
-       ``NO_SOF_LINE``
+       ``NO_SOF_LINE``. A luma start of frame whose first half has not been fetched yet overruns with
+       its own beat, so the frame it opens is closed at once and its held chroma lines are dropped
+       as ``NO_SOF_LINE``
    * - configuration out of range at start of frame
      - frame not encoded, input dropped until the next start of frame, ``CONFIG_ERROR``
    * - no free frame context at start of frame
@@ -839,6 +867,9 @@ Requests that meet
        counters and interrupt for adjacent edges
    * - two events of one kind from the two input streams
      - both counted, see Events, counters and interrupt
+   * - luma start of frame and a chroma beat
+     - the start of frame is handled first. A chroma marker in that cycle pairs with it, and a line
+       of a lead window that pairs with it and ends in that cycle is not held
    * - commit completing at ``t - 5`` or earlier and a start of frame at ``t``
      - the start of frame takes the committed bank
    * - commit completing at ``t - 4`` to ``t - 1`` and a start of frame at ``t``
