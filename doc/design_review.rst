@@ -34,9 +34,12 @@ and gave cases E3-1 to E3-7. The MIP lane of search was read the same way and ga
 M5-5, of which M5-1 is fixed in the Search and decide stages chapter. The other cases R4, E3 and M5
 are open, and their fix column gives the fix that was proposed. Decide's fixed request and beat
 read counts for MIP first candidates, with the MTS term of the rate, were read the same way against
-the architecture, without the RTL, and gave cases D5-1 and D5-2. Each other finding below was fixed
-in the plan or the specification, or is marked open. The last column names the test or run that
-covers it, or says that it does not exist yet.
+the architecture, without the RTL, and gave cases D5-1 and D5-2. The chroma lines held in the lead
+window, as a queue written in line order, were read the same way against the input chapter and the
+Interface specification, without the RTL or the tests, and gave cases I5-1 to I5-6. Cases I5-3 and
+I5-5 are open, and I5-2 and I5-6 still need a sentence of the input chapter changed. Each other
+finding below was fixed in the plan or the specification, or is marked open. The last column names
+the test or run that covers it, or says that it does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -1291,3 +1294,79 @@ covers it, or says that it does not exist yet.
        averaged at 26 + k and loaded at 27 + k. State that 4x4 jobs run eight back to back in
        every 16 cycles.
      - search checker, gather and job counts
+   * - I5-1
+     - With the chroma marker at 100 on a two-beat line 0 (``tlast`` 101), a two-beat line 1 (102,
+       103) and the luma start of frame at 104, the chapter writes the held lines at 104 and 105 and
+       counts ``LINE_SHORT`` at 108 and 109. The Interface specification took 104 as ``x`` for every
+       held line and counted both at 108, with no rule for two events of one stream at one edge. A
+       counter clear completing at 109 left 0 by the specification and 1 by the chapter, and a core
+       reset with its warning at 109 counted two lines against one. Four one-beat lines at 100 to
+       103 counted at 108 to 111 against 108 for all four.
+     - medium
+     - The Interface specification counts a chroma line at ``w + 4`` with ``w = max(x, w' + 1)``,
+       where a held line takes the edge of the luma start of frame as ``x``, so held lines count in
+       the order of their lines, one edge apart.
+     - ``chroma_lead_lines`` (two and four held lines, counter read on every second edge from
+       ``t + 6``). The clear at ``t + 5`` and the core reset with its warning at ``t + 5`` not yet
+   * - I5-2
+     - A line that is not held but ends while held lines wait is counted behind them. With the
+       marker at 100 on a four-beat line 0 (held), a one-beat line 1 at 104 and the luma start of
+       frame at 104, line 1 is written at 105 and counts at 109, where the specification and the
+       chapter's phrase "a line that is not held counts at its own tlast as before" give 108. Four
+       held one-beat lines and a one-beat line 4 at 104 give 112 against 108, and back-to-back
+       frames with the next frame's line 0 behind three queued lines give 112 against 109.
+     - medium
+     - The rule of I5-1 covers the case, ``x`` being the line's own ``tlast``. The chapter's phrase
+       still has to be limited to a line that ends while the queue is empty.
+     - ``chroma_lead_lines`` (a second line ending at the luma marker). Lines joining the queue
+       after that, and back-to-back frames, not yet
+   * - I5-3
+     - Unpaired held lines counted at other edges than the specification's ``m + CHROMA_LEAD + 4``.
+       (a) The window of a marker at 100 runs out with one-beat lines at 100 to 103, and one-beat
+       lines 4 and 5 follow at 104 and 105. The chapter counts ``NO_SOF_LINE`` at 108 to 113 in line
+       order, the specification gave 108 for all held lines and 107 and 108 for lines 4 and 5.
+       (b) Held lines at 100 and 101 are dropped by a new marker at 102 and count at 105 and 106,
+       against 108. (c) In case (a) with a one-beat chroma line on every later edge, six
+       ``NO_SOF_LINE`` events wait at 105 and five after each send, while the specification allows
+       three waiting events of one kind and the chapter gives no depth.
+     - medium
+     - (a) and (b): the Interface specification counts a dropped held line from its drop edge
+       plus 3 and every chroma ``NO_SOF_LINE`` one edge after the one before, in line order. (c) is
+       open: the depth of the waiting chroma ``NO_SOF_LINE`` events, or a rule that keeps later
+       lines at their own ``x + 3``, is not decided.
+     - ``chroma_lead`` for one dropped line of two beats, by count only. The drop of several
+       window lines, a line that ends at ``m + 4`` and the depth of (c) not yet
+   * - I5-4
+     - A luma start of frame that is granted at 102 but finds its first half still holding the
+       previous frame's row, ready and not fetched, after a marker at 100 on a two-beat line 0. The
+       chapter drops line 0 at 102 and counts ``NO_SOF_LINE``, ``OVERRUN`` and ``FRAME_SHORT`` at
+       105. The specification paired the line with the new frame and counted ``LINE_SHORT`` at 106.
+     - medium
+     - The Interface specification lists the failed claim among the drops of held lines in Start
+       of frame and pairing, in ``NO_SOF_LINE`` of Events, counters and interrupt, and in Errors
+       under input faster than the encoder.
+     - not yet
+   * - I5-5
+     - A closed frame's queued lines are written late into the half that the next frame has
+       taken. Frame A pairs at 104 with four held one-beat lines, and the luma beat at 105 carries
+       ``tuser`` and ``tlast``, so frame B opens in the half A freed. The chapter writes A's lines 1
+       to 3 there at 105 to 107 while B's row 0 fills it, which its Row buffer rule counts as an
+       overrun of B. The specification defines an overrun only by a stream beat, so B must be
+       encoded. The write has no use, and the width and bit depth it is clipped with are not given.
+     - medium
+     - Open. The Interface specification counts such a line at ``w + 4`` as a line of its frame and
+       defines no overrun for it. The chapter still writes it into the freed half, and whether it
+       is only popped at its turn is not decided.
+     - not yet
+   * - I5-6
+     - 4:0:0 and the lead window. (a) After a 4:0:0 frame, a 4:2:0 frame whose chroma marker leads
+       by 2 cycles never pairs if every chroma beat, marker included, is discarded, and its chroma
+       lines count ``NO_SOF_LINE`` with no row made ready. (b) Held lines of a 4:2:0 frame dropped by a
+       4:0:0 grant count nothing by the chapter and ``NO_SOF_LINE`` by the specification.
+     - medium
+     - The Interface specification lets a marker pair in the lead window of a 4:2:0 frame whatever
+       frame was opened last, and discards held lines without a count when a 4:0:0 frame drops them
+       or the last frame opened is 4:0:0. The chapter's opening sentence on 4:0:0 still discards
+       every chroma beat and has to take the same exception.
+     - ``chroma_lead_pair`` for (b), ``chroma_lead`` for a window that runs out after a 4:0:0 frame.
+       (a) not yet
