@@ -174,7 +174,8 @@ summary:
 # box by every module above it. The levels run in order: the lane trees and transpose stores of the
 # transforms, then the transforms and the engines of the stages, then the stage blocks that hold
 # them, then the units. The glue of the top comes last, with every unit as a black box, and its
-# report links all netlists into one hierarchy. A module of a level must have one parameter set in
+# report links all netlists into one hierarchy. The linked top is then timed whole, which is the
+# only run that sees the paths between units. A module of a level must have one parameter set in
 # every instance.
 SYN_DIR     := $(abspath $(BUILD)/synth)
 SYN_JOBS    ?= 2
@@ -186,7 +187,7 @@ SYN_BLOCKS  := bly_recon_loop4 bly_recon_fallback bly_recon_rates bly_decide_rat
                bly_cand_buffer bly_decision_buffer bly_search_mip bly_search_mip_cost
 SYN_UNITS   := $(TOP_UNITS)
 SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_BLOCKS) $(SYN_UNITS)
-SYN_CHECKS  := $(addprefix synth-,$(SYN_ALL) $(TOP)) $(addprefix sta-,$(SYN_ALL)) synth-summary
+SYN_CHECKS  := $(addprefix synth-,$(SYN_ALL) $(TOP)) $(addprefix sta-,$(SYN_ALL) $(TOP)) synth-summary
 syn_boxes    = $(strip $(if $(filter $(TOP),$(1)),$(SYN_ALL),\
                $(if $(filter $(SYN_LEAVES),$(1)),,\
                $(if $(filter $(SYN_PARTS),$(1)),$(SYN_LEAVES),\
@@ -205,6 +206,7 @@ synth:
 	  $(addprefix run-sta-,$(SYN_BLOCKS)); true
 	@$(MAKE) --no-print-directory -k -j $(SYN_JOBS) run-synth-$(TOP) \
 	  $(addprefix run-sta-,$(SYN_UNITS)); true
+	@$(MAKE) --no-print-directory run-sta-$(TOP); true
 	@$(CHECK) synth-summary 60 bash dv/tools/bly_synth_summary.sh $(SYN_DIR) $(RESULTS) $(TOP) \
 	  $(SYN_ALL); cat $(SYN_DIR)/summary.txt 2>/dev/null; true
 	@$(SUMMARY) $(SYN_CHECKS)
@@ -213,8 +215,9 @@ run-synth-%:
 	@$(CHECK) synth-$* 7200 env TMPDIR=/tmp BLY_TOP=$* BLY_BOXES="$(call syn_boxes,$*)" \
 	  BLY_OUT=$(SYN_DIR) $(YOSYS) -c syn/synth.tcl
 
+# syn/sta.tcl exits with an error when a worst slack is negative or missing at either corner.
 run-sta-%:
-	@$(CHECK) sta-$* 3600 --expect "worst slack max" env BLY_TOP=$* BLY_OUT=$(SYN_DIR) \
+	@$(CHECK) sta-$* 3600 --expect "timing met at both corners" env BLY_TOP=$* BLY_OUT=$(SYN_DIR) \
 	  sta -exit syn/sta.tcl
 
 # The whole design is far past the 40,000 cells that the flow routes on this machine, so make pnr lays

@@ -1,29 +1,46 @@
 set clk_period 2083
 
-# The sending and receiving flops sit on clock trees like ours, so the minimum input delay covers
-# our own clock insertion delay. A smaller value turns every input register into a hold repair.
-set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.15 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
-set output_min [expr {0.03 * $clk_period}]
+# PORT BUDGETS
+# The top and every unit laid out or timed on its own take the same budgets, and they compose
+# across a unit boundary. The sender keeps its flop-to-port paths within the period less
+# output_max, the receiver its port-to-flop paths within the period less input_max, and the two add
+# up to one period. A path from an input port straight to an output port has no budget left, so
+# such a path fails the run of its unit and must be registered on one side. At the minimum side
+# the sender guarantees input_min at its port, which is exactly what the receiver assumes, and
+# input_min stands for the clock insertion delay plus clock-to-output of the sending flop.
+set input_max  [expr {0.50 * $clk_period}]
+set output_max [expr {$clk_period - $input_max}]
+set input_min  [expr {0.04 * $clk_period}]
+set output_min [expr {-$input_min}]
 
 # CLOCK
 create_clock -name core_clock -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Jitter and the skew of an unbuilt tree margin the setup checks. Jitter cancels at a hold check
+# and the layout times the skew of its own tree, so hold keeps a small margin only.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # PORT DELAYS
-# The same file constrains the top and every unit synthesized on its own, so the reset ports are
-# listed under the names that either uses.
-set reset_ports [get_ports -quiet {rst_n preset_n rst_n_in core_rst_n apb_rst_n}]
-set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $reset_ports]]
+# Only rst_n and preset_n of the top, and rst_n_in of a synchronizer timed alone, are asynchronous.
+# They reach nothing but the sampling flops of bly_reset_sync, so they are cut from timing. In a
+# unit the reset port (rst_n, core_rst_n or apb_rst_n) is driven by the last synchronizer flop and
+# is timed like data, up to the recovery and removal checks of every clear pin.
+switch -exact -- [current_design] {
+  bly_venc_top   { set async_ports [get_ports {rst_n preset_n}] }
+  bly_reset_sync { set async_ports [get_ports rst_n_in] }
+  default        { set async_ports {} }
+}
+set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $async_ports]]
 set_input_delay -max $input_max -clock core_clock $data_inputs
 set_input_delay -min $input_min -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # RESETS
-# Both resets are asynchronous at the pins and pass through their own synchronizers, so only
-# their release inside the block is timed.
-set_input_delay -max $input_max -clock core_clock $reset_ports
-set_input_delay -min $input_min -clock core_clock $reset_ports
-set_false_path -from $reset_ports
+# The asynchronous inputs carry port delays for completeness, and their false path is the only
+# timing exception of the block.
+if {[llength $async_ports] > 0} {
+  set_input_delay -max $input_max -clock core_clock $async_ports
+  set_input_delay -min $input_min -clock core_clock $async_ports
+  set_false_path -from $async_ports
+}

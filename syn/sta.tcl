@@ -1,12 +1,31 @@
-# Timing of one synthesized netlist at the slow corner: sta -exit syn/sta.tcl
-# Environment: BLY_TOP, BLY_OUT (the folder written by syn/synth.tcl).
+# Timing of one synthesized netlist at both corners: sta -exit syn/sta.tcl
+# Environment: BLY_TOP, BLY_OUT (the folder written by syn/synth.tcl). Exits with 1 when a worst
+# slack is negative or cannot be taken.
 set root [file normalize [file join [file dirname [info script]] ..]]
 set top [expr {[info exists ::env(BLY_TOP)] ? $::env(BLY_TOP) : "bly_venc_top"}]
 set out [expr {[info exists ::env(BLY_OUT)] ? $::env(BLY_OUT) : [file join $root build synth]}]
+set platform_lib [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 
+# LIBRARIES
+# Synthesis lists the slow-corner cell libraries it mapped to. The fast corner takes the platform's
+# libraries of the same names, and the macros have one library for both, as in the layout flow.
+define_corners WC BC
 set handle [open [file join $out libraries.txt]]
-foreach lib [split [string trim [read $handle]] "\n"] { read_liberty $lib }
+foreach lib [split [string trim [read $handle]] "\n"] {
+  set name [file tail $lib]
+  if {[string match fake* $name]} {
+    read_liberty -corner WC $lib
+    read_liberty -corner BC $lib
+    continue
+  }
+  read_liberty -corner WC $lib
+  set fast [glob -nocomplain [file join $platform_lib [string map {_SS_ _FF_} [file rootname $name]].lib*]]
+  if {[llength $fast] != 1} { error "no single fast-corner library for $name" }
+  read_liberty -corner BC [lindex $fast 0]
+}
 close $handle
+
+# NETLISTS
 # The netlists that the synthesis of the top kept as black boxes are linked under it.
 set handle [open [file join $out $top.boxes.txt]]
 foreach box [split [string trim [read $handle]] "\n"] { read_verilog [file join $out $box.v] }
@@ -15,11 +34,93 @@ read_verilog [file join $out $top.v]
 link_design $top
 read_sdc [file join $root syn constraints.sdc]
 
-# Resets are not buffered before placement, so their recovery and removal checks are left to the
-# layout flow and only data pins are timed here.
-set sta_recovery_removal_checks_enabled 0
+proc leaf_pins {net kind} {
+  set pins {}
+  set iterator [$net connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set pin [$iterator next]
+    if {([$pin is_leaf] || [$pin is_top_level_port]) && [$pin is_$kind]} { lappend pins $pin }
+  }
+  $iterator finish
+  return $pins
+}
 
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew}
-report_checks -path_delay min -group_path_count 3
+# CLOCK INSERTION
+# The port budgets take input_min for the far flop's clock insertion plus its clock-to-output, so
+# before clock tree synthesis every clock pin is given input_min less 25 ps. That is the
+# fast-corner clock-to-output of a flop less the hold uncertainty, so a flop that drives a port
+# directly meets the minimum that the next unit assumes, as it would on one tree.
+set clock_net [get_nets clk]
+set_clock_latency [expr {$input_min - 25}] [leaf_pins $clock_net load]
+
+# RESET TREES
+# The synchronized resets (core_rst_n, apb_rst_n) reach every clear pin of the design, and before
+# placement they are single unbuffered nets. Each is given the delay and slew of the buffer tree
+# that the layout builds, as a budget from its driver (the last synchronizer flop, or the port in
+# a unit run) to every load, and the driver sees the input of one BUFx12f, the root of that tree.
+# The budgets fit a tree across the full-size die, and within one period the slow corner still
+# leaves about 1,200 ps after the tree, the recovery time and the uncertainty. The recovery and
+# removal checks of every clear pin are timed against them. In a unit run the input delay of the
+# port already stands for the synchronizer and the tree outside the unit, so the run is
+# pessimistic by that part of the budget.
+set tree_budget {
+  WC {max_delay 625 min_delay 104 max_slew 80 min_slew 20}
+  BC {max_delay 312 min_delay 52 max_slew 40 min_slew 10}
+}
+set root_load 2.2
+set reset_nets {}
+foreach cell [get_cells -quiet * -filter "ref_name == bly_reset_sync"] {
+  lappend reset_nets [get_nets -of_objects [get_pins [get_full_name $cell]/rst_n_out]]
+}
+if {$top ne "bly_venc_top" && $top ne "bly_reset_sync"} {
+  foreach port [get_ports -quiet {rst_n core_rst_n apb_rst_n}] {
+    lappend reset_nets [get_nets [get_name $port]]
+  }
+}
+set sta_recovery_removal_checks_enabled 1
+foreach net $reset_nets {
+  set driver [leaf_pins $net driver]
+  set loads [leaf_pins $net load]
+  if {[llength $driver] != 1 || [llength $loads] == 0} { error "reset net [get_full_name $net] has no single driver or no load" }
+  set_load -subtract_pin_load $root_load $net
+  foreach {corner budget} $tree_budget {
+    dict with budget {
+      set_assigned_delay -net -scene $corner -max -from $driver -to $loads $max_delay
+      set_assigned_delay -net -scene $corner -min -from $driver -to $loads $min_delay
+      set_assigned_transition -scene $corner -max $max_slew $loads
+      set_assigned_transition -scene $corner -min $min_slew $loads
+    }
+  }
+  puts "reset tree [get_full_name $net]: [llength $loads] loads"
+}
+
+# REPORTS
+report_checks -scene WC -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew}
+report_checks -scene BC -path_delay min -group_path_count 3
+report_checks -scene WC -path_delay max -path_group asynchronous -fields {fanout cap slew}
+report_checks -scene BC -path_delay min -path_group asynchronous -fields {fanout cap slew}
 report_tns
-report_worst_slack -max
+report_check_types -recovery -removal -violators
+
+# VERDICT
+# A corner or check with no constrained path gives no figure, and that fails as a miss does.
+set met 1
+foreach corner {WC BC} {
+  foreach check {max min} {
+    set slack [sta::worst_slack -scene $corner -$check]
+    if {![string is double -strict $slack] || abs($slack) >= 1e29} {
+      puts "worst slack $check $corner not found"
+      set met 0
+      continue
+    }
+    puts [format "worst slack %s %s %.1f" $check $corner $slack]
+    if {$slack < 0} { set met 0 }
+  }
+}
+puts [format "worst slack max %.1f" [sta::worst_slack -max]]
+if {!$met} {
+  puts "timing missed"
+  exit 1
+}
+puts "timing met at both corners"

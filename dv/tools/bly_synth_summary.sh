@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Usage: bly_synth_summary.sh SYNTH_DIR RESULTS TOP MODULE...
-# Collects the cells, area, peak memory and worst setup slack of every module of make synth into
-# SYNTH_DIR/summary.txt, and fails when a report or one of its lines is missing.
+# Collects the cells, area, peak memory and worst setup slack of every module of make synth, and of
+# the linked top, into SYNTH_DIR/summary.txt, and fails when a report or one of its lines is missing.
 set -u
 out=$1
 results=$2
@@ -41,9 +41,10 @@ slack='/^worst slack max/ { print $NF }'
     "$(take "$out/$top.stat.txt" "$cells" "cell count")" \
     "$(take "$out/$top.stat.txt" "$area" "chip area")" \
     "$(take "$results/synth-$top.log" "$memory" "peak memory")" "-"
-  printf '%-20s %10s %14s\n' "whole design" \
+  printf '%-20s %10s %14s %10s %12s\n' "whole design" \
     "$(take "$out/$top.total.txt" "$total_cells" "cell count of the hierarchy")" \
-    "$(take "$out/$top.total.txt" "$total_area" "chip area of the hierarchy")"
+    "$(take "$out/$top.total.txt" "$total_area" "chip area of the hierarchy")" "-" \
+    "$(take "$results/sta-$top.log" "$slack" "worst slack of the linked top")"
 } >"$out/summary.txt"
 
 [ ! -s "$missing" ]
