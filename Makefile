@@ -232,7 +232,8 @@ pnr:
 	@$(foreach unit,$(PNR_UNITS),$(CHECK) pnr-$(unit) 36000 --expect "meets routing and timing" sh -c \
 	  'env TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) BLY_PNR_TOP=$(unit) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$(unit)) NUM_CORES=$(JOBS) && $(PYTHON) dv/tools/bly_pnr_check.py \
-	  $(abspath $(BUILD)/pnr/$(unit))/logs/asap7/$(unit)/base';) true
+	  $(abspath $(BUILD)/pnr/$(unit))/logs/asap7/$(unit)/base \
+	  $(abspath $(BUILD)/pnr/$(unit))/reports/asap7/$(unit)/base';) true
 	@$(SUMMARY) $(PNR_CHECKS)
 
 images:

@@ -43,6 +43,11 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 
+# SIGN-OFF
+# After its final report the flow writes the worst slack of every check kind at each corner, the
+# recovery and removal checks of the clear pins among them, for dv/tools/bly_pnr_check.py.
+export POST_FINAL_REPORT_TCL = $(BLY_ROOT)/syn/signoff.tcl
+
 # TIMING REPAIR
 # The bin buffer's register-file read addresses missed hold at the fast corner by 2.7 ps without a
 # margin for the repair. The frame contexts have some 300 short flop-to-flop paths into their

@@ -4,11 +4,12 @@ set clk_period 2083
 # The top and every unit laid out or timed on its own take the same budgets, and they compose
 # across a unit boundary. The sender keeps its flop-to-port paths within the period less
 # output_max, the receiver its port-to-flop paths within the period less input_max, and the two add
-# up to one period. A path from an input port straight to an output port has no budget left, so
-# such a path fails the run of its unit and must be registered on one side. At the minimum side
+# up to one period. The split leaves the receiver most of the period, because outputs leave from
+# flops. A path from an input port straight to an output port has no budget left, so such a path
+# fails the run of its unit and must be registered on one side. At the minimum side
 # the sender guarantees input_min at its port, which is exactly what the receiver assumes, and
 # input_min stands for the clock insertion delay plus clock-to-output of the sending flop.
-set input_max  [expr {0.50 * $clk_period}]
+set input_max  [expr {0.30 * $clk_period}]
 set output_max [expr {$clk_period - $input_max}]
 set input_min  [expr {0.04 * $clk_period}]
 set output_min [expr {-$input_min}]

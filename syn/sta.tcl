@@ -67,21 +67,29 @@ set tree_budget {
   WC {max_delay 625 min_delay 104 max_slew 80 min_slew 20}
   BC {max_delay 312 min_delay 52 max_slew 40 min_slew 10}
 }
+# The gates of the synchronizer itself sit next to its flop and take no part of the tree.
 set root_load 2.2
 set reset_nets {}
 foreach cell [get_cells -quiet * -filter "ref_name == bly_reset_sync"] {
-  lappend reset_nets [get_nets -of_objects [get_pins [get_full_name $cell]/rst_n_out]]
+  set name [get_full_name $cell]
+  lappend reset_nets [list [get_nets -of_objects [get_pins $name/rst_n_out]] $name/]
 }
 if {$top ne "bly_venc_top" && $top ne "bly_reset_sync"} {
   foreach port [get_ports -quiet {rst_n core_rst_n apb_rst_n}] {
-    lappend reset_nets [get_nets [get_name $port]]
+    lappend reset_nets [list [get_nets [get_name $port]] ""]
   }
 }
 set sta_recovery_removal_checks_enabled 1
-foreach net $reset_nets {
+foreach entry $reset_nets {
+  lassign $entry net local
   set driver [leaf_pins $net driver]
-  set loads [leaf_pins $net load]
-  if {[llength $driver] != 1 || [llength $loads] == 0} { error "reset net [get_full_name $net] has no single driver or no load" }
+  set loads {}
+  foreach pin [leaf_pins $net load] {
+    if {$local eq "" || [string first $local [get_full_name $pin]] != 0} { lappend loads $pin }
+  }
+  if {[llength $driver] != 1 || [llength $loads] == 0} {
+    error "reset net [get_full_name $net] has no single driver or no load"
+  }
   set_load -subtract_pin_load $root_load $net
   foreach {corner budget} $tree_budget {
     dict with budget {
@@ -92,6 +100,26 @@ foreach net $reset_nets {
     }
   }
   puts "reset tree [get_full_name $net]: [llength $loads] loads"
+}
+
+# MACRO HOLD
+# The platform's RAM macros ask for a flat 50 ps of hold on every input, which only the delay
+# buffers of the layout's hold repair can give, and make pnr signs those checks off. Before
+# placement they are reported and then cut from the hold checks, because no RTL change meets them.
+set macro_inputs {}
+foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[$pin port_name] ne "clk"} { lappend macro_inputs $pin }
+  }
+}
+if {[llength $macro_inputs] > 0} {
+  report_checks -scene BC -path_delay min -to $macro_inputs -group_path_count 3
+  set paths [find_timing_paths -scenes BC -path_delay min -to $macro_inputs -sort_by_slack]
+  if {[llength $paths] > 0} {
+    puts [format "macro input hold before repair: worst %.1f ps over %d inputs" \
+      [sta::time_sta_ui [[lindex $paths 0] slack]] [llength $macro_inputs]]
+  }
+  set_false_path -hold -to $macro_inputs
 }
 
 # REPORTS

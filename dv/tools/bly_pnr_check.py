@@ -1,8 +1,15 @@
 #!/usr/bin/env python3
-"""Pass or fail one layout run from the metrics of the flow's route and final report."""
+"""Pass or fail one layout run from its router metrics and the sign-off figures of syn/signoff.tcl.
+
+Usage: bly_pnr_check.py LOG_DIR REPORT_DIR
+"""
 import json
+import re
 import sys
 from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 def metric(path, key):
@@ -14,11 +21,50 @@ def metric(path, key):
     return float(data[key])
 
 
+def signoff(path):
+    if not path.is_file():
+        sys.exit(f"FAIL  {path} is missing")
+    figures = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(\S+) (\S+) (-?[0-9.]+|none)", line.strip())
+        if not match:
+            sys.exit(f"FAIL  unparsed line in {path}: {line}")
+        figures[(match[1], match[2])] = match[3]
+    return figures
+
+
 logs = Path(sys.argv[1])
+reports = Path(sys.argv[2])
+failed = False
+
+# ROUTING
+figures = signoff(reports / "6_signoff.txt")
 drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-setup = metric(logs / "6_report.json", "finish__timing__setup__ws")
-hold = metric(logs / "6_report.json", "finish__timing__hold__ws")
-print(f"router DRC violations {drc:.0f}, worst setup slack {setup:.1f} ps, worst hold slack {hold:.1f} ps")
-if drc > 0 or setup < 0 or hold < 0:
+unrouted = figures.get(("unrouted", "nets"))
+if unrouted is None:
+    sys.exit("FAIL  no count of unrouted nets")
+print(f"router DRC violations {drc:.0f}, unrouted nets {unrouted}")
+failed |= drc > 0 or unrouted != "0"
+
+# TIMING
+endpoints = figures.get(("recovery", "endpoints"))
+if endpoints is None:
+    sys.exit("FAIL  no count of recovery endpoints")
+print(f"recovery and removal checks at {endpoints} clear pins")
+for corner in CORNERS:
+    for check in CHECKS:
+        value = figures.get((corner, check))
+        if value is None:
+            sys.exit(f"FAIL  no {check} figure at {corner}")
+        # A corner without recovery checks is legal only in a design without clear pins.
+        if value == "none":
+            if check in ("setup", "hold") or endpoints != "0":
+                sys.exit(f"FAIL  no {check} path at {corner}")
+            print(f"{corner} {check}: no check")
+            continue
+        print(f"{corner} worst {check} slack {float(value):.1f} ps")
+        failed |= float(value) < 0
+
+if failed:
     sys.exit("FAIL  the layout misses a sign-off criterion")
 print("layout meets routing and timing at both corners")
