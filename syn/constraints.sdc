@@ -6,12 +6,12 @@ set clk_period 2083
 # output_max, the receiver its port-to-flop paths within the period less input_max, and the two add
 # up to one period. The split leaves the receiver most of the period, because outputs leave from
 # flops. A path from an input port straight to an output port has no budget left, so such a path
-# fails the run of its unit and must be registered on one side. At the minimum side
-# the sender guarantees input_min at its port, which is exactly what the receiver assumes, and
-# input_min stands for the clock insertion delay plus clock-to-output of the sending flop.
+# fails the run of its unit and must be registered on one side. At the minimum side the sender
+# guarantees input_min at its port, which is exactly what the receiver assumes. input_min is the
+# fast-corner clock-to-output of a flop less the hold uncertainty.
 set input_max  [expr {0.30 * $clk_period}]
 set output_max [expr {$clk_period - $input_max}]
-set input_min  [expr {0.04 * $clk_period}]
+set input_min  [expr {0.01 * $clk_period}]
 set output_min [expr {-$input_min}]
 
 # CLOCK
@@ -31,17 +31,26 @@ switch -exact -- [current_design] {
   bly_reset_sync { set async_ports [get_ports rst_n_in] }
   default        { set async_ports {} }
 }
+
+# Port delays count from the clock at one register of the design, so that both ends of a boundary
+# see the same clock tree. A unit laid out alone builds a tree of 60 ps to 400 ps depending on its
+# size and corner, which on a chip would be one balanced tree, and delays from the ideal edge would
+# turn the whole difference into hold repair. Before clock tree synthesis the reference is ideal.
+set register_clocks {}
+foreach pin [all_registers -clock_pins] { lappend register_clocks [get_full_name $pin] }
+set reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
+
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $async_ports]]
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock {*}$reference $data_inputs
+set_input_delay -min $input_min -clock core_clock {*}$reference $data_inputs
+set_output_delay -max $output_max -clock core_clock {*}$reference [all_outputs]
+set_output_delay -min $output_min -clock core_clock {*}$reference [all_outputs]
 
 # RESETS
 # The asynchronous inputs carry port delays for completeness, and their false path is the only
 # timing exception of the block.
 if {[llength $async_ports] > 0} {
-  set_input_delay -max $input_max -clock core_clock $async_ports
-  set_input_delay -min $input_min -clock core_clock $async_ports
+  set_input_delay -max $input_max -clock core_clock {*}$reference $async_ports
+  set_input_delay -min $input_min -clock core_clock {*}$reference $async_ports
   set_false_path -from $async_ports
 }

@@ -36,3 +36,4 @@ foreach corner $::env(CORNERS) {
 close $handle
 report_checks -path_delay max -path_group asynchronous -group_path_count 3
 report_checks -path_delay min -path_group asynchronous -group_path_count 3
+foreach corner $::env(CORNERS) { report_clock_latency -scenes $corner }

@@ -45,14 +45,6 @@ proc leaf_pins {net kind} {
   return $pins
 }
 
-# CLOCK INSERTION
-# The port budgets take input_min for the far flop's clock insertion plus its clock-to-output, so
-# before clock tree synthesis every clock pin is given input_min less 25 ps. That is the
-# fast-corner clock-to-output of a flop less the hold uncertainty, so a flop that drives a port
-# directly meets the minimum that the next unit assumes, as it would on one tree.
-set clock_net [get_nets clk]
-set_clock_latency [expr {$input_min - 25}] [leaf_pins $clock_net load]
-
 # RESET TREES
 # The synchronized resets (core_rst_n, apb_rst_n) reach every clear pin of the design, and before
 # placement they are single unbuffered nets. Each is given the delay and slew of the buffer tree
