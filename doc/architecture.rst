@@ -437,14 +437,189 @@ Each stage's worst-case schedule is given below and asserted by the stage's chec
 Area and timing
 ---------------
 
-We synthesize each unit of the top at MAX_WIDTH 3840 with ``syn/synth.tcl`` and time it with
-``syn/sta.tcl`` at the slow corner before placement, with 30% of the period as port delay on each
-side, as ``make synth`` does. Area is in square micrometres with the macros. A module that repeats
-is synthesized once and read as a black box where it is instanced, and so are the trellis engines,
-the 4x4 loop and the other blocks of decide and reconstruct, which ran past the time limit of a
-run when they were mapped inside their stages. The figures of a unit that holds black boxes
-include them. The whole design has not been synthesized in one run, so the table
-mixes versions, and the last column says which RTL each row was measured on.
+Constraints
+~~~~~~~~~~~
+
+``syn/constraints.sdc`` constrains the top, every unit that ``make synth`` times and every unit
+that ``make pnr`` lays out. It has one clock of 2,083 ps with 50 ps of setup uncertainty and 10 ps
+of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
+tree.
+
+The port budgets compose across a unit boundary. The sender keeps a flop-to-port path within the
+period less the output delay, the receiver keeps a port-to-flop path within the period less the
+input delay, and the two delays add up to one period. At the minimum side the output delay is the
+negated input delay, so the sender guarantees the minimum that the receiver assumes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - delay
+     - maximum
+     - minimum
+   * - input
+     - 625 ps (0.3 T)
+     - 20.8 ps (0.01 T)
+   * - output
+     - 1,458 ps (0.7 T)
+     - -20.8 ps
+
+The receiver gets most of the period because our outputs leave from flops. The minimum is a
+flop's clock-to-output at the fast corner less the hold uncertainty. A path from an input port
+straight to an output port has no budget in a unit run, so it fails there and must be registered
+in one of the two units. Every port delay counts from the clock at one register of the design
+(``-reference_pin``), because a unit laid out alone builds a tree of its own. We measured 122 to
+142 ps of insertion delay in the rate control and 329 to 405 ps in the line store at the slow
+corner, and delays from the ideal edge turned that difference into hold repair at every input.
+
+The resets are timed like data. ``rst_n`` and ``preset_n`` of the top, and ``rst_n_in`` of a
+synchronizer timed alone, are asynchronous and reach only the sampling flops of
+``bly_reset_sync``. Their false path is the only timing exception. Everywhere else a reset
+(``core_rst_n``, ``apb_rst_n``, or the ``rst_n`` port of a unit) starts at the last flop of a
+synchronizer, and its recovery and removal checks are timed at every clear pin, because the
+warning cycle and the reset edges of the Interface specification need it to reach every clear pin
+within one cycle.
+
+Timing before placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/sta.tcl`` times a netlist of ``make synth`` at the slow (WC) and fast (BC) corners, setup,
+hold, recovery and removal at both, and fails when a worst slack is negative or missing. Before
+placement a reset is one unbuffered net, so we give each synchronized reset the buffer tree that
+the layout will build as a budget, from its driver (the synchronizer flop, or the reset port in a
+unit run) to every load outside the synchronizer. The driver sees one BUFx12f, the root of that
+tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - tree delay
+     - slew at the clear pins
+   * - WC
+     - 104 to 625 ps
+     - 20 to 80 ps
+   * - BC
+     - 52 to 312 ps
+     - 10 to 40 ps
+
+The maximum fits a tree across the full-size die with about 1,200 ps to spare in the period. The
+RAM macros ask for a flat 50 ps of hold at every input, which only the layout's hold repair can
+meet, so ``syn/sta.tcl`` reports those checks and then cuts them from the hold verdict. The layout
+signs them off. After placement nothing is modelled. ``make pnr`` builds each unit's own reset
+tree from its port, and ``syn/signoff.tcl`` writes the worst setup, hold, recovery and removal
+slack at each corner of the routed unit, with the count of clear pins and of unrouted nets, for
+``dv/tools/bly_pnr_check.py``.
+
+So the reset is timed as follows:
+
+- The synchronizer flop, the tree budget and the recovery and removal of every clear pin are timed
+  in the linked top of ``make synth``.
+- The part of a tree inside a unit is built and timed for real in that unit's layout, from its
+  reset port with the input delays above.
+- The tree across the whole chip is never built, because the top is not laid out. Its delay is the
+  budget above.
+
+``make synth`` ends with ``make run-sta-bly_venc_top``, which links every netlist under the top and
+times the paths between units. We ran that flow on a reduced top (every unit of the control,
+sequencing, input, neighbour and entropy coder folders synthesized, and the search, decide and
+reconstruct stages, the entropy front end and the context store as port-only stubs). It missed on
+one path only, ``paddr`` to ``pready`` of ``bly_reg_file`` at -213.4 ps, a port-to-port path of the
+top. Both resets met recovery by 1,297.7 ps (WC) and removal by 70.4 ps (BC) over 2,386 and 1,188
+clear pins. The start-of-frame grant, from ``s_luma_tuser`` through ``bly_input`` and
+``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there, but it crosses
+two units without a flop and so fails their unit runs.
+
+Units timed with these constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized these units of this version's RTL with ``make run-synth-<unit> run-sta-<unit>``
+(the last six with ``BLY_GENERIC_ABC=0``). Every failing path is a port-to-port path of the unit,
+listed in the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - WC setup
+     - BC hold
+     - failing paths
+   * - ``bly_reset_sync``
+     - 7
+     - 1.5
+     - +434.7 ps
+     - +13.7 ps
+     -
+   * - ``bly_frame_ctx``
+     - 1,544
+     - 227
+     - -260.8 ps
+     - -6.4 ps
+     - ``ctrl_core_enable``, ``core_rst_warn``, ``input_ctrl_sof`` and ``reg_ctx_bank_valid`` to
+       ``ctrl_seq_ctx_open``, ``ctrl_input_sof_grant`` and the ``ctx_*`` outputs
+   * - ``bly_reg_file``
+     - 7,500
+     - 1,077
+     - -213.4 ps
+     - -5.3 ps
+     - ``paddr``, ``psel`` and ``pwrite`` to ``pready``, and the reset gates to
+       ``ctrl_mip_wr_valid``, ``ctrl_core_enable`` and ``pslverr``
+   * - ``bly_seq``
+     - 3,544
+     - 489
+     - +296.9 ps
+     - +7.6 ps
+     -
+   * - ``bly_rate_ctrl``
+     - 4,042
+     - 500
+     - +405.1 ps
+     - +6.0 ps
+     -
+   * - ``bly_slot_sched``
+     - 3,488
+     - 460
+     - -235.9 ps
+     - -3.5 ps
+     - ``core_rst_warn`` and ``m_slice_tready`` to ``sched_sbuf_rd_valid``, ``core_rst_warn`` to
+       ``m_slice_tvalid``
+   * - ``bly_slice_buffer``
+     - 977
+     - 26,944
+     - -231.9 ps
+     - +13.7 ps
+     - ``sched_sbuf_slot_done`` to ``sbuf_sched_info``
+   * - ``bly_line_store``
+     - 18,862
+     - 8,436
+     - +474.3 ps
+     - +5.2 ps
+     -
+   * - ``bly_ec_coder``
+     - 18,627
+     - 3,240
+     - +350.3 ps
+     - +7.6 ps
+     -
+   * - ``bly_input``
+     - 21,430
+     - 103,550
+     - -308.0 ps
+     - +0.8 ps
+     - ``rst_warn`` to ``input_ctrl_sof``, ``s_luma_tready`` and ``s_chroma_tready``, and
+       ``s_luma_tvalid``, ``s_luma_tuser`` and ``ctrl_core_enable`` to ``input_ctrl_sof``
+
+Earlier figures
+~~~~~~~~~~~~~~~
+
+The figures below were measured at the slow corner only, with the earlier port delays of 30% of
+the period on each side, which did not compose across a boundary, and with the resets cut from
+timing. A module that repeats is synthesized once and read as a black box where it is instanced,
+and so are the trellis engines, the 4x4 loop and the other blocks of decide and reconstruct,
+which ran past the time limit of a run when they were mapped inside their stages. The figures of
+a unit that holds black boxes include them. The whole design has not been synthesized in one run,
+so the table mixes versions, and the last column says which RTL each row was measured on.
 
 .. list-table::
    :header-rows: 1
