@@ -823,6 +823,47 @@ product of lambda and the rate is split into two halves of the rate, so no multi
 than 29 by 11 bits. The 21 block costs stay in flops because the partition choice reads them at
 constant positions.
 
+Synthesis of the decide blocks
+''''''''''''''''''''''''''''''
+
+The four blocks that the fixed counts and the MTS term touch were synthesized and timed alone at
+the slow corner with ``make run-synth-<block> run-sta-<block> BLY_GENERIC_ABC=0``. The forward
+transform inside ``bly_decide_residual`` was read as a black box from a netlist of its ports only,
+so its cells are not counted. The stage itself was not synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - flops
+     - area, square micrometres
+     - worst setup slack at 480 MHz
+   * - ``bly_decide_rate``
+     - 21,006
+     - 334
+     - 2,126
+     - +206 ps, lane levels into the last-position scan register
+   * - ``bly_decide_predict``
+     - 232,912
+     - 15,330
+     - 35,091
+     - +199 ps, slot count through the request count compare to the candidate buffer read
+   * - ``bly_decide_trellis``
+     - 618,686
+     - 72,269
+     - 85,668
+     - +249 ps, rate builder row into its product register
+   * - ``bly_decide_residual``
+     - 68,601
+     - 3,942
+     - 8,247
+     - +363 ps, slot count through the beat read count compare to the CTU copy read
+
+The residual block first missed by 19 ps on a path from the frame's ``dq_en`` straight to the
+level outputs, through the fanout of the level and dequantizer selects. The switch is now taken
+from a register, which it may be because it changes only at a slot start.
+
 Search storage
 """"""""""""""
 

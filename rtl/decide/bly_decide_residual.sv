@@ -228,15 +228,26 @@ module bly_decide_residual
   assign residual_coef_rows  = coef_rows;
 
   // LEVEL SOURCE
-  // The scalar quantizer returns no TU descriptor, so the level side counts TUs itself.
+  // The scalar quantizer returns no TU descriptor, so the level side counts TUs itself. The
+  // switch selects every lane of the levels and the dequantizer, so it is taken from a register.
+  // It changes only at a slot start, long before the first level beat of the slot.
   logic [WORK_ORDER_W-1:0] level_order;
+  logic dq_en;
 
-  assign residual_level_valid = frame_dq_en ? trellis_level_valid : scalar_valid;
-  assign residual_level_first = frame_dq_en ? trellis_level_first : scalar_first;
-  assign residual_level_last  = frame_dq_en ? trellis_level_last : scalar_last;
-  assign residual_level_rows  = frame_dq_en ? trellis_level_rows : scalar_rows;
-  assign residual_level_group = frame_dq_en ? trellis_level_group : '0;
-  assign residual_level_size  = frame_dq_en ? trellis_level_size :
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dq_en <= 1'b0;
+    end else begin
+      dq_en <= frame_dq_en;
+    end
+  end
+
+  assign residual_level_valid = dq_en ? trellis_level_valid : scalar_valid;
+  assign residual_level_first = dq_en ? trellis_level_first : scalar_first;
+  assign residual_level_last  = dq_en ? trellis_level_last : scalar_last;
+  assign residual_level_rows  = dq_en ? trellis_level_rows : scalar_rows;
+  assign residual_level_group = dq_en ? trellis_level_group : '0;
+  assign residual_level_size  = dq_en ? trellis_level_size :
       block_geometry(order_block(level_order)).log2_size_m2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,8 +282,8 @@ module bly_decide_residual
       .stage_dequant_first(residual_level_first),
       .stage_dequant_last (residual_level_last),
       .stage_dequant_tu   (dequant_tu),
-      .stage_dequant_dq_en(frame_dq_en),
-      .stage_dequant_q1   (frame_dq_en ? trellis_level_q1 : '0),
+      .stage_dequant_dq_en(dq_en),
+      .stage_dequant_q1   (dq_en ? trellis_level_q1 : '0),
       .stage_dequant_level(residual_level_rows),
       .dequant_stage_valid(residual_dequant_valid),
       .dequant_stage_first(dequant_first),
