@@ -99,7 +99,7 @@ on one machine.
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles, 1,880 blocks with every luma mode and MTS pair | `make unit-recon_modes` |
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
 | reconstruct's 8x8 and 16x16 TUs with the trellis | within their windows | 75 of 80 cycles and 171 of 312 | `make unit-recon_dq` |
-| decide's last TU price | before its cost count | count 339 with dependent quantization and 140 without, cost count 354 | `make unit-decide` |
+| decide's last TU price | before its cost count | count 347 with dependent quantization and 163 without, with or without MIP first candidates, cost count 362 | `make unit-decide` |
 | mean RD cost against the exhaustive search, C model | within 4% | 2.31% above, 18 pictures at 8, 10 and 12 bits, gradient at 8 bits 8.07% | `make measure-rd-cost` |
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 82.3% with every tool and 88.4% with the first-release tools (missed), largest slice 99.4% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 74.8% with every tool and 82.3% with the first-release tools (missed), largest slice 99.0% of its budget, none over | `make measure-slot-fill-400` |
@@ -123,12 +123,6 @@ while they are still counted as failed.
   dependent quantization match the third-release model (`reset_mip_table`, `mip_refused`,
   `mip_preset`, `mip_sof`). Reconstruct builds every tool and matches the model in
   `make unit-recon_modes`.
-- With MIP and dependent quantization on, a MIP first candidate holds decide's predictor for its
-  table rows, and decide's trellis feed then reads a TU before its coefficients are stored
-  (`a_coefficients_stored` in `tools`, `mip_sizes`, `dq_tools`, `search_mip` and
-  `search_mip_schedule`). Decide keeps the schedule of the first release (Design review, case W3).
-  The three frames of `search_mip` with MIP on and dependent quantization off match the model with
-  MIP CUs of every size, plain and transposed.
 - Modules built for the every-tool decide and not instanced yet: `bly_mts_former` (with its
   `bly_xform_sines` and `bly_mts_group_store`), `bly_mts_former4`, `bly_mts_select`,
   `bly_inv_xform4`, `bly_trellis_feed`, `bly_level_path`.
