@@ -44,7 +44,8 @@ which the C model follows in its hardware mode (Encoder algorithm, Tools and rel
   own table copy, upsampled and measured by a second Hadamard unit into a MIP list that is merged
   with the regular one, so search proposes MIP candidates as the model's third-release mode does
   (`make unit-search`),
-- decide's price of the first luma candidate of every block in its own mode, with the partition
+- decide's price of the first luma candidate of every block in its own mode, MIP included, at
+  counts that hold for a MIP candidate at any block, with the MTS index rate when MTS is on, and the partition
   choice of 16x16, 8x8 and 4x4 CUs, and the first chroma candidate taken unpriced,
 - decide's price of every TU from the squared error of its dequantized coefficients, with no
   inverse transform, and the scalar quantizer or, with dependent quantization on, two trellis
@@ -75,17 +76,14 @@ make -k lint elab test
 `.ci/run` installs the apt and pip packages the checks need, checks that the simulators, Yosys,
 slang and the solvers of the machine are on the path, calls it and then runs `make mutants` over
 the whole table, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. On a clean clone of this version's RTL and tests with an empty HOME,
-`CI=true taskset -c 0-3 bash .ci/run` took 74 minutes on four cores of a shared 8-core machine
-and closed with 98 passed and 16 failed, every failure a known issue. The cold top-level testbench
-build took 1,491 s of it, and `make mutants` evaluated all 33 rows. The same run on two cores
-(`taskset -c 6,7`, started beside it) had finished `make -k lint elab test` after 77 minutes, with
-the testbench build at 1,840 s and the same 75 passed and 16 failed, and was still in the mutant
-rows at this landing, so the two-core time of the whole run is not known.
+result under `build/results/`. `.ci/run` has not been run on this version before it landed. On the
+previous version it took 74 minutes on four cores of a shared 8-core machine with an empty HOME,
+and its two-core time is not known.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
-the slow corner before placement. `make pnr` lays out the units of the top one by one at 1280
+the slow corner for setup and the fast corner for hold before placement, each unit alone and the
+top with every unit linked under it. `make pnr` lays out the units of the top one by one at 1280
 pixels (`PNR_UNITS`), because the whole design is far past the 40,000 cells that the flow routes
 on one machine.
 
@@ -95,7 +93,7 @@ on one machine.
 | --- | --- | --- | --- |
 | cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every top-level test | `make test` |
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every top-level test | `make test` |
-| last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles), worst of three rows of 12-bit noise | `make run-top-latency_4k` |
+| last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles) at OFFSET_MIN, worst of three rows of 12-bit noise. 215,039 cycles, one cycle under 32 line times, at OFFSET_MAX, which the specification bounds by this target | `make run-top-latency_4k`, `make run-top-latency_offset_max` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles, 1,880 blocks with every luma mode and MTS pair | `make unit-recon_modes` |
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
 | reconstruct's 8x8 and 16x16 TUs with the trellis | within their windows | 75 of 80 cycles and 171 of 312 | `make unit-recon_dq` |
@@ -104,23 +102,26 @@ on one machine.
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 82.3% with every tool and 88.4% with the first-release tools (missed), largest slice 99.4% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 74.8% with every tool and 82.3% with the first-release tools (missed), largest slice 99.0% of its budget, none over | `make measure-slot-fill-400` |
 | fallback CTUs in a slice of `rc_floor` | at most one, none for coder cycles or bins | none in the four slices at 256 and 640 wide, QP' 14 or 15 at CTU 3, kept CTUs up to 401 coder cycles, slices equal to the model | `make run-top-rc_floor` |
-| worst setup slack at 480 MHz, slow corner, before placement | 0 ps or more in every unit | the input unit (+232.7 ps) and the transpose store (+276.7 ps) meet it on this version in single-unit runs without the generic abc pass, after missing by 78.6 ps and 0.2 ps in the `make synth` run of an earlier version. The entropy front end meets it on this version (+108.9 ps), and so do the search MIP lane (`bly_search_mip`, 135,184 cells, +424.5 ps), its cost unit (`bly_search_mip_cost`, 107,670 cells, +947.6 ps) and rate control with its load floor (`bly_rate_ctrl`, 3,873 cells, +299.4 ps). The search, decide and reconstruct stages are not timed on this RTL (doc/architecture.rst, section Area and timing) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
-| whole-design synthesis | completes in one run | not completed after six attempts. The fourth completed every unit but decide and reconstruct, which reached the 7,200 s limit of a run. The fifth, which synthesizes the engines and blocks of both stages before them, left no recorded result. The sixth was stopped after 20 minutes, in its first level, because the machine had run out of memory under seven testbench builds | `make synth` |
-| mutants killed | 30, at most two waived | 33 rows: 27 killed, M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived, none survived or failed to evaluate, every baseline taken from the same run's `make test`, in the four-core .ci/run of this version | `make mutants` |
-| formal proofs | all proved | on this version 7 proofs and both simulation runs of the same properties pass, the slot scheduler's bounded proof in 31 s | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met by `bly_frame_ctx` (setup +396.9 ps, hold +3.6 ps) and `bly_reset_sync` (+1,186 ps, +22.6 ps) on this version's RTL, by `bly_seq` (+634 ps, +10.9 ps), `bly_slot_sched` (+282 ps, +12.3 ps), `bly_rate_ctrl` (+404 ps, +11.0 ps) and `bly_slice_buffer` (+384 ps, +12.4 ps) on an earlier version, and earlier by `bly_reg_file` (+292 ps, +8.4 ps) and `bly_ec_coder` (+74.9 ps, +11.2 ps). `bly_line_store` misses hold after two attempts, best routed with no violation at setup +827.6 ps and hold -17.3 ps. `bly_input` misses after two attempts, best through global route (clock slack +14.1 ps) and stopped in detailed route. Other units not laid out | `make pnr PNR_UNITS=<unit>` |
+| worst setup and hold slack at 480 MHz, before placement | 0 ps or more in every unit at the slow (setup) and fast (hold) corner, with port budgets that compose and the synchronized resets timed | missed. Under these constraints a combinational path from a unit's input to its output has no budget, and such paths fail in `bly_input` (-308.0 ps), `bly_frame_ctx` (-264.9 ps), `bly_reg_file` (-288.7 ps, hold -2.6 ps), `bly_slot_sched` (-235.9 ps) and `bly_slice_buffer` (-231.9 ps). `bly_reset_sync` (+436.2 ps, +13.7 ps), `bly_seq` (+287.6 ps, +7.6 ps) and the decide blocks `bly_decide_rate` (+206 ps), `bly_decide_predict` (+199 ps), `bly_decide_trellis` (+249 ps) and `bly_decide_residual` (+363 ps) meet it. A linked top of the control, scheduling, input, line store and coder units with the stages as port stubs fails only `paddr` to `pready` (-213.4 ps), meets the start-of-frame grant whole (+367.9 ps) and the reset recovery (+1,297.7 ps) and removal (+70.4 ps) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
+| whole-design synthesis | completes in one run | not completed after seven attempts. The seventh completed the transform leaves and parts and was stopped in the level of the stage blocks after 3 hours 15 minutes | `make synth` |
+| mutants killed | 30, at most two waived | 32 rows on this version, not yet run on it (M38 left with its line). On the previous version 33 rows: 27 killed, M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived, none survived or failed to evaluate, every baseline taken from the same run's `make test`, in the four-core .ci/run of this version | `make mutants` |
+| formal proofs | all proved | on this version the proofs of the register file, reset synchronizer, frame contexts and both sequencer proofs pass, with the simulation runs of the same properties. The slot scheduler's two proofs were not run on it | `make formal` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup, hold, recovery or removal slack | under this version's constraints met by `bly_ec_coder` (setup +53.4 ps, hold +20.0 ps, recovery +872.3 ps, removal +98.3 ps) and by `bly_rate_ctrl` under the first composing budgets (+33.2 ps, +25.0 ps, +802.3 ps, +38.8 ps). `bly_slot_sched` misses setup by 392.5 ps on a feedthrough path. `bly_line_store` stopped in clock tree synthesis at the hold buffer limit. The control units changed in this version and were not laid out again | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
 
-The checks that fail are listed in `dv/tests/known_issues.txt`, which keeps them from failing CI
-while they are still counted as failed.
+The checks that fail are listed in `dv/tests/known_issues.txt`, each line with the class of failure
+it excuses, so a failure of any other class still fails CI. A listed failure is still counted as
+failed.
 
 - MTS and decide's pricing of three candidates are not in decide, so frames checked against the
   model's every-tool decisions do not match it: `tools`, `dq`, `dq_tools`, `mip`,
   `random_tools-1`, `random_tools-2`, `corners_tools`, `mip_corner`, `mip_sizes`,
-  `angular_edges`, `mts_pairs_12`. Search proposes MIP candidates, and MIP frames without
-  dependent quantization match the third-release model (`reset_mip_table`, `mip_refused`,
+  `angular_edges`, `mts_pairs_12`, `decide_worst`. Their decision mismatches are counted apart and
+  the frames run to their end with the timing, budget and decoder checks fatal. Search proposes
+  MIP candidates, and MIP frames with and without dependent quantization match the third-release
+  model (`search_mip`, `search_mip_schedule`, `reset_mip_table`, `mip_refused`,
   `mip_preset`, `mip_sof`). Reconstruct builds every tool and matches the model in
   `make unit-recon_modes`.
 - Modules built for the every-tool decide and not instanced yet: `bly_mts_former` (with its
@@ -139,35 +140,40 @@ while they are still counted as failed.
   coder cycles (Rate control, section Fallback bound). The fit set of `dv/tools/bly_fit_floor.py`
   has 2 such CTUs of 22,986. A CTU close to the coder's 432 records can still miss the binarizer's
   deadline, which the model does not predict.
-- Timing at 480 MHz is not closed for the whole design. The input unit (+232.7 ps) and the
-  transpose store (+276.7 ps) now meet it in single-unit runs without the generic abc pass, and
-  neither has been timed since inside a `make synth` run. The entropy front end meets it
-  (+108.9 ps), as do decide's distortion and cost units, but the search, decide and reconstruct
-  stages, reconstruct's TU trellis and the 4x4 loop are not timed on this RTL. The inverse transform measures 404,587 cells and +230 ps, the forward 398,407 and
-  +264 ps.
-- `make synth` has not completed on the whole design after six attempts (`synth-bly_decide_stage`,
-  `synth-bly_recon_stage`). The fourth completed every other unit in one invocation, and both
-  stages reached the 7,200 s limit of a run in their technology mapping. The fifth synthesizes the
-  trellis engines, the 4x4 loop and the other blocks of both stages first and reads them as black
-  boxes, and left no recorded result. The sixth, on this version, was stopped after 20 minutes
-  in its first level because the machine ran out of memory. The flow takes each such module with the parameters of
-  its declaration, so decide's forward transform, which is instanced without the inverse spacing,
-  is counted as the one that has it.
+- Timing at 480 MHz is not closed. With port budgets that compose (0.3 T in, 0.7 T out), every
+  combinational path from a unit's input to its output fails its unit run: the start-of-frame
+  request and grant through `bly_input` and `bly_frame_ctx`, the reset warning and gates into the
+  ready, grant and read data outputs of `bly_input`, `bly_frame_ctx` and `bly_reg_file`, APB
+  `paddr` to `pready` (also at the top, -213.4 ps), and the slot scheduler's round trip through the
+  slice buffer. Each needs a flop on one side of the boundary (`synth-bly_input`,
+  `synth-bly_frame_ctx`, `synth-bly_reg_file`, `synth-bly_slot_sched`, `synth-bly_slice_buffer`).
+  The search, decide and reconstruct stages are not timed whole on this RTL.
+- `make synth` has not completed on the whole design after seven attempts. The seventh, under the
+  composing port budgets, completed the transform leaves and parts, reconstruct's TU trellis
+  and 4x4 trellis among them, and was stopped in the level of the stage blocks after 3 hours 15
+  minutes to free the machine. In it the lane tree and the transpose store miss setup by 657.3 ps
+  and 556.5 ps, both on paths from an input to an output, which the composing port budgets no
+  longer allow (`sta-bly_xform_tree`, `sta-bly_xform_transpose`).
 - `make pnr PNR_UNITS=bly_input` did not finish after two attempts (`pnr-bly_input`). The first
   stopped in the power grid (PDN-0179) on the channels between the unit's 18 row-buffer macros.
   The second, with halos of 6 um for that unit, passed global route with a clock slack of +14.1 ps
   and was stopped after 1 hour 51 minutes of detailed route at 50% of its first iteration, with
   3,465 violations, on a machine shared with seven testbench builds.
-- `make pnr` has laid out eight units at 1280. `bly_frame_ctx` meets routing and timing since its
-  hold repair aims at a 5 ps margin rather than 15 ps. `bly_line_store` misses hold after two
-  attempts (`pnr-bly_line_store`). The first stopped in clock tree synthesis at the hold buffer
-  limit. The second, with the 5 ps margin, routes with no violation and setup +827.6 ps, but the
-  write data of its line RAM macros misses hold by 17.3 ps at the fast corner, against the macro's
-  50 ps library hold time and the 50 ps clock uncertainty. The gate-level check from X has not
-  been run.
+- `make pnr` under this version's constraints: `pnr-bly_slot_sched` misses setup by 392.5 ps on the
+  feedthrough above, and `pnr-bly_line_store` stopped in clock tree synthesis when the hold repair
+  of its macro write data ran out of buffers. `bly_reset_sync`, `bly_frame_ctx`, `bly_seq`,
+  `bly_reg_file` and `bly_slice_buffer` were not laid out again after this version's changes. The
+  gate-level check from X has not been run.
+- `row_start` and `short_frames` fail their own stimulus checks since OFFSET_MAX became
+  2 x P - SLOT_BEATS - D_READY: the slice buffer term no longer starts a row, and no start of frame
+  finds both contexts in use. Their slices still equal the model's.
+- The held chroma lines of the lead window have no test yet for a line joining the queue after the
+  marker, lines of a frame closed before they are written, several dropped lines, a line ending at
+  m + 4 and a start of frame that cannot claim its first half (Design review, I5-2 to I5-5). The
+  depth of waiting NO_SOF_LINE events and whether a closed frame's queued line is written into the
+  freed half are still open in the Interface specification.
 - `mutants`: M05 and M11 are waived in `dv/mutants/waivers.tsv`. A top-level mutant row rebuilds
-  the top-level testbench through ccache, which still recompiles one C++ group of about 3.7 GB, so
-  top-level rows have their own limit of 2,700 s.
+  the top-level testbench through ccache, so top-level rows have their own limit of 2,700 s.
 - `signoff-coverage`: coverage has not been measured since the storage change.
 - The transpose stores are flop register files of 16 banks, 7,155 square micrometres each by the
   store's own synthesis, and the five transforms hold ten of them.
