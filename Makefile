@@ -85,10 +85,7 @@ MODEL_INC  ?= $(abspath dv/model) $(abspath dv/decoder)
 TB_C       := dv/tb/bly_tb_dpi.c $(MODEL_C) $(DECODER_C)
 TB_LIB     := $(abspath $(TB_DIR)/libbly_tb_c.a)
 TB_CFLAGS  := -O2 -std=gnu11 -Wall $(addprefix -I,$(MODEL_INC)) $(if $(DECODER_C),,-DBLY_TB_NO_DECODER)
-# The generated C++ is compiled in small pieces rather than one large group per job, so no compile needs
-# more than about a gigabyte and an RTL change recompiles only the groups it touches.
-TB_GROUPS  ?= 48
-TB_FLAGS   := --binary --timing --assert -j $(JOBS) --output-groups $(TB_GROUPS) --top-module bly_tb_top -Mdir $(TB_DIR) \
+TB_FLAGS   := --binary --timing --assert -j $(JOBS) --top-module bly_tb_top -Mdir $(TB_DIR) \
               -o Vbly_tb_top --x-assign unique --x-initial unique -Wno-fatal -Wno-TIMESCALEMOD \
               -Idv/tb -LDFLAGS -lm
 
