@@ -235,7 +235,7 @@ A line of ``dv/tests/known_issues.txt`` names a check, the class of failure that
 optional extended regular expression in double quotes that the failure's message must match, and
 the reason::
 
-    top-dq_depths  stimulus  "codes no CTU normally at QP' 63$"  with the load floor the ...
+    top-dq_depths  stimulus  "^stimulus: dq-10-420-top codes no CTU normally at QP' 63$"  with the ...
 
 The fields are separated by spaces and the pattern holds no double quote. A check that fails in
 more than one class has one line for each class, and a line without a pattern excuses every

@@ -230,7 +230,7 @@ package bly_tb_pkg;
   // Every error has a class, named in its line and counted in the verdict. A decision error is a
   // slice byte, reconstructed sample or CU decision that differs from the model while the frame
   // stays inside its timing, budget and decoder checks. It never stops a run, so the later frames
-  // of a test are still timed and decoded. The other classes stop the run at ERROR_LIMIT.
+  // of a test are still timed and decoded. The other classes together stop it at ERROR_LIMIT.
   typedef enum int {
     ERROR_DECISIONS,
     ERROR_TIMING,  // slot timing, stage slots, cut and drop rules, missing slices
@@ -249,42 +249,28 @@ package bly_tb_pkg;
   int unsigned fatal_count = 0;  // every class but decisions
   int unsigned class_count[ERROR_CLASSES];
 
-  function automatic string error_class_name(input bly_tb_error_e kind);
-    case (kind)
-      ERROR_DECISIONS: return "decisions";
-      ERROR_TIMING: return "timing";
-      ERROR_BUDGET: return "budget";
-      ERROR_DECODER: return "decoder";
-      ERROR_HEADER: return "header";
-      ERROR_STIMULUS: return "stimulus";
-      ERROR_WATCHDOG: return "watchdog";
-      default: return "other";
-    endcase
-  endfunction
+  localparam string ERROR_CLASS_NAMES[ERROR_CLASSES] = '{
+      "decisions", "timing", "budget", "decoder", "header", "stimulus", "watchdog", "other"
+  };
 
   // counts of every class, as in the verdict line
   function automatic string error_classes();
     string text = "";
     for (int i = 0; i < ERROR_CLASSES; i++)
-      text = {text, i == 0 ? "" : " ", $sformatf("%s=%0d", error_class_name(bly_tb_error_e'(i)),
-                                                  class_count[i])};
+      text = {text, i == 0 ? "" : " ", $sformatf("%s=%0d", ERROR_CLASS_NAMES[i], class_count[i])};
     return text;
   endfunction
 
   // The tests name a miss of their own stimulus by a leading "stimulus:", so those errors are
-  // given their class here.
+  // given their class here. Verilator copies this function into each of its thousand or so
+  // calls, so it stays small and the stop at ERROR_LIMIT is made by the scoreboard.
   function automatic void report_error(input string message,
                                        input bly_tb_error_e kind = ERROR_OTHER);
     if (kind == ERROR_OTHER && message.substr(0, 9) == "stimulus: ") kind = ERROR_STIMULUS;
     error_count++;
     class_count[kind]++;
-    $display("BLY_TB ERROR %s %0t: %s", error_class_name(kind), $time, message);
-    if (kind == ERROR_DECISIONS) return;
-    fatal_count++;
-    if (fatal_count >= ERROR_LIMIT) begin
-      $display("BLY_TB FAIL stopped after %0d errors: %s", fatal_count, error_classes());
-      $fatal(1, "too many errors");
-    end
+    if (kind != ERROR_DECISIONS) fatal_count++;
+    $display("BLY_TB ERROR %s %0t: %s", ERROR_CLASS_NAMES[kind], $time, message);
   endfunction
 
   // DERIVED NUMBERS

@@ -514,6 +514,14 @@ initial begin
   end
 end
 
+// ERROR LIMIT
+// The run stops in the time step of the error that reaches the limit.
+initial begin
+  wait (fatal_count >= ERROR_LIMIT);
+  $display("BLY_TB FAIL stopped after %0d errors: %s", fatal_count, error_classes());
+  $fatal(1, "too many errors");
+end
+
 // FRAME LAUNCH
 // +model_tools sets the tool set of the model's decisions for every frame, so the whole suite can
 // be run against decisions that use tools the stages do not run yet.
