@@ -227,6 +227,8 @@ decoded and checked for their budget. The decoder check keeps its meaning when t
 differ from the model's, because the decoder decodes the slice that the encoder sent and compares
 it with the encoder's own reconstruction. The run stops when the errors of the other classes
 reach 20 together, and at once on a failed concurrent assertion, as Verilator does by default.
+Nothing after that point is checked, so a test with a known assertion failure is timed and
+decoded only up to it.
 
 Known issues
 ~~~~~~~~~~~~
