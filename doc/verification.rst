@@ -227,6 +227,8 @@ decoded and checked for their budget. The decoder check keeps its meaning when t
 differ from the model's, because the decoder decodes the slice that the encoder sent and compares
 it with the encoder's own reconstruction. The run stops when the errors of the other classes
 reach 20 together, and at once on a failed concurrent assertion, as Verilator does by default.
+Nothing after that point is checked, so a test with a known assertion failure is timed and
+decoded only up to it.
 
 Known issues
 ~~~~~~~~~~~~
@@ -235,7 +237,7 @@ A line of ``dv/tests/known_issues.txt`` names a check, the class of failure that
 optional extended regular expression in double quotes that the failure's message must match, and
 the reason::
 
-    top-dq_depths  stimulus  "codes no CTU normally at QP' 63$"  with the load floor the ...
+    top-dq_depths  stimulus  "^stimulus: dq-10-420-top codes no CTU normally at QP' 63$"  with the ...
 
 The fields are separated by spaces and the pattern holds no double quote. A check that fails in
 more than one class has one line for each class, and a line without a pattern excuses every
