@@ -91,8 +91,8 @@ on one machine.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every top-level test | `make test` |
-| slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every top-level test | `make test` |
+| cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every top-level test, the frames with decision mismatches run to their end, in the runs of the branches merged into this version | `make test` |
+| slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every top-level test, in the same runs | `make test` |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles) at OFFSET_MIN, worst of three rows of 12-bit noise. 215,039 cycles, one cycle under 32 line times, at OFFSET_MAX, which the specification bounds by this target | `make run-top-latency_4k`, `make run-top-latency_offset_max` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles, 1,880 blocks with every luma mode and MTS pair | `make unit-recon_modes` |
 | trellis paths | equal to the model's Viterbi optimum | equal on every TU of the engine, TU and loop trellis tests | `make unit-trellis`, `make unit-trellis_tu`, `make unit-trellis4` |
