@@ -1385,7 +1385,8 @@ the test or run that covers it, or says that it does not exist yet.
      - medium
      - ``ctrl_mip_wr_valid`` is the AND of the second MIP flop, the ``pready`` flop and the core
        gate copy, so it is never high while ``pready`` is low. ``ctrl_mip_wr_prepare`` is gated by
-       both gate copies. The control chapter says so under Registers.
+       the core gate copy, which is also low in a register warning. The control chapter says so
+       under Registers.
      - ``unit-ctrl`` (a register warning in each access cycle of a MIP write, with and without a
        core reset that covers the restarted access), the assertion ``a_mip_write_completes`` of the
        register file checker, and the ``bly_reg_file`` proof of ``make formal``

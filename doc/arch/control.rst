@@ -62,14 +62,21 @@ No output of ``bly_reg_file`` depends on an input port in the same cycle. Every 
 or an AND of flops, so the unit adds no combinational path between the APB host and the core.
 
 The read mux is registered in every cycle in which ``psel`` is high, so the access phase returns
-the value captured at the end of the cycle before it. The unit keeps its own copies of both reset
-gates (``apb_gate_q`` and ``core_gate_q``), loaded from ``apb_rst_gate_next`` and
-``core_rst_gate_next``, and reads no other form of the gates.
+the value captured at the end of the cycle before it.
 
-``pready`` is one flop. It is loaded with the register gate of the next cycle ANDed with that of
-the current cycle, and with the wait state of a MIP window write removed. The term of the two gates
-makes the first access after a register reset wait one extra cycle, so its read data is never
-captured while the flops are still in reset. The wait state is decided from the cycle before: in a
+The unit reads the gates only through flops loaded from the look-ahead. ``core_gate_q`` is a copy
+without reset of ``core_rst_gate_next`` AND ``apb_rst_gate_next``, so it is low in a warning cycle
+of either domain, and every path from the core into the registers passes through it. The register
+gate itself enters only the ``pready`` flop and the flop that drives ``ctrl_core_enable``
+(``ENABLE`` AND the register gate). Out of reset the register gate is low only in the warning
+cycle, and ``apb_rst_n`` clears every control flop loaded in that cycle at the next edge, so no
+other flop needs it. A bare copy of the register gate is avoided on purpose: a flop whose D pin
+is an input port misses hold at the slow corner under the minimum input delay.
+
+``pready`` is one flop. It is loaded with the register gate of the next cycle, with the wait state
+of a MIP window write removed. The flop is still held by the reset at the release edge, so the
+first access after a register reset waits one extra cycle, and its read data is never captured
+while the flops are still in reset. The wait state is decided from the cycle before: in a
 setup phase or a waiting access phase ``paddr`` and ``pwrite`` hold into the next cycle, so a MIP
 window write whose second access cycle does not follow loads the flop low. A cycle that completes
 an access loads it without the wait term, so ``pready`` is high in the idle cycle after an access.
@@ -86,7 +93,7 @@ only in the second access cycle, so an access held by the register reset starts 
 after release (see MIP table copies). ``ctrl_mip_wr_valid`` is the AND of the second flop, the
 ``pready`` flop and ``core_gate_q``, so the table is never written while ``pready`` is low, also
 not in a register warning that falls on the second access cycle. ``ctrl_mip_wr_prepare`` is gated by
-both gate copies, so neither strobe is high in a warning cycle of either domain. A core reset in
+``core_gate_q``, so neither strobe is high in a warning cycle of either domain. A core reset in
 the first access cycle refuses the write through the decode of that cycle, and one in the second
 through ``pslverr``, which rises as the strobe is held back.
 

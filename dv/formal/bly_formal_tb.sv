@@ -240,11 +240,10 @@ module bly_formal_tb;
       .irq                    (irq)
   );
 
-  // The register file's gate copies follow both synchronizers from the second edge on.
-  a_gate_copies :
-  assert property (@(posedge clk) ##1 (u_regs.apb_gate == apb_rst_gate)
-      && (u_regs.core_gate == core_rst_gate))
-  else $error("register file gate copy differs from its synchronizer");
+  // The register file's gate copy follows both synchronizers from the second edge on.
+  a_gate_copy :
+  assert property (@(posedge clk) ##1 u_regs.core_gate_q == (core_rst_gate && apb_rst_gate))
+  else $error("register file gate copy differs from the synchronizers");
 
   always_comb begin
     unit_ctrl_events                 = '0;

@@ -43,8 +43,9 @@ module bly_reg_file_formal
       .rst_gate_next(apb_rst_gate_next)
   );
 
-  // The core gate is free here, so the unit's own copy of it stands for the gate of each cycle.
-  assign core_rst_gate = u_regs.core_gate;
+  // The core gate is free here, so the unit's own copy of it, which also carries the register
+  // warning, stands for the gate of each cycle.
+  assign core_rst_gate = u_regs.core_gate_q;
 
   always_ff @(posedge clk) init_q <= 1'b0;
 
@@ -194,7 +195,7 @@ module bly_reg_file_formal
       // The enable register matches the reference, a lemma for k-induction.
       assert (u_regs.enable_q == model_enable_q);
     end
-    if (!init_q) assert (u_regs.apb_gate == apb_rst_gate);
+    if (!init_q) assert (!u_regs.core_gate_q || apb_rst_gate);
   end
 
 endmodule

@@ -3,7 +3,7 @@ module bly_reg_file_sva
 (
     input logic                  clk,
     input logic                  apb_rst_n,
-    input logic                  apb_rst_gate,
+    input logic                  apb_rst_gate_next,
     input logic                  core_rst_gate,
     input logic                  psel,
     input logic                  penable,
@@ -22,6 +22,9 @@ module bly_reg_file_sva
   // The checks start with the first register reset, because the state before it is random.
   logic reset_seen_q = 1'b0;
   logic checking;
+  logic apb_rst_gate;  // the register gate of this cycle, from the look-ahead
+
+  always_ff @(posedge clk) apb_rst_gate <= apb_rst_gate_next;
 
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) reset_seen_q <= 1'b1;
@@ -128,8 +131,8 @@ endmodule
 bind bly_reg_file bly_reg_file_sva u_reg_file_sva (
     .clk              (clk),
     .apb_rst_n        (apb_rst_n),
-    .apb_rst_gate     (apb_gate),
-    .core_rst_gate    (core_gate),
+    .apb_rst_gate_next(apb_rst_gate_next),
+    .core_rst_gate    (core_gate_q),
     .psel             (psel),
     .penable          (penable),
     .pwrite           (pwrite),

@@ -47,16 +47,14 @@ module bly_reg_file
   localparam logic [COUNTER_W-1:0] COUNTER_FULL = '1;
 
   // RESET GATES
-  // Local copies without reset, so no output port depends on a synchronizer output in the same
-  // cycle. Each equals its domain's rst_gate from the second edge on, whatever the synchronizer
-  // held at power-up, because the look-ahead is a function of the synchronizer's state.
-  logic apb_gate;
-  logic core_gate;
+  // The register gate is applied only where a flop is loaded from the look-ahead. Elsewhere its
+  // one low cycle out of reset, the warning, needs no gate, because apb_rst_n clears every control
+  // flop loaded in that cycle at the next edge. core_gate_q is a copy without reset, low in a warning
+  // cycle of either domain, so no output port depends on a synchronizer output in the same cycle.
+  // It is exact from the second edge on, whatever the synchronizer held at power-up.
+  logic core_gate_q;
 
-  always_ff @(posedge clk) begin
-    apb_gate  <= apb_rst_gate_next;
-    core_gate <= core_rst_gate_next;
-  end
+  always_ff @(posedge clk) core_gate_q <= core_rst_gate_next & apb_rst_gate_next;
 
   // PPROT
   // Every protection type is served alike.
@@ -96,7 +94,6 @@ module bly_reg_file
   logic                  access_done;
   logic                  write_done;
   logic                  mip_write_access;
-  logic                  mip_second_next;
   logic                  wait_next;
   logic                  mip_start;
   logic                  mip_read_q;
@@ -108,7 +105,7 @@ module bly_reg_file
   // that ends between the two decodes cannot let a write through without its merge data. A core
   // reset in the first access cycle is caught by the decode of that cycle, and one in the second
   // by the gate at completion, which also holds back the table write.
-  assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || (penable && !core_gate)
+  assign mip_refused = enable_q || (ctx_reg_used != 2'b00) || (penable && !core_gate_q)
       || (pstrb != '1);
   assign mip_unprepared = pwrite && hit_mip && !mip_read_q;
   assign decode_error = !aligned || (!hit_register && !hit_mip) || (pwrite && hit_read_only)
@@ -117,10 +114,9 @@ module bly_reg_file
   // pready is a flop, decided in the cycle before. A setup phase or an access phase that waits
   // holds paddr and pwrite into the next cycle, so the wait state of a MIP window write is known
   // one cycle early. A completing access drops the wait term for the idle cycle after it. pready
-  // rises one cycle after the register reset releases, so that the read data captured in the cycle
-  // before an access always comes from registers out of reset.
-  assign mip_second_next = mip_first_q & apb_gate;
-  assign wait_next = mip_write_access & ~mip_second_next & ~(penable & ready_q);
+  // is held low by the reset at the release edge, so it rises one cycle after release and the read
+  // data captured in the cycle before an access always comes from registers out of reset.
+  assign wait_next = mip_write_access & ~mip_first_q & ~(penable & ready_q);
 
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
@@ -130,7 +126,7 @@ module bly_reg_file
       status_read_q <= 1'b0;
       read_data_q   <= '0;
     end else begin
-      ready_q <= apb_rst_gate_next & apb_gate & ~wait_next;
+      ready_q <= apb_rst_gate_next & ~wait_next;
       if (psel) begin
         error_q       <= decode_error || mip_unprepared;
         mip_access_q  <= hit_mip;
@@ -142,8 +138,8 @@ module bly_reg_file
 
   // STATUS.CORE_RESET is the core gate of the cycle in which the read completes.
   assign pready = ready_q;
-  assign pslverr = error_q | (mip_access_q & ~core_gate);
-  assign prdata = read_data_q | (APB_DATA_W'(status_read_q && !core_gate) << STATUS_CORE_RESET);
+  assign pslverr = error_q | (mip_access_q & ~core_gate_q);
+  assign prdata = read_data_q | (APB_DATA_W'(status_read_q && !core_gate_q) << STATUS_CORE_RESET);
   assign access_done = psel & penable & pready;
   assign write_done = access_done & pwrite & ~pslverr;
 
@@ -252,19 +248,26 @@ module bly_reg_file
   logic                bank_taken;
 
   assign pending_ready = pending_q && (settle_q == 3'd0);
-  assign sof_numbered = ctx_reg_sof_numbered & core_gate;
-  assign bank_taken = ctx_reg_bank_taken & core_gate;
+  assign sof_numbered = ctx_reg_sof_numbered & core_gate_q;
+  assign bank_taken = ctx_reg_bank_taken & core_gate_q;
+
+  logic enable_next;
+  logic core_enable_q;
+
+  assign enable_next = (write_ctrl && pstrb[0]) ? pwdata[CTRL_ENABLE] : enable_q;
 
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
       enable_q       <= 1'b0;
+      core_enable_q  <= 1'b0;
       pending_q      <= 1'b0;
       settle_q       <= '0;
       pending_bank_q <= CFG_RESET;
       active_bank_q  <= CFG_RESET;
       active_valid_q <= 1'b1;
     end else begin
-      if (write_ctrl && pstrb[0]) enable_q <= pwdata[CTRL_ENABLE];
+      enable_q      <= enable_next;
+      core_enable_q <= enable_next & apb_rst_gate_next;
       if (settle_q != 3'd0) settle_q <= settle_q - 3'd1;
       if (bank_taken && pending_ready) begin
         active_bank_q  <= pending_bank_q;
@@ -297,7 +300,7 @@ module bly_reg_file
       .bank_valid(shadow_valid)
   );
 
-  assign ctrl_core_enable   = enable_q & apb_gate;
+  assign ctrl_core_enable   = core_enable_q;
   assign reg_ctx_bank       = pending_ready ? pending_bank_q : active_bank_q;
   assign reg_ctx_bank_valid = pending_ready ? pending_valid : active_valid_q;
 
@@ -350,9 +353,9 @@ module bly_reg_file
       budget_bytes_q  <= '0;
       last_slice_q    <= '0;
     end else begin
-      events_q      <= core_gate ? events : '0;
-      slice_valid_q <= core_gate & sched_reg_slice_valid;
-      if (core_gate && sched_reg_slice_valid) begin
+      events_q      <= core_gate_q ? events : '0;
+      slice_valid_q <= core_gate_q & sched_reg_slice_valid;
+      if (core_gate_q && sched_reg_slice_valid) begin
         payload_bytes_q <= sched_reg_payload_bytes;
         budget_bytes_q  <= sched_reg_budget_bytes;
         last_slice_q    <= {sched_reg_row, sched_reg_payload_bytes};
@@ -451,7 +454,7 @@ module bly_reg_file
   // write the merged row in the second, both from flops, so a reset warning after the answer
   // cannot swallow a write that was answered without an error.
   assign mip_write_access = psel & pwrite & hit_mip;
-  assign mip_start = mip_write_access & apb_gate & ~mip_first_q & ~mip_second_q;
+  assign mip_start = mip_write_access & ~mip_first_q & ~mip_second_q;
 
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
@@ -461,9 +464,9 @@ module bly_reg_file
       mip_write_q  <= 1'b0;
     end else begin
       mip_first_q  <= mip_start;
-      mip_second_q <= mip_second_next;
+      mip_second_q <= mip_first_q;
       mip_read_q   <= mip_start & ~decode_error;
-      mip_write_q  <= mip_first_q & apb_gate & ~decode_error & ~mip_unprepared;
+      mip_write_q  <= mip_first_q & ~decode_error & ~mip_unprepared;
     end
   end
 
@@ -476,7 +479,7 @@ module bly_reg_file
 
   // Both strobes are held back in a warning cycle of either domain, and the write strobe also
   // whenever pready is low, so an access held by the register reset never writes the table.
-  assign ctrl_mip_wr_prepare = mip_read_q & apb_gate & core_gate;
-  assign ctrl_mip_wr_valid   = mip_write_q & ready_q & core_gate;
+  assign ctrl_mip_wr_prepare = mip_read_q & core_gate_q;
+  assign ctrl_mip_wr_valid   = mip_write_q & ready_q & core_gate_q;
 
 endmodule
