@@ -524,7 +524,8 @@ times the paths between units. We ran that flow on a reduced top (every unit of 
 sequencing, input, neighbour and entropy coder folders synthesized, and the search, decide and
 reconstruct stages, the entropy front end and the context store as port-only stubs). It missed on
 one path only, ``paddr`` to ``pready`` of ``bly_reg_file`` at -213.4 ps, a port-to-port path of the
-top. Both resets met recovery by 1,297.7 ps (WC) and removal by 70.4 ps (BC) over 2,386 and 1,188
+top. That run predates the registered response of the register file, which removed the path, and
+has not been repeated. Both resets met recovery by 1,297.7 ps (WC) and removal by 70.4 ps (BC) over 2,386 and 1,188
 clear pins. The start-of-frame grant, from ``s_luma_tuser`` through ``bly_input`` and
 ``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there, but it crosses
 two units without a flop and so fails their unit runs.
@@ -546,10 +547,10 @@ listed in the last column.
      - BC hold
      - failing paths
    * - ``bly_reset_sync``
-     - 7
-     - 1.5
-     - +434.7 ps
-     - +13.7 ps
+     - 9
+     - 1.9
+     - +429.2 ps
+     - +13.3 ps
      -
    * - ``bly_frame_ctx``
      - 1,544
@@ -559,12 +560,11 @@ listed in the last column.
      - ``ctrl_core_enable``, ``core_rst_warn``, ``input_ctrl_sof`` and ``reg_ctx_bank_valid`` to
        ``ctrl_seq_ctx_open``, ``ctrl_input_sof_grant`` and the ``ctx_*`` outputs
    * - ``bly_reg_file``
-     - 7,500
-     - 1,077
-     - -213.4 ps
-     - -5.3 ps
-     - ``paddr``, ``psel`` and ``pwrite`` to ``pready``, and the reset gates to
-       ``ctrl_mip_wr_valid``, ``ctrl_core_enable`` and ``pslverr``
+     - 7,636
+     - 1,087
+     - +247.5 ps
+     - +7.6 ps
+     -
    * - ``bly_seq``
      - 3,544
      - 489
