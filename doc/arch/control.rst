@@ -119,7 +119,7 @@ Each multiply by 448 is two shifts and a subtract. The pending bank is offered t
 only when the settle counter is zero, which is exactly when the check result belongs to it. A
 second checker on the shadow registers drives ``STATUS.SHADOW_VALID``.
 
-Events from the core pass one register stage, gated by the core's ``rst_gate``, before they reach
+Events from the core pass one register stage, gated by ``core_gate_q``, before they reach
 the counters and ``IRQ_STATUS``. A counter write and an event of the same cycle therefore meet at
 that stage. The add of each counter is the only arithmetic between that stage and the counter.
 
