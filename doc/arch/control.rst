@@ -213,17 +213,31 @@ Slot scheduler and slice buffer
 The sequencer pushes a slot descriptor at every row start. The scheduler stamps it with a due time
 ``now + OFFSET - 2`` on a free-running 24-bit counter, which is the cycle that loads beat 0 into the
 output register. Slots run back to back at the earliest, so one nominal slot counter serves all.
-It counts every slot to its end, whether the slice is sent, cut or dropped, and its end releases
-the read half and counts against the entry's outstanding rows. The end is flagged in the cycle after
-the last beat is loaded, which is the cycle in which a slot that follows back to back loads its
-first beat. That happens when the last-slot term starts a row, so the slice buffer switches its read
-half, slice record included, already in the cycle the end is flagged.
+It counts every slot to its end, whether the slice is sent, cut or dropped. A flop set one cycle
+ahead marks the cycle that loads the slot's last beat, which is possible because a slot holds at
+least 20 beats. In that cycle ``sched_sbuf_slot_done`` is high, and the slice buffer switches its
+read half, slice record included, at the end of it. ``sched_seq_slot_end`` follows one cycle later
+and counts against the entry's outstanding rows. That is also the cycle in which a slot that
+follows back to back loads its first beat, which happens when the last-slot term starts a row.
+The new slot then finds the record of its own half already in place.
 
 Header beats come from the frame context and the slice record of the read half. Payload beats are
-read one cycle ahead from the half, and the last payload beat is masked to the payload length.
+read one cycle ahead from the half, and the last payload beat is masked to the payload length. The
+read request is formed from flops only (the slot counter, the payload length of the slot and a
+send flag) and does not wait for ``m_slice_tready``. We need no prefetch stage for this, because
+the bus never holds a beat without cutting the slice. A stall clears the send flag at the end of
+the stall cycle, so at most one word, read in the stall cycle itself, is never used. Note that
+``m_slice_tready`` still decides whether a beat is loaded into the output register, but it
+reaches only flops of the scheduler.
+
 The output register follows five states: idle, send, hold of a stalled beat before a closing beat,
 closing beat, and hold of a stalled last beat. A new slot is sent only if the bus is idle after the
 current edge, which makes the drop rule of the Interface specification exact.
+
+The beat on the bus is withdrawn in the warning cycle of the core reset. The scheduler keeps its
+own copy of the warning in a flop loaded from ``core_rst_warn_next``, the look-ahead of the
+synchronizer, so ``m_slice_tvalid`` is the AND of two flops. No input of the scheduler reaches one
+of its outputs without passing a flop, as the composing port budgets require.
 
 Each half holds 2,880 words of 64 bits and is one ``bly_sram_sp``. The halves follow a running
 slice count. Code picks its half with ``code_slice_wr_half`` and must count slices the same way,
@@ -235,9 +249,13 @@ a half is written only between ``slot_end(n - 2)`` and ``slot_start(n)``, so no 
 needed.
 
 A read in one cycle returns the addressed word on ``sbuf_sched_rd_data`` in the next cycle, from
-the half that was the read half in the cycle of the read. A read in the cycle of
-``sched_sbuf_slot_done`` therefore addresses the next slot's half, while the word of a read in the
-cycle before it still comes from the old half.
+the half that was the read half in the cycle of the read. The read half is a flop, toggled at the
+end of every cycle with ``sched_sbuf_slot_done``. A read in that cycle therefore still addresses
+the ending slot's half, and a read in the cycle after it addresses the next. ``sbuf_sched_info`` is
+the record of the read half, selected by the same flop, so neither output of the slice buffer
+depends on one of its inputs in the same cycle. The scheduler never reads in the cycle of
+``sched_sbuf_slot_done``, because the last payload word of a slot is read in the cycle that loads
+beat ``SLOT_BEATS - 2`` at the latest.
 
 Signals of the unit
 """""""""""""""""""
@@ -279,7 +297,8 @@ These connections are added to the unit signal table above.
        ``sbuf_sched_info``, ``sched_sbuf_slot_done``
      - slot scheduler, slice buffer
      - each other
-     - payload reads, the slice record and the end of the read half
+     - payload reads, the slice record, and the cycle that loads a slot's last beat, at whose end
+       the read half switches
    * - ``sched_reg_slice_valid``, ``sched_reg_payload_bytes``, ``sched_reg_budget_bytes``,
        ``sched_reg_row``
      - slot scheduler
