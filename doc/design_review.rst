@@ -37,7 +37,11 @@ read counts for MIP first candidates, with the MTS term of the rate, were read t
 the architecture, without the RTL, and gave cases D5-1 and D5-2. The chroma lines held in the lead
 window, as a queue written in line order, were read the same way against the input chapter and the
 Interface specification, without the RTL or the tests, and gave cases I5-1 to I5-6. Cases I5-3 and
-I5-5 are open, and I5-2 and I5-6 still need a sentence of the input chapter changed. Each other
+I5-5 are open, and I5-2 and I5-6 still need a sentence of the input chapter changed. The slot
+scheduler and slice buffer without port-to-port paths (registered read request and ``tvalid``, the
+read half switched at the end of the cycle that loads a slot's last beat) were read the same way
+against the control chapter and the Interface specification, without the RTL, and gave case SC-1.
+Each other
 finding below was fixed in the plan or the specification, or is marked open. The last column names
 the test or run that covers it, or says that it does not exist yet.
 
@@ -1370,3 +1374,25 @@ the test or run that covers it, or says that it does not exist yet.
        every chroma beat and has to take the same exception.
      - ``chroma_lead_pair`` for (b), ``chroma_lead`` for a window that runs out after a 4:0:0 frame.
        (a) not yet
+   * - SC-1
+     - A stall of a payload beat wastes two reads, not one. With ``SLOT_BEATS`` = 20, a payload
+       that fills the slot and ``m_slice_tready`` low in the cycle of beat 10 only, the word read in
+       the cycle before the stall arrives while beat 10 is held, and the word read in the stall
+       cycle arrives after the send flag has cleared. Neither is loaded. The chapter said at most
+       one word goes unused.
+     - low
+     - The control chapter says that the words read in the stall cycle and in the cycle before it
+       are never used. No checker bounds the unused reads of a slot.
+     - text only. ``unit-sched`` ``cut`` stalls a payload beat and checks every transferred beat
+   * - SC-2
+     - Cases worked without a fault: back-to-back slots from the last-slot term with a payload that
+       fills the slot (last read at beat ``SLOT_BEATS - 2``, no read in the switch cycle, new record
+       in the first cycle of the next slot), a stalled last beat followed by a dropped slot, a closing
+       beat transferred at the first edge of the next slot, a core reset in mid-slot under the
+       third synchronizer stage, a warning in the cycle of ``sched_sbuf_slot_done``, the shortest
+       slot with an empty payload, a stalled header beat and power-up from X.
+     - none
+     - none
+     - ``unit-sched`` (``cut``, ``boundary``, ``frames``, ``reset``, ``readback``), the proofs
+       ``bly_slot_sched_stream`` and ``bly_slot_sched_slots_bmc19``, which check the cycle of
+       ``sched_sbuf_slot_done`` and that it never meets a read

@@ -223,21 +223,22 @@ The new slot then finds the record of its own half already in place.
 
 Header beats come from the frame context and the slice record of the read half. Payload beats are
 read one cycle ahead from the half, and the last payload beat is masked to the payload length. The
-read request is formed from flops only (the slot counter, the payload length of the slot and a
-send flag) and does not wait for ``m_slice_tready``. We need no prefetch stage for this, because
-the bus never holds a beat without cutting the slice. A stall clears the send flag at the end of
-the stall cycle, so at most one word, read in the stall cycle itself, is never used. Note that
-``m_slice_tready`` still decides whether a beat is loaded into the output register, but it
-reaches only flops of the scheduler.
+read request and address are registered, set one cycle ahead from the slot counter, the payload
+length of the slot and a send flag. The request of a cycle does not wait for that cycle's
+``m_slice_tready``. We need no prefetch stage for this, because the bus never holds a beat without
+cutting the slice. A stall clears the send flag at the end of the stall cycle, so the words read
+in the stall cycle and in the cycle before it are never used, as the macro does not hold its
+output. Note that ``m_slice_tready`` still decides whether a beat is loaded into the output
+register, but it reaches only flops of the scheduler.
 
 The output register follows five states: idle, send, hold of a stalled beat before a closing beat,
 closing beat, and hold of a stalled last beat. A new slot is sent only if the bus is idle after the
 current edge, which makes the drop rule of the Interface specification exact.
 
-The beat on the bus is withdrawn in the warning cycle of the core reset. The scheduler keeps its
-own copy of the warning in a flop loaded from ``core_rst_warn_next``, the look-ahead of the
-synchronizer, so ``m_slice_tvalid`` is the AND of two flops. No input of the scheduler reaches one
-of its outputs without passing a flop, as the composing port budgets require.
+The beat on the bus is withdrawn in the warning cycle of the core reset. ``m_slice_tvalid`` is a
+flop of its own, loaded from the next state of the output register and from ``core_rst_warn_next``,
+the look-ahead of the synchronizer, so it is low in exactly the warning cycle. Every output of the
+scheduler is driven by a flop, as the composing port budgets require.
 
 Each half holds 2,880 words of 64 bits and is one ``bly_sram_sp``. The halves follow a running
 slice count. Code picks its half with ``code_slice_wr_half`` and must count slices the same way,
