@@ -313,7 +313,7 @@ module bly_venc_top
   bly_slot_sched u_slot_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
-      .core_rst_warn             (core_rst_warn),
+      .core_rst_warn_next        (core_rst_warn_next),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
       .seq_sched_push            (seq_sched_push),
       .seq_sched_slot            (seq_sched_slot),
@@ -555,7 +555,6 @@ module bly_venc_top
           core_ctrl_busy,
           apb_rst_warn,
           apb_rst_warn_next,
-          core_rst_warn_next,
           core_rst_gate_next,
           apb_rst_gate_next
       };

@@ -17,13 +17,17 @@ module bly_formal_tb;
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_warn_next;
+  logic core_rst_gate_next;
 
   bly_reset_sync u_core_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n_in),
-      .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (rst_n_in),
+      .rst_n_out    (core_rst_n),
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_warn_next(core_rst_warn_next),
+      .rst_gate_next(core_rst_gate_next)
   );
 
   // FRAME CONTEXTS
@@ -137,7 +141,7 @@ module bly_formal_tb;
   bly_slot_sched u_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
-      .core_rst_warn             (core_rst_warn),
+      .core_rst_warn_next        (core_rst_warn_next),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
       .seq_sched_push            (seq_sched_push),
       .seq_sched_slot            (seq_sched_slot),

@@ -30,14 +30,18 @@ module bly_slot_sched_formal
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_warn_next;
+  logic core_rst_gate_next;
   logic init_q = 1'b1;
 
   bly_reset_sync u_core_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n_in),
-      .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (rst_n_in),
+      .rst_n_out    (core_rst_n),
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_warn_next(core_rst_warn_next),
+      .rst_gate_next(core_rst_gate_next)
   );
 
   always_ff @(posedge clk) init_q <= 1'b0;
@@ -66,7 +70,7 @@ module bly_slot_sched_formal
   bly_slot_sched u_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
-      .core_rst_warn             (core_rst_warn),
+      .core_rst_warn_next        (core_rst_warn_next),
       .ctrl_all_frame_ctx        (ctrl_all_frame_ctx),
       .seq_sched_push            (seq_sched_push),
       .seq_sched_slot            (seq_sched_slot),
@@ -164,9 +168,11 @@ module bly_slot_sched_formal
   // PROPERTIES
   logic [HISTORY-1:0] start_mask;
   logic [HISTORY-1:0] end_mask;
+  logic [HISTORY-1:0] last_mask;
 
   assign start_mask = HISTORY'(1) << (fixed_offset - OFFSET_W'(2));
   assign end_mask   = HISTORY'(1) << (fixed_offset - OFFSET_W'(3) + OFFSET_W'(fixed_beats));
+  assign last_mask  = HISTORY'(1) << (fixed_offset - OFFSET_W'(4) + OFFSET_W'(fixed_beats));
 
   if (!SLOTS) begin : g_stream
     // The bus state register is idle exactly when no beat is on the bus, a lemma for
@@ -199,6 +205,8 @@ module bly_slot_sched_formal
         assert (!(sched_ctrl_slice_sent && sched_ctrl_slice_dropped));
         assert (sched_ctrl_slice_sent == header_new);
         assert (sched_seq_slot_end == ((push_history_q & end_mask) != '0));
+        assert (sched_sbuf_slot_done == ((push_history_q & last_mask) != '0));
+        assert (!(sched_sbuf_slot_done && sched_sbuf_rd_valid));
       end
     end
   end

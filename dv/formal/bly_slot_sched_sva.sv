@@ -4,7 +4,7 @@ module bly_slot_sched_sva
 (
     input logic                              clk,
     input logic                              core_rst_n,
-    input logic                              core_rst_warn,
+    input logic                              core_rst_warn_next,
     input logic                              seq_sched_push,
     input bly_slot_desc_t                    seq_sched_slot,
     input logic                              m_slice_tvalid,
@@ -26,6 +26,10 @@ module bly_slot_sched_sva
   end
 
   // The warning cycle withdraws the beat on the bus and is always followed by the reset.
+  logic core_rst_warn;
+
+  always_ff @(posedge clk) core_rst_warn <= core_rst_warn_next;
+
   assign checking = core_rst_n && reset_seen_q && !core_rst_warn;
 
   localparam int TIME_W = 32;
@@ -174,7 +178,7 @@ endmodule
 bind bly_slot_sched bly_slot_sched_sva u_slot_sched_sva (
     .clk                     (clk),
     .core_rst_n              (core_rst_n),
-    .core_rst_warn           (core_rst_warn),
+    .core_rst_warn_next      (core_rst_warn_next),
     .seq_sched_push          (seq_sched_push),
     .seq_sched_slot          (seq_sched_slot),
     .m_slice_tvalid          (m_slice_tvalid),

@@ -30,8 +30,7 @@ module bly_slice_buffer
   // of rows would otherwise put two consecutive slices into one half.
   logic                  start_half_q;  // half of the next slice to start in code
   logic                  done_half_q;  // half of the next slice to finish in code
-  logic                  read_half_q;  // half of the next slot
-  logic                  read_half;
+  logic                  read_half_q;  // half of the slot being read
   logic                  slice_start;
   bly_slice_info_t [1:0] started_q;
   bly_slice_info_t [1:0] info_q;
@@ -68,10 +67,7 @@ module bly_slice_buffer
     end
   end
 
-  // The half switches in the cycle the slot end is flagged, because a row started by the last-slot
-  // term loads its first beat in that same cycle.
-  assign read_half       = read_half_q ^ sched_sbuf_slot_done;
-  assign sbuf_sched_info = info_q[read_half];
+  assign sbuf_sched_info = info_q[read_half_q];
 
   // HALVES
   logic [1:0][SLICE_BEAT_W-1:0] half_read_data;
@@ -82,7 +78,7 @@ module bly_slice_buffer
     logic read;
 
     assign write = code_slice_wr_valid && (code_slice_wr_half == 1'(half));
-    assign read  = sched_sbuf_rd_valid && (read_half == 1'(half));
+    assign read  = sched_sbuf_rd_valid && (read_half_q == 1'(half));
 
     bly_sram_sp #(
         .DEPTH(SLICE_WORDS),
@@ -102,7 +98,7 @@ module bly_slice_buffer
     if (!core_rst_n) begin
       read_select_q <= 1'b0;
     end else if (sched_sbuf_rd_valid) begin
-      read_select_q <= read_half;
+      read_select_q <= read_half_q;
     end
   end
 

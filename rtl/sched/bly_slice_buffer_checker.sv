@@ -21,5 +21,5 @@ bind bly_slice_buffer bly_slice_buffer_checker u_slice_buffer_checker (
     .code_slice_wr_valid(code_slice_wr_valid),
     .code_slice_wr_half (code_slice_wr_half),
     .sched_sbuf_rd_valid(sched_sbuf_rd_valid),
-    .read_half          (read_half)
+    .read_half          (read_half_q)
 );

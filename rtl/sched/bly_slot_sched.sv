@@ -5,7 +5,7 @@ module bly_slot_sched
 (
     input logic clk,
     input logic core_rst_n,
-    input logic core_rst_warn,
+    input logic core_rst_warn_next,
 
     input bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
     input logic                 seq_sched_push,
@@ -103,17 +103,15 @@ module bly_slot_sched
   logic [2:0] tail_bytes_q;
   logic [SLOT_BEATS_W-1:0] next_beat;
   logic [SLOT_BEATS_W-1:0] load_beat;
+  logic [SLOT_BEATS_W-1:0] load_beats;
   logic load_last;
+  logic last_load_q;  // this cycle loads the last beat of the slot
   logic bus_free;
   logic start_send;
   logic stall;
   logic accepted;
   bus_state_e bus_q;
-  logic bus_valid_q;
-
-  // The beat on the bus is withdrawn in the warning cycle, as the input streams drop tready, so
-  // no transfer completes in the cycle before the core reset takes it.
-  assign m_slice_tvalid = bus_valid_q & ~core_rst_warn;
+  bus_state_e bus_next;
 
   assign accepted = m_slice_tvalid & m_slice_tready;
   assign stall = m_slice_tvalid & ~m_slice_tready;
@@ -121,8 +119,8 @@ module bly_slot_sched
   assign start_send = slot_start && bus_free;
   assign load_beat = slot_start ? '0 : beat_q;
   assign next_beat = load_beat + SLOT_BEATS_W'(1);
-  assign load_last = slot_start ? (queue_q[head_q].slot.slot_beats == SLOT_BEATS_W'(1)) :
-      (beat_q == slot_q.slot_beats - SLOT_BEATS_W'(1));
+  assign load_beats = slot_start ? queue_q[head_q].slot.slot_beats : slot_q.slot_beats;
+  assign load_last = last_load_q;
 
   logic [SLOT_BEATS_W-1:0] start_payload_beats;
   logic [SLOT_BEATS_W-1:0] start_payload_room;
@@ -131,6 +129,16 @@ module bly_slot_sched
   assign start_payload_beats = (SLOT_BEATS_W'(sbuf_sched_info.payload_bytes + 16'd7 >> 3)
       > start_payload_room) ? start_payload_room :
       SLOT_BEATS_W'(sbuf_sched_info.payload_bytes + 16'd7 >> 3);
+
+  // The last beat is found one cycle ahead, which needs at least two beats in a slot.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      last_load_q <= 1'b0;
+    end else begin
+      last_load_q <= (slot_start || active_q) && !load_last
+          && (next_beat == load_beats - SLOT_BEATS_W'(1));
+    end
+  end
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -160,22 +168,34 @@ module bly_slot_sched
       sched_seq_slot_end <= 1'b0;
       sched_seq_slot_ctx <= 1'b0;
     end else begin
-      sched_seq_slot_end <= (active_q || slot_start) && load_last;
+      sched_seq_slot_end <= load_last;
       sched_seq_slot_ctx <= slot_start ? queue_q[head_q].slot.ctx : slot_q.ctx;
     end
   end
 
-  assign sched_sbuf_slot_done = sched_seq_slot_end;
+  assign sched_sbuf_slot_done = last_load_q;
 
   // PAYLOAD READ
-  // The beat loaded at the end of a cycle was read in the cycle before it.
-  logic [SLOT_BEATS_W-1:0] read_beat;
+  // The request for beat beat_q + 2 is registered here, because a read returns its word one
+  // cycle later. It does not wait for the tready of the cycle it is issued in, because a stall
+  // cuts the slice. The words read in the stall cycle and the cycle before it go unused.
+  logic                    read_next;
+  logic [SLICE_ADDR_W-1:0] read_addr_next;
 
-  assign read_beat = beat_q + SLOT_BEATS_W'(1);
-  assign sched_sbuf_rd_valid = active_q && send_q && !stall
-      && (read_beat >= SLOT_BEATS_W'(HEADER_BEATS))
-      && (read_beat < SLOT_BEATS_W'(HEADER_BEATS) + payload_beats_q);
-  assign sched_sbuf_rd_addr = SLICE_ADDR_W'(read_beat - SLOT_BEATS_W'(HEADER_BEATS));
+  assign read_next = active_q && !load_last && send_q && !stall
+      && (beat_q >= SLOT_BEATS_W'(HEADER_BEATS - 2))
+      && (beat_q < payload_beats_q + SLOT_BEATS_W'(HEADER_BEATS - 2));
+  assign read_addr_next = SLICE_ADDR_W'(beat_q - SLOT_BEATS_W'(HEADER_BEATS - 2));
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sched_sbuf_rd_valid <= 1'b0;
+      sched_sbuf_rd_addr  <= '0;
+    end else begin
+      sched_sbuf_rd_valid <= read_next;
+      sched_sbuf_rd_addr  <= read_addr_next;
+    end
+  end
 
   // BEAT CONTENTS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -248,45 +268,50 @@ module bly_slot_sched
 
   assign load_send = start_send || (active_q && send_q && !stall);
 
+  always_comb begin
+    bus_next = bus_q;
+    if (load_send) begin
+      bus_next = BUS_SEND;
+    end else begin
+      case (bus_q)
+        BUS_SEND: begin
+          if (!stall) bus_next = BUS_IDLE;
+          else bus_next = m_slice_tlast ? BUS_HOLD_LAST : BUS_HOLD_CUT;
+        end
+        BUS_HOLD_CUT: if (accepted) bus_next = BUS_CLOSE;
+        BUS_CLOSE, BUS_HOLD_LAST: if (accepted) bus_next = BUS_IDLE;
+        default: bus_next = BUS_IDLE;
+      endcase
+    end
+  end
+
+  // The beat on the bus is withdrawn in the warning cycle, as the input streams drop tready, so
+  // no transfer completes in the cycle before the core reset takes it. tvalid is a flop of its own
+  // that takes the look-ahead warning, because the synchronizer's warning of the same cycle would
+  // reach the port unregistered.
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      bus_q         <= BUS_IDLE;
-      bus_valid_q   <= 1'b0;
+      bus_q          <= BUS_IDLE;
+      m_slice_tvalid <= 1'b0;
+    end else begin
+      bus_q          <= bus_next;
+      m_slice_tvalid <= (bus_next != BUS_IDLE) && !core_rst_warn_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       m_slice_tdata <= '0;
       m_slice_tlast <= 1'b0;
       m_slice_tuser <= '0;
     end else if (load_send) begin
-      bus_q         <= BUS_SEND;
-      bus_valid_q   <= 1'b1;
       m_slice_tdata <= beat_data;
       m_slice_tlast <= load_last;
       m_slice_tuser <= (load_beat == '0) ? USER_HEADER : 2'b00;
-    end else begin
-      case (bus_q)
-        BUS_SEND: begin
-          if (stall) begin
-            bus_q <= m_slice_tlast ? BUS_HOLD_LAST : BUS_HOLD_CUT;
-          end else begin
-            bus_q       <= BUS_IDLE;
-            bus_valid_q <= 1'b0;
-          end
-        end
-        BUS_HOLD_CUT: begin
-          if (accepted) begin
-            bus_q         <= BUS_CLOSE;
-            m_slice_tdata <= '0;
-            m_slice_tlast <= 1'b1;
-            m_slice_tuser <= USER_CUT;
-          end
-        end
-        BUS_CLOSE, BUS_HOLD_LAST: begin
-          if (accepted) begin
-            bus_q       <= BUS_IDLE;
-            bus_valid_q <= 1'b0;
-          end
-        end
-        default: bus_valid_q <= 1'b0;
-      endcase
+    end else if ((bus_q == BUS_HOLD_CUT) && accepted) begin
+      m_slice_tdata <= '0;
+      m_slice_tlast <= 1'b1;
+      m_slice_tuser <= USER_CUT;
     end
   end
 

@@ -5,7 +5,7 @@ module bly_slot_sched_checker
 (
     input logic                               clk,
     input logic                               core_rst_n,
-    input logic                               core_rst_warn,
+    input logic                               core_rst_warn_next,
     input logic                               m_slice_tvalid,
     input logic                               m_slice_tready,
     input logic            [SLICE_BEAT_W-1:0] m_slice_tdata,
@@ -15,6 +15,8 @@ module bly_slot_sched_checker
     input logic                               active_q,
     input logic            [             2:0] queued_q,
     input logic                               seq_sched_push,
+    input logic                               sched_sbuf_rd_valid,
+    input logic                               sched_sbuf_slot_done,
     /* verilator lint_off UNUSEDSIGNAL */
     input bly_slice_info_t                    sbuf_sched_info,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,6 +24,13 @@ module bly_slot_sched_checker
     input bly_slot_desc_t                     head_slot
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  logic core_rst_warn;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) core_rst_warn <= 1'b0;
+    else core_rst_warn <= core_rst_warn_next;
+  end
 
   // STREAM
   a_beat_held :
@@ -36,7 +45,7 @@ module bly_slot_sched_checker
   else $error("stalled slice beat changed before it was taken");
 
   a_quiet_in_warning :
-  assert property (@(posedge clk) core_rst_warn |-> !m_slice_tvalid)
+  assert property (@(posedge clk) disable iff (!core_rst_n) core_rst_warn |-> !m_slice_tvalid)
   else $error("slice beat offered in the warning cycle of the core reset");
 
   a_user_values :
@@ -48,6 +57,16 @@ module bly_slot_sched_checker
   a_slots_apart :
   assert property (@(posedge clk) disable iff (!core_rst_n) slot_start |-> !active_q)
   else $error("slot started before the previous slot ended");
+
+  a_slot_length :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      slot_start |-> head_slot.slot_beats >= SLOT_BEATS_W'(2))
+  else $error("slot shorter than two beats");
+
+  a_no_read_at_switch :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      sched_sbuf_slot_done |-> !sched_sbuf_rd_valid)
+  else $error("payload read in the cycle the read half switches");
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!core_rst_n)
@@ -71,7 +90,7 @@ endmodule
 bind bly_slot_sched bly_slot_sched_checker u_slot_sched_checker (
     .clk            (clk),
     .core_rst_n     (core_rst_n),
-    .core_rst_warn  (core_rst_warn),
+    .core_rst_warn_next  (core_rst_warn_next),
     .m_slice_tvalid (m_slice_tvalid),
     .m_slice_tready (m_slice_tready),
     .m_slice_tdata  (m_slice_tdata),
@@ -81,6 +100,8 @@ bind bly_slot_sched bly_slot_sched_checker u_slot_sched_checker (
     .active_q       (active_q),
     .queued_q       (queued_q),
     .seq_sched_push (seq_sched_push),
+    .sched_sbuf_rd_valid (sched_sbuf_rd_valid),
+    .sched_sbuf_slot_done(sched_sbuf_slot_done),
     .sbuf_sched_info(sbuf_sched_info),
     .head_slot      (queue_q[head_q].slot)
 );

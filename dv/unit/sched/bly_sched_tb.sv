@@ -179,7 +179,7 @@ module bly_sched_tb;
   bly_slot_sched u_slot_sched (
       .clk                       (clk),
       .core_rst_n                (core_rst_n),
-      .core_rst_warn             (1'b0),
+      .core_rst_warn_next        (1'b0),
       .ctrl_all_frame_ctx        (all_ctx),
       .seq_sched_push            (sched_push),
       .seq_sched_slot            (sched_slot),
@@ -640,8 +640,9 @@ module bly_sched_tb;
   end
 
   // SLICE BUFFER READBACK
-  // How a slot ends: the done cycle right after the last beat and reading the next slot's first
-  // beat, the same after a gap, a done cycle without a read, or a done cycle followed by idle cycles.
+  // How a slot ends: the done cycle on the last read and the next slot's first read right after
+  // it, a done cycle without a read between the two, a done cycle without a read and no next read,
+  // or a done cycle followed by idle cycles.
   typedef enum int {
     END_SWITCH_READ,
     END_GAP_SWITCH_READ,
@@ -784,16 +785,16 @@ module bly_sched_tb;
       if (ending inside {END_SWITCH_READ, END_GAP_SWITCH_READ}) begin
         while (!readback_written.exists(slice + 1)) readback_cycle(1'b0, 0, 0, 1'b0);
       end
-      readback_cycle(1'b1, slice, last, 1'b0);
+      readback_cycle(1'b1, slice, last, ending == END_SWITCH_READ);
 
       case (ending)
         END_SWITCH_READ: begin
-          readback_cycle(1'b1, slice + 1, 0, 1'b1);
+          readback_cycle(1'b1, slice + 1, 0, 1'b0);
           first = 1;
         end
         END_GAP_SWITCH_READ: begin
-          readback_cycle(1'b0, 0, 0, 1'b0);
-          readback_cycle(1'b1, slice + 1, 0, 1'b1);
+          readback_cycle(1'b0, 0, 0, 1'b1);
+          readback_cycle(1'b1, slice + 1, 0, 1'b0);
           first = 1;
         end
         END_SWITCH_IDLE: begin
