@@ -578,18 +578,17 @@ listed in the last column.
      - +6.0 ps
      -
    * - ``bly_slot_sched``
-     - 3,488
-     - 460
-     - -235.9 ps
-     - -3.5 ps
-     - ``core_rst_warn`` and ``m_slice_tready`` to ``sched_sbuf_rd_valid``, ``core_rst_warn`` to
-       ``m_slice_tvalid``
+     - 3,663
+     - 478
+     - +431.0 ps
+     - +6.6 ps
+     -
    * - ``bly_slice_buffer``
-     - 977
-     - 26,944
-     - -231.9 ps
+     - 996
+     - 26,946
+     - +251.2 ps
      - +13.7 ps
-     - ``sched_sbuf_slot_done`` to ``sbuf_sched_info``
+     -
    * - ``bly_line_store``
      - 18,862
      - 8,436
