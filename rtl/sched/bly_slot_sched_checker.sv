@@ -88,20 +88,20 @@ module bly_slot_sched_checker
 endmodule
 
 bind bly_slot_sched bly_slot_sched_checker u_slot_sched_checker (
-    .clk            (clk),
-    .core_rst_n     (core_rst_n),
+    .clk                 (clk),
+    .core_rst_n          (core_rst_n),
     .core_rst_warn_next  (core_rst_warn_next),
-    .m_slice_tvalid (m_slice_tvalid),
-    .m_slice_tready (m_slice_tready),
-    .m_slice_tdata  (m_slice_tdata),
-    .m_slice_tlast  (m_slice_tlast),
-    .m_slice_tuser  (m_slice_tuser),
-    .slot_start     (slot_start),
-    .active_q       (active_q),
-    .queued_q       (queued_q),
-    .seq_sched_push (seq_sched_push),
+    .m_slice_tvalid      (m_slice_tvalid),
+    .m_slice_tready      (m_slice_tready),
+    .m_slice_tdata       (m_slice_tdata),
+    .m_slice_tlast       (m_slice_tlast),
+    .m_slice_tuser       (m_slice_tuser),
+    .slot_start          (slot_start),
+    .active_q            (active_q),
+    .queued_q            (queued_q),
+    .seq_sched_push      (seq_sched_push),
     .sched_sbuf_rd_valid (sched_sbuf_rd_valid),
     .sched_sbuf_slot_done(sched_sbuf_slot_done),
-    .sbuf_sched_info(sbuf_sched_info),
-    .head_slot      (queue_q[head_q].slot)
+    .sbuf_sched_info     (sbuf_sched_info),
+    .head_slot           (queue_q[head_q].slot)
 );
