@@ -849,8 +849,8 @@ Sign-off checks
      - passes when
    * - ``make formal``
      - SymbiYosys proofs in ``dv/formal/`` of the reset synchronizer, the frame contexts with the
-       sequencer, the sequencer's slots, the slot scheduler's stream and slot accounting and the
-       APB slave, and each property again as concurrent SVA in two Verilator runs
+       sequencer, the sequencer's slots, the slot scheduler's stream and slot accounting (with the
+       cycle of the read half switch, which never meets a payload read) and the APB slave, and each property again as concurrent SVA in two Verilator runs
      - every proof passes. All are unbounded except the slot scheduler's slot accounting, which
        is bounded at depth 19. Each proof and run has 600 s, and one that is undecided or out of time fails
    * - ``make coverage``

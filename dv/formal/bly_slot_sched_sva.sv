@@ -13,6 +13,8 @@ module bly_slot_sched_sva
     input logic                              m_slice_tlast,
     input logic           [             1:0] m_slice_tuser,
     input logic                              sched_seq_slot_end,
+    input logic                              sched_sbuf_slot_done,
+    input logic                              sched_sbuf_rd_valid,
     input logic                              sched_ctrl_slice_sent,
     input logic                              sched_ctrl_slice_dropped
 );
@@ -173,6 +175,23 @@ module bly_slot_sched_sva
   assert property (@(posedge clk) disable iff (!checking) sched_seq_slot_end == end_due)
   else $error("slot end not SLOT_BEATS cycles after the slot start");
 
+  // READ HALF SWITCH
+  a_switch_before_end :
+  assert property (@(posedge clk) disable iff (!checking)
+      sched_sbuf_slot_done |=> sched_seq_slot_end)
+  else $error("read half switched without a slot end in the next cycle");
+
+  a_end_after_switch :
+  assert property (@(posedge clk) disable iff (!checking) sched_seq_slot_end |-> $past(
+      sched_sbuf_slot_done
+  ))
+  else $error("slot end without a read half switch in the cycle before");
+
+  a_no_read_at_switch :
+  assert property (@(posedge clk) disable iff (!checking)
+      sched_sbuf_slot_done |-> !sched_sbuf_rd_valid)
+  else $error("payload read in the cycle the read half switches");
+
 endmodule
 
 bind bly_slot_sched bly_slot_sched_sva u_slot_sched_sva (
@@ -187,6 +206,8 @@ bind bly_slot_sched bly_slot_sched_sva u_slot_sched_sva (
     .m_slice_tlast           (m_slice_tlast),
     .m_slice_tuser           (m_slice_tuser),
     .sched_seq_slot_end      (sched_seq_slot_end),
+    .sched_sbuf_slot_done    (sched_sbuf_slot_done),
+    .sched_sbuf_rd_valid     (sched_sbuf_rd_valid),
     .sched_ctrl_slice_sent   (sched_ctrl_slice_sent),
     .sched_ctrl_slice_dropped(sched_ctrl_slice_dropped)
 );
