@@ -298,16 +298,16 @@ counts of the named stage.
      - all core units
      - ``bly_frame_ctx_t [2]``
      - the two frame contexts
-   * - ``input_ctrl_sof``
+   * - ``input_ctrl_sof_numbered``, ``input_ctrl_sof_open``, ``input_ctrl_sof_ctx``
      - input
-     - frame contexts
+     - frame contexts, registers
      - logic
-     - accepted luma start-of-frame beat
-   * - ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``
+     - registered start of frame, one cycle after its beat: numbered, and an entry free for it
+   * - ``ctrl_input_ctx_used``
      - frame contexts
      - input
-     - logic
-     - the frame is taken, in the context entry named, in the same cycle as ``input_ctrl_sof``
+     - logic [2]
+     - entries in use
    * - ``input_seq_row_ready``, ``input_seq_row``, ``input_seq_row_ctx``
      - input
      - sequencer

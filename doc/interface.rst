@@ -356,8 +356,15 @@ Configuration is written to shadow registers, which have no effect on their own.
 writes after a commit change only the shadow registers, so no frame ever sees part of one commit and
 part of another.
 
-The bank is range-checked in the ``COMMIT_SETTLE`` = 5 cycles after the commit. A start of frame in
-cycle ``t`` takes the pending bank if its commit was in cycle ``t - 5`` or earlier. The bank then
+A start of frame whose beat is transferred at edge ``t`` is taken in two steps. Whether it is
+numbered, and whether a frame context entry is free for it, is decided from ``CTRL.ENABLE`` and the
+entries in use as they stand after edge ``t - 1``. The registers and the frame contexts then take it
+at edge ``t + 1``: the bank, its range check and ``FRAME_NUMBER`` are those that stand after edge
+``t``, and the entry, ``FRAME_NUMBER`` and ``COMMIT_PENDING`` change at ``t + 1``. The capture time is
+still ``time_ns`` of the cycle in which the beat is transferred.
+
+The bank is range-checked in the ``COMMIT_SETTLE`` = 5 cycles after the commit. A start of frame at
+edge ``t`` takes the pending bank if its commit completed at edge ``t - 4`` or earlier. The bank then
 becomes the active configuration and ``COMMIT_PENDING`` clears. Any other start of frame takes the
 active configuration, which is the bank taken by the last start of frame, or the reset values if
 there was none, and a pending bank stays pending. A frame that follows no new commit therefore reuses
@@ -370,12 +377,12 @@ A start of frame while ``CTRL.ENABLE`` is set is numbered and then handled as fo
 
    * - condition
      - outcome
-   * - the configuration it takes is out of range
-     - no frame is opened and its lines are dropped, ``CNT_CONFIG_ERROR``, ``IRQ_STATUS.CONFIG_ERROR``,
-       the bank is taken
    * - both frame context entries are in use
      - no frame is opened and its lines are dropped, ``CNT_FRAME_DROP``, ``IRQ_STATUS.FRAME_DROP``,
        a pending bank stays pending
+   * - the configuration it takes is out of range
+     - no frame is opened and its lines are dropped, ``CNT_CONFIG_ERROR``, ``IRQ_STATUS.CONFIG_ERROR``,
+       the bank is taken
    * - otherwise
      - the frame opens in the free entry with the lower index, and the configuration, the frame
        number and the capture time are latched into it
@@ -395,7 +402,7 @@ An entry stays in use until its frame is closed and every row of it that became 
 its ``slot_end``. A frame that was closed in its first row, before any row was ready, is freed as
 soon as it is closed, and so is a frame whose last slot ended before the closure was detected.
 Release of an entry raises ``IRQ_STATUS.FRAME_DONE`` and counts in ``CNT_FRAME_DONE``. An entry
-released in the cycle of a start of frame is not yet free for that start of frame.
+released at the edge ``t`` of a start of frame, or later, is not free for that start of frame.
 
 Clearing ``CTRL.ENABLE`` refuses further starts of frame without numbering or counting them. The
 frame in progress is finished with the configuration it latched. A start of frame refused this way
@@ -564,13 +571,15 @@ change if it completes at the edge given plus 2 or later.
        ``preset_n`` it rises at the seventh edge after ``preset_n`` rises, so a read that completes
        at the ninth edge or later returns it set
    * - ``STATUS.COMMIT_PENDING`` (``CTRL.COMMIT``)
-     - set at ``w`` of the commit, cleared at ``t`` of the start of frame that takes the bank
-     - a commit at the same edge as that start of frame leaves it set
+     - set at ``w`` of the commit, cleared at ``t + 1`` of the start of frame that takes the bank
+     - a commit that completes at that edge ``t + 1`` leaves it set
    * - ``STATUS.BUSY``, ``CTX0_USED``, ``CTX1_USED``
-     - set at ``t`` of the start of frame that opens the entry, cleared when the entry is released
+     - set at ``t + 1`` of the start of frame that opens the entry, cleared when the entry is
+       released
      - release is at the later of ``slot_end`` of the last row of the frame that became ready and
        edge ``x + 3``, where ``x`` is the edge of the beat that closes the frame (the ``tlast`` beat
-       that completes its last row, the next start-of-frame beat, or the beat that overruns). Two frames closed at one
+       that completes its last row, the next start-of-frame beat, or the beat that overruns). It is
+       ``x + 4`` when the frame's own start-of-frame beat overruns. Two frames closed at one
        edge are released one edge apart
    * - ``STATUS.CORE_RESET``
      - not a register
@@ -579,7 +588,7 @@ change if it completes at the edge given plus 2 or later.
        complete at edge 3 or later return 1. With ``rst_n`` rising before edge 1, reads that complete
        at edge 4 or later return 0
    * - ``FRAME_NUMBER``
-     - ``t`` of every numbered start of frame
+     - ``t + 1`` of every numbered start of frame
      - refused frames are numbered too, see Frame contexts and configuration
    * - ``IRQ_STATUS`` bit and its counter
      - ``K`` of the event
@@ -688,7 +697,7 @@ the configuration.
      - ``x + 3``
      - ``x``, the edge of the first beat that finds its row buffer half holding another row
    * - ``CONFIG_ERROR``, ``FRAME_DROP``
-     - ``t + 1``
+     - ``t + 3``
      - ``t``, the edge of the start-of-frame beat
    * - ``ROW_LATE``
      - ``row_start + 2``
@@ -762,18 +771,26 @@ reset must be held low for at least four cycles, and ``clk`` must run while eith
 Assertion reaches the logic at the third edge after ``rst_n`` or ``preset_n`` falls, so transfers
 completed before that edge are taken and then lost with the reset. At the second edge a one-cycle
 warning starts, in which no RAM is enabled and no state passes between the two reset domains.
-Release reaches the logic at the third edge after the input rises. A start of frame in the warning
-cycle of either reset is refused and not numbered.
+Release reaches the logic at the third edge after the input rises. A start of frame is refused and
+not numbered when it is transferred at the edge at which the warning of ``rst_n`` starts, or in the
+warning cycle of ``preset_n``, because ``CTRL.ENABLE`` reads as clear there.
 
 Every stream port is held quiet from the warning cycle of ``rst_n``. With ``rst_n`` falling before
 edge 1, ``s_luma_tready``, ``s_chroma_tready`` and ``m_slice_tvalid`` are low between edges 2 and 3
 and stay low until after release, so the last transfer on any stream is at edge 2. A slice beat
 that is not transferred by edge 2 is withdrawn without a closing beat.
 
-A start-of-frame beat transferred at edge 1 or 2 after ``rst_n`` falls is taken, numbered (or
-refused with its event counted) and then lost with the reset, so no slice of that frame is sent. A
+A start-of-frame beat transferred at an edge before the warning of ``rst_n`` starts is taken,
+numbered (or refused with its event counted) and then lost with the reset, so no slice of that frame
+is sent. The one exception is a beat at the edge just before the warning starts (edge 1), whose
+``CONFIG_ERROR`` or ``FRAME_DROP`` would be counted in the warning cycle and is therefore lost. A
+beat transferred at the edge at which the warning starts (edge 2) is refused and not numbered. A
 start of frame that the ISP holds at the port through the reset is transferred at the fifth edge
 after ``rst_n`` rises, when ``tready`` is first high, and is handled as any other.
+
+A start of frame transferred at the edge at which the warning of ``preset_n`` starts is taken by
+the frame contexts in that warning cycle. Its frame opens with the bank and frame number as they
+stand before the register reset, and the number is lost with ``FRAME_NUMBER``.
 
 .. list-table::
    :header-rows: 1
@@ -870,17 +887,20 @@ Requests that meet
    * - luma start of frame and a chroma beat
      - the start of frame is handled first. A chroma marker in that cycle pairs with it, and a line
        of a lead window that pairs with it and ends in that cycle is not held
-   * - commit completing at ``t - 5`` or earlier and a start of frame at ``t``
+   * - commit completing at ``t - 4`` or earlier and a start of frame at ``t``
      - the start of frame takes the committed bank
-   * - commit completing at ``t - 4`` to ``t - 1`` and a start of frame at ``t``
+   * - commit completing at ``t - 3`` to ``t`` and a start of frame at ``t``
      - the start of frame takes the active configuration, the new bank stays pending for the next
        start of frame
-   * - commit completing at the edge ``t`` of a start of frame
+   * - commit completing at ``t + 1`` of a start of frame at ``t``
      - the start of frame takes the bank it would have taken without the commit, and the new bank
        stays pending
    * - commit or shadow write completing at the edge of the ``tlast`` beat of a frame's last line
      - no effect on that frame, whose configuration was latched at its start of frame. The bank is
-       taken by a start of frame at least 5 edges after the commit
+       taken by a start of frame at least 4 edges after the commit
+   * - two starts of frame at ``t`` and ``t + 1``
+     - the second sees the entry that the first opens as in use, and takes the next frame number
+       and the active configuration that the first left
    * - shadow write while a commit is pending
      - the pending bank is unchanged
    * - start of frame and release of a frame context entry

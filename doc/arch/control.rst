@@ -92,12 +92,22 @@ that stage. The add of each counter is the only arithmetic between that stage an
 Frame contexts
 """"""""""""""
 
-``bly_frame_ctx`` answers ``input_ctrl_sof`` in the same cycle from registered state only: the
-``used`` flags, ``ctrl_core_enable`` (``ENABLE`` and the register domain's ``rst_gate``) and the
-validity of the bank on offer. A start of frame in the core's warning cycle is refused as well.
-The grant writes the entry at the edge of the start of frame, with ``time_ns`` and the frame number.
-``ctrl_seq_ctx_open`` tells the sequencer which entry was opened, and ``seq_ctrl_ctx_release``
-clears its ``used`` flag.
+``bly_frame_ctx`` holds the two entries and their ``used`` flags, and every one of its outputs
+leaves a flop. The input unit decides each start of frame (see the Input chapter) and sends a
+registered request in the cycle after the beat: ``input_ctrl_sof_open`` with the entry index
+``input_ctrl_sof_ctx`` when an entry was free, and ``input_ctrl_sof_numbered`` for every numbered
+start of frame. At the edge that ends that cycle:
+
+- the frame contexts write the entry from ``reg_ctx_bank``, ``reg_ctx_frame_number`` and the
+  capture time, and set its ``used`` flag and ``ctrl_seq_ctx_open`` when ``reg_ctx_bank_valid`` is
+  high;
+- the registers count ``FRAME_NUMBER`` on ``input_ctrl_sof_numbered`` and take the bank on
+  ``input_ctrl_sof_open`` (their ports ``ctx_reg_sof_numbered`` and ``ctx_reg_bank_taken``).
+
+The entry therefore holds the number and bank that stood before the edge at which the registers
+move on, and a start of frame in the next cycle finds both advanced. ``time_ns`` is registered in
+every cycle, so the entry takes it from the cycle of the beat. The ``used`` flags go to the input as
+``ctrl_input_ctx_used`` and to the registers, and ``seq_ctrl_ctx_release`` clears one.
 
 Sequencer
 """""""""
@@ -259,10 +269,14 @@ These connections are added to the unit signal table above.
      - registers
      - frame contexts
      - the bank a start of frame would take now, its check, the next frame number
-   * - ``ctx_reg_sof_numbered``, ``ctx_reg_bank_taken``, ``ctx_reg_used``
+   * - ``input_ctrl_sof_numbered``, ``input_ctrl_sof_open``
+     - input
+     - registers, frame contexts
+     - a start of frame was numbered, a free entry takes it and the bank is taken
+   * - ``ctx_reg_used``, ``ctrl_input_ctx_used``
      - frame contexts
-     - registers
-     - a start of frame was numbered, the bank was taken, entries in use
+     - registers, input
+     - entries in use
    * - ``ctrl_seq_ctx_open``
      - frame contexts
      - sequencer
@@ -286,8 +300,7 @@ These connections are added to the unit signal table above.
      - registers
      - a slot that was sent, for the fill counters and ``LAST_SLICE``
 
-The event struct is driven as follows: ``config_error`` and ``no_free_context`` by the frame
-contexts, ``row_late`` and ``frame_done`` by the sequencer, and ``slice_sent``, ``slice_cut``,
+The event struct is driven as follows: ``config_error`` and ``no_free_context`` by the input, ``row_late`` and ``frame_done`` by the sequencer, and ``slice_sent``, ``slice_cut``,
 ``slice_dropped`` and ``last_beat_stall`` by the slot scheduler.
 
 Timing that other units must meet

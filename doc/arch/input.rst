@@ -6,7 +6,8 @@ frame context, and writes complete CTU rows into a ping-pong row buffer. Fetch r
 slot out of the row buffer and sends it row by row to the CTU buffer copies of search, decide and
 reconstruct, and the line store keeps the reconstructed row above for those three stages. Neither port ever stalls the ISP. ``s_luma_tready`` and
 ``s_chroma_tready`` are low during the core reset and in its warning cycle, rise one cycle after
-the reset is released, and stay high from then on.
+the reset is released, and stay high from then on. Each is a flop of its sink, loaded from
+``rst_warn_next``, so no path runs from the reset synchronizer through the unit to the port.
 
 Streams and line checks
 """""""""""""""""""""""
@@ -35,12 +36,29 @@ wait, which only lines of one or two beats on both streams can exceed.
 Frames and pairing
 """"""""""""""""""
 
-A luma beat with ``tuser[0]`` while ``ctrl_core_enable`` is high raises ``input_ctrl_sof`` in the
-cycle it is accepted, so the frame contexts sample ``time_ns`` with the beat itself. They answer in
-the same cycle with ``ctrl_input_sof_grant`` and the entry index. A start of frame always closes the
-frame that is still open. Rows of the old frame that are not yet ready are dropped, and the new
-frame starts in the half that this frees. A refused start of frame opens nothing, so the following
-lines are dropped as lines without a start of frame.
+The input unit decides every start of frame itself, from its own ports into its own flops, so no
+path runs from a port of the input through the frame contexts and back. The decision takes two
+steps.
+
+- In the cycle in which a luma beat with ``tuser[0]`` is accepted, the input registers whether it is
+  numbered (``ctrl_core_enable`` high, and no core reset warning in the next cycle by
+  ``rst_warn_next``) and which entry it would take: the free entry with the lower index by
+  ``ctrl_input_ctx_used``, where an entry granted in s1 of the same cycle counts as used.
+- In s1 the frame is granted when an entry was free and ``reg_input_bank_valid`` is high. The new
+  frame is opened with the geometry of ``reg_input_bank`` in that cycle, because its entry is only
+  written at the end of it. A numbered start of frame with no free entry raises
+  ``no_free_context``, and one with a free entry but a bank out of range raises ``config_error``.
+
+The registered request (``input_ctrl_sof_numbered``, ``input_ctrl_sof_open`` and
+``input_ctrl_sof_ctx``) is seen by the registers and the frame contexts in s1 as well. They number
+the frame, take the bank and write the entry at the edge that ends s1, from the same bank and range
+check that the input used, so the two sides always agree. The frame contexts tell the sequencer
+one edge later. The close of a frame that its own first beat overruns is therefore held in the
+close queue for one cycle, so the sequencer sees the frame open before it sees it closed.
+
+A start of frame always closes the frame that is still open. Rows of the old frame that are not
+yet ready are dropped, and the new frame starts in the half that this frees. A refused start of
+frame opens nothing, so the following lines are dropped as lines without a start of frame.
 
 Chroma restarts its own line counter on its own ``tuser[0]``. We pair a chroma frame with the luma
 frame that was granted last and has no chroma yet, provided the luma has not completed its first
