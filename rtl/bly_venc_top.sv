@@ -47,24 +47,32 @@ module bly_venc_top
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_warn_next;
+  logic core_rst_gate_next;
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
+  logic apb_rst_warn_next;
+  logic apb_rst_gate_next;
 
   bly_reset_sync u_core_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (rst_n),
+      .rst_n_out    (core_rst_n),
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_warn_next(core_rst_warn_next),
+      .rst_gate_next(core_rst_gate_next)
   );
 
   bly_reset_sync u_apb_reset_sync (
-      .clk      (clk),
-      .rst_n_in (preset_n),
-      .rst_n_out(apb_rst_n),
-      .rst_warn (apb_rst_warn),
-      .rst_gate (apb_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (preset_n),
+      .rst_n_out    (apb_rst_n),
+      .rst_warn     (apb_rst_warn),
+      .rst_gate     (apb_rst_gate),
+      .rst_warn_next(apb_rst_warn_next),
+      .rst_gate_next(apb_rst_gate_next)
   );
 
   // REGISTERS AND FRAME CONTEXTS
@@ -545,7 +553,11 @@ module bly_venc_top
   logic unused_top;
   assign unused_top = ^{
           core_ctrl_busy,
-          apb_rst_warn
+          apb_rst_warn,
+          apb_rst_warn_next,
+          core_rst_warn_next,
+          core_rst_gate_next,
+          apb_rst_gate_next
       };
 
 endmodule
