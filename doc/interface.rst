@@ -415,7 +415,9 @@ Registers
 
 Registers are 32 bits wide at word-aligned byte addresses. The slave has no wait states outside
 reset, except one on every write to the MIP table window, so ``pready`` is otherwise high in the
-access phase. A write changes only the bytes whose ``pstrb`` bit is
+access phase. The response signals are specified in the access phase only, and ``pready`` may be
+high in a setup phase that a wait state follows. In every cycle in which the register reset is
+asserted inside or warning, ``pready`` is low. A write changes only the bytes whose ``pstrb`` bit is
 set. Reserved bits read as zero and ignore writes. The following accesses complete with ``pslverr``
 high and change nothing: an address that is not in the map, an address with bits 1:0 not zero, a
 write to a read-only register, a read of the MIP table window and a refused MIP table write. A read
@@ -568,8 +570,8 @@ change if it completes at the edge given plus 2 or later.
    * - ``STATUS.SHADOW_VALID``
      - ``w + 4``
      - after edge ``e + 4`` it describes the shadow registers as they stood after edge ``e``. After
-       ``preset_n`` it rises at the seventh edge after ``preset_n`` rises, so a read that completes
-       at the ninth edge or later returns it set
+       ``preset_n`` it rises at the eighth edge after ``preset_n`` rises, so a read that completes
+       at the tenth edge or later returns it set
    * - ``STATUS.COMMIT_PENDING`` (``CTRL.COMMIT``)
      - set at ``w`` of the commit, cleared at ``t + 1`` of the start of frame that takes the bank
      - a commit that completes at that edge ``t + 1`` leaves it set
@@ -585,8 +587,8 @@ change if it completes at the edge given plus 2 or later.
      - not a register
      - a read that completes at edge ``c`` returns 1 when the core is in reset or in its warning
        cycle between edges ``c - 1`` and ``c``. With ``rst_n`` falling before edge 1, reads that
-       complete at edge 3 or later return 1. With ``rst_n`` rising before edge 1, reads that complete
-       at edge 4 or later return 0
+       complete at edge 4 or later return 1. With ``rst_n`` rising before edge 1, reads that complete
+       at edge 5 or later return 0
    * - ``FRAME_NUMBER``
      - ``t + 1`` of every numbered start of frame
      - refused frames are numbered too, see Frame contexts and configuration
@@ -768,24 +770,24 @@ Resets
 
 ``rst_n`` and ``preset_n`` are asynchronous inputs, each synchronized inside in both directions. A
 reset must be held low for at least four cycles, and ``clk`` must run while either reset is low.
-Assertion reaches the logic at the third edge after ``rst_n`` or ``preset_n`` falls, so transfers
-completed before that edge are taken and then lost with the reset. At the second edge a one-cycle
+Assertion reaches the logic at the fourth edge after ``rst_n`` or ``preset_n`` falls, so transfers
+completed before that edge are taken and then lost with the reset. At the third edge a one-cycle
 warning starts, in which no RAM is enabled and no state passes between the two reset domains.
-Release reaches the logic at the third edge after the input rises. A start of frame is refused and
+Release reaches the logic at the fourth edge after the input rises. A start of frame is refused and
 not numbered when it is transferred at the edge at which the warning of ``rst_n`` starts, or in the
 warning cycle of ``preset_n``, because ``CTRL.ENABLE`` reads as clear there.
 
 Every stream port is held quiet from the warning cycle of ``rst_n``. With ``rst_n`` falling before
-edge 1, ``s_luma_tready``, ``s_chroma_tready`` and ``m_slice_tvalid`` are low between edges 2 and 3
-and stay low until after release, so the last transfer on any stream is at edge 2. A slice beat
-that is not transferred by edge 2 is withdrawn without a closing beat.
+edge 1, ``s_luma_tready``, ``s_chroma_tready`` and ``m_slice_tvalid`` are low between edges 3 and 4
+and stay low until after release, so the last transfer on any stream is at edge 3. A slice beat
+that is not transferred by edge 3 is withdrawn without a closing beat.
 
 A start-of-frame beat transferred at an edge before the warning of ``rst_n`` starts is taken,
 numbered (or refused with its event counted) and then lost with the reset, so no slice of that frame
-is sent. The one exception is a beat at the edge just before the warning starts (edge 1), whose
+is sent. The one exception is a beat at the edge just before the warning starts (edge 2), whose
 ``CONFIG_ERROR`` or ``FRAME_DROP`` would be counted in the warning cycle and is therefore lost. A
-beat transferred at the edge at which the warning starts (edge 2) is refused and not numbered. A
-start of frame that the ISP holds at the port through the reset is transferred at the fifth edge
+beat transferred at the edge at which the warning starts (edge 3) is refused and not numbered. A
+start of frame that the ISP holds at the port through the reset is transferred at the sixth edge
 after ``rst_n`` rises, when ``tready`` is first high, and is handled as any other.
 
 A start of frame transferred at the edge at which the warning of ``preset_n`` starts is taken by
@@ -823,9 +825,9 @@ stand before the register reset, and the number is lost with ``FRAME_NUMBER``.
      - unchanged
      - low
    * - first transfer after release
-     - a stream beat at the fifth edge after ``rst_n`` rises at the earliest, and the core waits for a
+     - a stream beat at the sixth edge after ``rst_n`` rises at the earliest, and the core waits for a
        start of frame on each stream
-     - an access completes at the fifth edge after ``preset_n`` rises at the earliest
+     - an access completes at the sixth edge after ``preset_n`` rises at the earliest
 
 An APB access that arrives while the register reset is asserted inside, or in its warning cycle, is
 held with ``pready`` low and completes normally after release. APB accesses during ``rst_n`` alone

@@ -19,9 +19,10 @@ bank and the slot descriptors that only these modules use are in ``bly_ctrl_pkg`
 Resets
 """"""
 
-``bly_reset_sync`` samples its raw reset with two flops and delays the result by one more. None of
-the three flops has an asynchronous reset, so assertion reaches the logic on a clock edge as well
-as release. The module drives three signals:
+``bly_reset_sync`` samples its raw reset with three flops and delays the result by one more. None
+of the four flops has an asynchronous reset, so assertion reaches the logic on a clock edge as well
+as release. The first sampling flop can go metastable, so only the second reads it. The module
+drives five signals:
 
 .. list-table::
    :header-rows: 1
@@ -38,30 +39,53 @@ as release. The module drives three signals:
    * - ``rst_gate``
      - out of reset and not in the warning cycle
      - data, wherever another domain's logic must know the state of this one
+   * - ``rst_warn_next``, ``rst_gate_next``
+     - ``rst_warn`` or ``rst_gate`` will be high in the next cycle
+     - D input of a unit's own copy of the warning or gate
 
-Assertion takes effect at the third edge after the raw input falls, and the warning covers the
-second. Release takes effect at the third edge after the raw input rises. ``rst_gate`` exists so
+Assertion takes effect at the fourth edge after the raw input falls, and the warning covers the
+third. Release takes effect at the fourth edge after the raw input rises. ``rst_gate`` exists so
 that no reset net is also read as data, which lint reports as a mixed use.
+
+The look-ahead outputs are formed from the second and third sampling flops and the last flop, never
+from the first. A unit that gates an output port with the warning or the gate loads a plain flop
+from the look-ahead and gates with that flop. Without it the path from the synchronizer through the
+unit to its port would have no budget under the composing port budgets (Area and timing). The copy
+has no reset, and it equals the synchronizer's own signal in every cycle from the second edge after
+the synchronizer flops hold known values. The third sampling flop was added for this, and it moves
+every reset edge of the Interface specification one cycle later than with two.
 
 Registers
 """""""""
 
+No output of ``bly_reg_file`` depends on an input port in the same cycle. Every output is a flop
+or an AND of flops, so the unit adds no combinational path between the APB host and the core.
+
 The read mux is registered in every cycle in which ``psel`` is high, so the access phase returns
-the value captured at the end of the cycle before it. ``pready`` is ``rst_gate`` of the register
-domain ANDed with a copy of it delayed by one cycle. The delay makes the first access after a
-register reset wait one extra cycle, so its read data is never captured while the flops are still
-in reset. The decode error is captured with the read data, and ``pslverr`` also rises when a MIP
-table access meets the core reset. ``STATUS.CORE_RESET`` is the one bit not taken from the
-captured data. It is the core's ``rst_gate`` of the completing cycle, because a registered copy
-would need the gate a cycle ahead, which only the synchronizer's first flop knows.
+the value captured at the end of the cycle before it. The unit keeps its own copies of both reset
+gates (``apb_gate_q`` and ``core_gate_q``), loaded from ``apb_rst_gate_next`` and
+``core_rst_gate_next``, and reads no other form of the gates.
+
+``pready`` is one flop. It is loaded with the register gate of the next cycle ANDed with that of
+the current cycle, and with the wait state of a MIP window write removed. The term of the two gates
+makes the first access after a register reset wait one extra cycle, so its read data is never
+captured while the flops are still in reset. The wait state is decided from the cycle before: in a
+setup phase or a waiting access phase ``paddr`` and ``pwrite`` hold into the next cycle, so a MIP
+window write whose second access cycle does not follow loads the flop low. A cycle that completes
+an access loads it without the wait term, so ``pready`` is high in the idle cycle after an access.
+The flop may be high in a setup phase that a wait state follows, which APB ignores.
+
+The decode error is captured with the read data, and ``pslverr`` also rises when a MIP table access
+meets the core reset, through ``core_gate_q``. ``STATUS.CORE_RESET`` is the one bit not taken from
+the captured data. It is ``core_gate_q`` of the completing cycle, ORed in after the read data flop.
 
 A write to the MIP table window has one wait state. Two flops follow it through its access phase:
 the first raises ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, the second raises
-``ctrl_mip_wr_valid`` and ``pready`` together. ``pready`` is high for a MIP window write only in
-the second access cycle, so an access held by the register reset starts the two flops again after
-release (see MIP table copies). Both strobes are also gated by the core's ``rst_gate`` of their own
-cycle. A core reset in the first access cycle refuses the write through the decode of that cycle,
-and one in the second through ``pslverr``, which rises as the strobe is held back.
+``ctrl_mip_wr_valid`` in the cycle that ``pready`` rises. ``pready`` is high for a MIP window write
+only in the second access cycle, so an access held by the register reset starts the two flops again
+after release (see MIP table copies). Both strobes are also gated by ``core_gate_q``. A core reset
+in the first access cycle refuses the write through the decode of that cycle, and one in the second
+through ``pslverr``, which rises as the strobe is held back.
 
 Shadow writes merge by byte lane. A commit copies the whole shadow bank into the pending bank
 and loads a settle counter with ``COMMIT_SETTLE - 1``. A ``bly_cfg_check`` instance checks the
@@ -261,10 +285,10 @@ These connections are added to the unit signal table above.
      - from
      - to
      - meaning
-   * - ``core_rst_gate``, ``apb_rst_gate``
+   * - ``core_rst_gate_next``, ``apb_rst_gate_next``
      - reset synchronizers
      - registers
-     - each domain out of reset and not warning
+     - each domain out of reset and not warning in the next cycle
    * - ``reg_ctx_bank``, ``reg_ctx_bank_valid``, ``reg_ctx_frame_number``
      - registers
      - frame contexts
