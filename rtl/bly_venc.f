@@ -41,6 +41,7 @@ rtl/ec/bly_ec_tu_setup.sv
 rtl/input/bly_fetch.sv
 rtl/input/bly_input.sv
 rtl/input/bly_input_frame.sv
+rtl/input/bly_input_sof.sv
 rtl/input/bly_line_sink.sv
 rtl/input/bly_row_buffer.sv
 rtl/mem/bly_sram_1r1w.sv

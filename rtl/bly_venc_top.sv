@@ -80,19 +80,16 @@ module bly_venc_top
   bly_cfg_bank_t                        reg_ctx_bank;
   logic                                 reg_ctx_bank_valid;
   logic           [ FRAME_NUMBER_W-1:0] reg_ctx_frame_number;
-  logic                                 ctx_reg_sof_numbered;
-  logic                                 ctx_reg_bank_taken;
   logic           [                1:0] ctx_reg_used;
   bly_frame_ctx_t [                1:0] ctrl_all_frame_ctx;
   logic           [                1:0] ctrl_seq_ctx_open;
   logic           [                1:0] seq_ctrl_ctx_release;
   logic                                 core_ctrl_busy;
-  logic                                 ctx_ctrl_config_error;
-  logic                                 ctx_ctrl_no_free_context;
 
-  logic                                 input_ctrl_sof;
-  logic                                 ctrl_input_sof_grant;
-  logic                                 ctrl_input_sof_ctx;
+  logic                                 input_ctrl_sof_numbered;
+  logic                                 input_ctrl_sof_open;
+  logic                                 input_ctrl_sof_ctx;
+  logic           [                1:0] ctrl_input_ctx_used;
 
   logic                                 ctrl_mip_wr_prepare;
   logic                                 ctrl_mip_wr_valid;
@@ -126,8 +123,8 @@ module bly_venc_top
       .reg_ctx_bank           (reg_ctx_bank),
       .reg_ctx_bank_valid     (reg_ctx_bank_valid),
       .reg_ctx_frame_number   (reg_ctx_frame_number),
-      .ctx_reg_sof_numbered   (ctx_reg_sof_numbered),
-      .ctx_reg_bank_taken     (ctx_reg_bank_taken),
+      .ctx_reg_sof_numbered   (input_ctrl_sof_numbered),
+      .ctx_reg_bank_taken     (input_ctrl_sof_open),
       .ctx_reg_used           (ctx_reg_used),
       .unit_ctrl_events       (unit_ctrl_events),
       .sched_reg_slice_valid  (sched_reg_slice_valid),
@@ -142,26 +139,20 @@ module bly_venc_top
   );
 
   bly_frame_ctx u_frame_ctx (
-      .clk                     (clk),
-      .core_rst_n              (core_rst_n),
-      .core_rst_warn           (core_rst_warn),
-      .ctrl_core_enable        (ctrl_core_enable),
-      .reg_ctx_bank            (reg_ctx_bank),
-      .reg_ctx_bank_valid      (reg_ctx_bank_valid),
-      .reg_ctx_frame_number    (reg_ctx_frame_number),
-      .ctx_reg_sof_numbered    (ctx_reg_sof_numbered),
-      .ctx_reg_bank_taken      (ctx_reg_bank_taken),
-      .ctx_reg_used            (ctx_reg_used),
-      .input_ctrl_sof          (input_ctrl_sof),
-      .time_ns                 (time_ns),
-      .ctrl_input_sof_grant    (ctrl_input_sof_grant),
-      .ctrl_input_sof_ctx      (ctrl_input_sof_ctx),
-      .seq_ctrl_ctx_release    (seq_ctrl_ctx_release),
-      .ctrl_seq_ctx_open       (ctrl_seq_ctx_open),
-      .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
-      .core_ctrl_busy          (core_ctrl_busy),
-      .ctx_ctrl_config_error   (ctx_ctrl_config_error),
-      .ctx_ctrl_no_free_context(ctx_ctrl_no_free_context)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .reg_ctx_bank        (reg_ctx_bank),
+      .reg_ctx_bank_valid  (reg_ctx_bank_valid),
+      .reg_ctx_frame_number(reg_ctx_frame_number),
+      .ctx_reg_used        (ctx_reg_used),
+      .input_ctrl_sof_open (input_ctrl_sof_open),
+      .input_ctrl_sof_ctx  (input_ctrl_sof_ctx),
+      .time_ns             (time_ns),
+      .ctrl_input_ctx_used (ctrl_input_ctx_used),
+      .seq_ctrl_ctx_release(seq_ctrl_ctx_release),
+      .ctrl_seq_ctx_open   (ctrl_seq_ctx_open),
+      .ctrl_all_frame_ctx  (ctrl_all_frame_ctx),
+      .core_ctrl_busy      (core_ctrl_busy)
   );
 
   // INPUT, ROW BUFFER AND FETCH
@@ -183,37 +174,41 @@ module bly_venc_top
   bly_input #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_input (
-      .clk                  (clk),
-      .rst_n                (core_rst_n),
-      .rst_warn             (core_rst_warn),
-      .s_luma_tvalid        (s_luma_tvalid),
-      .s_luma_tready        (s_luma_tready),
-      .s_luma_tdata         (s_luma_tdata),
-      .s_luma_tlast         (s_luma_tlast),
-      .s_luma_tuser         (s_luma_tuser),
-      .s_chroma_tvalid      (s_chroma_tvalid),
-      .s_chroma_tready      (s_chroma_tready),
-      .s_chroma_tdata       (s_chroma_tdata),
-      .s_chroma_tlast       (s_chroma_tlast),
-      .s_chroma_tuser       (s_chroma_tuser),
-      .ctrl_core_enable     (ctrl_core_enable),
-      .ctrl_all_frame_ctx   (ctrl_all_frame_ctx),
-      .input_ctrl_sof       (input_ctrl_sof),
-      .ctrl_input_sof_grant (ctrl_input_sof_grant),
-      .ctrl_input_sof_ctx   (ctrl_input_sof_ctx),
-      .input_ctrl_events    (input_ctrl_events),
-      .input_seq_row_ready  (input_seq_row_ready),
-      .input_seq_row        (input_seq_row),
-      .input_seq_row_ctx    (input_seq_row_ctx),
-      .input_seq_frame_close(input_seq_frame_close),
-      .input_seq_frame_ctx  (input_seq_frame_ctx),
-      .input_seq_frame_rows (input_seq_frame_rows),
-      .seq_fetch_slot       (seq_fetch_slot),
-      .seq_search_slot      (seq_search_slot),
-      .seq_decide_slot      (seq_decide_slot),
-      .seq_recon_slot       (seq_recon_slot),
-      .fetch_stage_row_valid(fetch_stage_row_valid),
-      .fetch_stage_row      (fetch_stage_row)
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .rst_warn               (core_rst_warn),
+      .rst_warn_next          (core_rst_warn_next),
+      .s_luma_tvalid          (s_luma_tvalid),
+      .s_luma_tready          (s_luma_tready),
+      .s_luma_tdata           (s_luma_tdata),
+      .s_luma_tlast           (s_luma_tlast),
+      .s_luma_tuser           (s_luma_tuser),
+      .s_chroma_tvalid        (s_chroma_tvalid),
+      .s_chroma_tready        (s_chroma_tready),
+      .s_chroma_tdata         (s_chroma_tdata),
+      .s_chroma_tlast         (s_chroma_tlast),
+      .s_chroma_tuser         (s_chroma_tuser),
+      .ctrl_core_enable       (ctrl_core_enable),
+      .ctrl_all_frame_ctx     (ctrl_all_frame_ctx),
+      .ctrl_input_ctx_used    (ctrl_input_ctx_used),
+      .reg_input_bank         (reg_ctx_bank),
+      .reg_input_bank_valid   (reg_ctx_bank_valid),
+      .input_ctrl_sof_numbered(input_ctrl_sof_numbered),
+      .input_ctrl_sof_open    (input_ctrl_sof_open),
+      .input_ctrl_sof_ctx     (input_ctrl_sof_ctx),
+      .input_ctrl_events      (input_ctrl_events),
+      .input_seq_row_ready    (input_seq_row_ready),
+      .input_seq_row          (input_seq_row),
+      .input_seq_row_ctx      (input_seq_row_ctx),
+      .input_seq_frame_close  (input_seq_frame_close),
+      .input_seq_frame_ctx    (input_seq_frame_ctx),
+      .input_seq_frame_rows   (input_seq_frame_rows),
+      .seq_fetch_slot         (seq_fetch_slot),
+      .seq_search_slot        (seq_search_slot),
+      .seq_decide_slot        (seq_decide_slot),
+      .seq_recon_slot         (seq_recon_slot),
+      .fetch_stage_row_valid  (fetch_stage_row_valid),
+      .fetch_stage_row        (fetch_stage_row)
   );
 
   // SEQUENCER, RATE CONTROL AND SLOTS
@@ -536,8 +531,6 @@ module bly_venc_top
 
   always_comb begin
     control_ctrl_events                 = '0;
-    control_ctrl_events.config_error    = ctx_ctrl_config_error;
-    control_ctrl_events.no_free_context = ctx_ctrl_no_free_context;
     control_ctrl_events.row_late        = seq_ctrl_row_late;
     control_ctrl_events.frame_done      = seq_ctrl_frame_done;
     control_ctrl_events.slice_sent      = sched_ctrl_slice_sent;
@@ -555,7 +548,6 @@ module bly_venc_top
           core_ctrl_busy,
           apb_rst_warn,
           apb_rst_warn_next,
-          core_rst_warn_next,
           core_rst_gate_next,
           apb_rst_gate_next
       };

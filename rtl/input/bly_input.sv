@@ -1,12 +1,14 @@
 // Input unit: stream sinks, line and frame checks, row buffer and fetch.
 module bly_input
   import bly_pkg::*;
+  import bly_ctrl_pkg::*;
 #(
     parameter int MAX_WIDTH = 3840
 ) (
     input logic clk,
     input logic rst_n,
     input logic rst_warn,
+    input logic rst_warn_next,
 
     // LUMA STREAM
     input  logic                   s_luma_tvalid,
@@ -22,12 +24,15 @@ module bly_input
     input  logic                   s_chroma_tlast,
     input  logic [            0:0] s_chroma_tuser,
 
-    // FRAME CONTEXTS
+    // FRAME CONTEXTS AND REGISTERS
     input  logic                 ctrl_core_enable,
     input  bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
-    output logic                 input_ctrl_sof,
-    input  logic                 ctrl_input_sof_grant,
-    input  logic                 ctrl_input_sof_ctx,
+    input  logic           [1:0] ctrl_input_ctx_used,
+    input  bly_cfg_bank_t        reg_input_bank,
+    input  logic                 reg_input_bank_valid,
+    output logic                 input_ctrl_sof_numbered,
+    output logic                 input_ctrl_sof_open,
+    output logic                 input_ctrl_sof_ctx,
     output bly_events_t          input_ctrl_events,
 
     // SEQUENCER
@@ -120,7 +125,7 @@ module bly_input
   ) u_luma_sink (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .rst_warn                    (rst_warn),
+      .rst_warn_next               (rst_warn_next),
       .s_tvalid                    (s_luma_tvalid),
       .s_tready                    (s_luma_tready),
       .s_tdata                     (s_luma_tdata),
@@ -162,7 +167,7 @@ module bly_input
   ) u_chroma_sink (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .rst_warn                    (rst_warn),
+      .rst_warn_next               (rst_warn_next),
       .s_tvalid                    (s_chroma_tvalid),
       .s_tready                    (s_chroma_tready),
       .s_tdata                     (s_chroma_tdata),
@@ -196,6 +201,27 @@ module bly_input
       .sink_ctrl_line_long_s3      (chroma_ctrl_line_long)
   );
 
+  // START OF FRAME
+  logic sof_grant_s1;
+  logic sof_config_error_s1;
+  logic sof_no_free_s1;
+
+  bly_input_sof u_sof (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rst_warn_next          (rst_warn_next),
+      .ctrl_core_enable       (ctrl_core_enable),
+      .luma_port_first_accept (luma_port_first_accept),
+      .ctrl_input_ctx_used    (ctrl_input_ctx_used),
+      .reg_input_bank_valid   (reg_input_bank_valid),
+      .input_ctrl_sof_numbered(input_ctrl_sof_numbered),
+      .input_ctrl_sof_open    (input_ctrl_sof_open),
+      .input_ctrl_sof_ctx     (input_ctrl_sof_ctx),
+      .sof_grant_s1           (sof_grant_s1),
+      .sof_config_error_s1    (sof_config_error_s1),
+      .sof_no_free_s1         (sof_no_free_s1)
+  );
+
   // FRAME TRACKING
   logic              fetch_input_release;
   logic              fetch_input_release_half;
@@ -214,10 +240,12 @@ module bly_input
       .rst_n                   (rst_n),
       .ctrl_core_enable        (ctrl_core_enable),
       .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
-      .luma_port_first_accept  (luma_port_first_accept),
-      .input_ctrl_sof          (input_ctrl_sof),
-      .ctrl_input_sof_grant    (ctrl_input_sof_grant),
-      .ctrl_input_sof_ctx      (ctrl_input_sof_ctx),
+      .reg_input_bank          (reg_input_bank),
+      .sof_open_s1             (input_ctrl_sof_open),
+      .sof_grant_s1            (sof_grant_s1),
+      .sof_ctx_s1              (input_ctrl_sof_ctx),
+      .sof_config_error_s1     (sof_config_error_s1),
+      .sof_no_free_s1          (sof_no_free_s1),
       .luma_valid_s1           (luma_valid_s1),
       .luma_first_s1           (luma_first_s1),
       .luma_last_s1            (luma_last_s1),

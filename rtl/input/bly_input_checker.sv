@@ -28,6 +28,11 @@ module bly_input_checker
     input logic                             stage_row_valid,
     input logic      [PLANE_ROW_W-1:0]      stage_row,
     input logic                             frame_close,
+    input logic                             frame_close_ctx,
+    input logic                             sof_open,
+    input logic                             sof_ctx,
+    input logic                             sof_grant,
+    input logic      [            1:0]      ctx_used,
     input logic      [            1:0]      close_valid,
     input logic      [            1:0]      close_count,
     input logic                             held_enter,
@@ -105,6 +110,14 @@ module bly_input_checker
   a_close_shown :
   assert property (@(posedge clk) disable iff (!rst_n) frame_close |-> close_valid[0]);
 
+  // START OF FRAME
+  a_sof_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sof_open |-> !ctx_used[sof_ctx]);
+
+  a_close_after_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sof_grant |=> !(frame_close && frame_close_ctx == $past(sof_ctx)));
+
   // HELD CHROMA LINES
   logic [1:0] half_ready_q;
 
@@ -160,6 +173,11 @@ bind bly_input bly_input_checker u_checker (
     .stage_row_valid(fetch_stage_row_valid),
     .stage_row(fetch_stage_row.row),
     .frame_close(input_seq_frame_close),
+    .frame_close_ctx(input_seq_frame_ctx),
+    .sof_open(input_ctrl_sof_open),
+    .sof_ctx(input_ctrl_sof_ctx),
+    .sof_grant(sof_grant_s1),
+    .ctx_used(ctrl_input_ctx_used),
     .close_valid(u_frame.close_valid_q),
     .close_count(u_frame.close_count),
     .held_enter(u_chroma_sink.held_enter),

@@ -1,6 +1,7 @@
 // Frame, line and row-buffer half tracking of the two input streams.
 module bly_input_frame
   import bly_pkg::*;
+  import bly_ctrl_pkg::*;
 #(
     // cycles the chroma marker may precede the luma marker
     parameter  int CHROMA_LEAD = 4,
@@ -10,12 +11,17 @@ module bly_input_frame
     input logic rst_n,
 
     // FRAME CONTEXTS
-    input  logic                 ctrl_core_enable,
-    input  bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
-    input  logic                 luma_port_first_accept,
-    output logic                 input_ctrl_sof,
-    input  logic                 ctrl_input_sof_grant,
-    input  logic                 ctrl_input_sof_ctx,
+    input logic                 ctrl_core_enable,
+    input bly_frame_ctx_t [1:0] ctrl_all_frame_ctx,
+    // Only the geometry of the bank is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bly_cfg_bank_t        reg_input_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 sof_open_s1,          // start of frame in s1 with an entry free
+    input logic                 sof_grant_s1,
+    input logic                 sof_ctx_s1,
+    input logic                 sof_config_error_s1,
+    input logic                 sof_no_free_s1,
 
     // BEATS IN STAGE S1
     input logic luma_valid_s1,
@@ -95,22 +101,6 @@ module bly_input_frame
     logic       half;
     logic [2:0] line;
   } held_tag_t;
-
-  // START OF FRAME HANDSHAKE
-  logic sof_grant_s1;
-  logic sof_ctx_s1;
-
-  assign input_ctrl_sof = luma_port_first_accept & ctrl_core_enable;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sof_grant_s1 <= 1'b0;
-      sof_ctx_s1   <= 1'b0;
-    end else if (luma_port_first_accept) begin
-      sof_grant_s1 <= input_ctrl_sof & ctrl_input_sof_grant;
-      sof_ctx_s1   <= ctrl_input_sof_ctx;
-    end
-  end
 
   // STATE
   stream_state_e                    luma_state_q;
@@ -282,6 +272,8 @@ module bly_input_frame
     end
 
     // LUMA START OF FRAME
+    events.config_error    = sof_config_error_s1;
+    events.no_free_context = sof_no_free_s1;
     if (luma_valid_s1 && luma_first_s1) begin
       if (frame_open_n) begin
         events.frame_short = 1'b1;
@@ -305,8 +297,8 @@ module bly_input_frame
         luma_line_n                 = '0;
         chroma_line_n               = '0;
         rows_ready_n                = '0;
-        mono_n                      = ~ctrl_all_frame_ctx[sof_ctx_s1].chroma_420;
-        if (!ctrl_all_frame_ctx[sof_ctx_s1].chroma_420) begin
+        mono_n                      = ~reg_input_bank.chroma_420;
+        if (!reg_input_bank.chroma_420) begin
           chroma_state_n = STREAM_IDLE;
           held_lines_n   = paired_lines_n;
         end else if (chroma_state_n == STREAM_PENDING) begin
@@ -337,7 +329,16 @@ module bly_input_frame
       end
     end
 
-    frame_cfg    = ctrl_all_frame_ctx[frame_ctx_n];
+    // The entry of a frame granted in s1 is written at the end of the cycle, so its geometry comes
+    // from the bank that the frame contexts latch then.
+    frame_cfg = ctrl_all_frame_ctx[frame_ctx_n];
+    if (sof_open_s1) begin
+      frame_cfg.width      = reg_input_bank.width;
+      frame_cfg.height     = reg_input_bank.height;
+      frame_cfg.depth      = reg_input_bank.depth;
+      frame_cfg.chroma_420 = reg_input_bank.chroma_420;
+      frame_cfg.ctu_rows   = CTU_ROW_W'(ctu_count(reg_input_bank.height));
+    end
 
     // LUMA BEAT
     luma_row     = luma_line_n[PIXEL_W-1:4];
@@ -635,10 +636,29 @@ module bly_input_frame
   close_t [1:0] close_queue_n;
   logic   [1:0] close_valid_n;
 
+  // The sequencer sees a frame opened one edge after its grant in s1. A frame that its own
+  // start-of-frame beat overruns is closed in that same s1, so its close waits one cycle at the
+  // head of the queue to reach the sequencer after the open.
+  logic granted_q;
+  logic granted_ctx_q;
+  logic close_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q     <= 1'b0;
+      granted_ctx_q <= 1'b0;
+    end else begin
+      granted_q     <= sof_grant_s1;
+      granted_ctx_q <= sof_ctx_s1;
+    end
+  end
+
+  assign close_hold = granted_q && (close_queue_q[0].ctx == granted_ctx_q);
+
   always_comb begin
     close_queue_n = close_queue_q;
     close_valid_n = close_valid_q;
-    if (close_valid_n[0]) begin
+    if (close_valid_n[0] && !close_hold) begin
       close_queue_n[0] = close_queue_n[1];
       close_valid_n    = {1'b0, close_valid_n[1]};
     end
@@ -665,7 +685,7 @@ module bly_input_frame
     end
   end
 
-  assign input_seq_frame_close = close_valid_q[0];
+  assign input_seq_frame_close = close_valid_q[0] && !close_hold;
   assign input_seq_frame_ctx   = close_queue_q[0].ctx;
   assign input_seq_frame_rows  = close_queue_q[0].rows;
 

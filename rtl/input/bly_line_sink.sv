@@ -17,7 +17,7 @@ module bly_line_sink
 ) (
     input logic clk,
     input logic rst_n,
-    input logic rst_warn,
+    input logic rst_warn_next,
 
     // STREAM PORT
     input  logic                   s_tvalid,
@@ -70,7 +70,9 @@ module bly_line_sink
   logic [2*SAMPLE_W-1:0] port_samples;
   logic [2*SAMPLE_W-1:0] beat_data_s1;
 
-  assign s_tready          = port_ready_q & ~rst_warn;
+  // tready is a flop loaded from the look-ahead of the warning, so it falls with the warning cycle
+  // and no path runs from the synchronizer to the port.
+  assign s_tready          = port_ready_q;
   assign port_accept       = s_tvalid & s_tready;
   assign port_first_accept = port_accept & s_tuser;
 
@@ -81,7 +83,7 @@ module bly_line_sink
       beat_first_s1 <= 1'b0;
       beat_last_s1  <= 1'b0;
     end else begin
-      port_ready_q  <= ~rst_warn;
+      port_ready_q  <= ~rst_warn_next;
       beat_valid_s1 <= port_accept;
       beat_first_s1 <= port_accept & s_tuser;
       beat_last_s1  <= port_accept & s_tlast;
