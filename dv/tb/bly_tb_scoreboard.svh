@@ -538,6 +538,7 @@ task automatic launch(bly_tb_frame frame);
   join_none
   if (!frame.send_sof || !frame.send_luma) return;
   while (frame.sof_cycle == 0) @(negedge clk);
+  @(negedge clk);
 
   if (open_frame != null) close_frame(open_frame, frame.sof_cycle);
   open_frame = null;

@@ -76,8 +76,13 @@ module bly_ctrl_tb;
 
   logic sof;
   logic [63:0] time_ns;
+  logic core_rst_warn_next;
+  logic sof_open;
   logic grant;
   logic grant_ctx;
+  logic [1:0] ctx_used;
+  logic config_error_s1;
+  logic no_free_s1;
   logic [1:0] release_entry;
   logic [1:0] ctx_open;
   bly_frame_ctx_t [1:0] all_ctx;
@@ -90,7 +95,9 @@ module bly_ctrl_tb;
       .rst_n_in (rst_n_raw),
       .rst_n_out(core_rst_n),
       .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .rst_gate (core_rst_gate),
+      .rst_warn_next(core_rst_warn_next),
+      .rst_gate_next()
   );
 
   bly_reset_sync u_apb_reset (
@@ -98,8 +105,21 @@ module bly_ctrl_tb;
       .rst_n_in (preset_n_raw),
       .rst_n_out(apb_rst_n),
       .rst_warn (apb_rst_warn),
-      .rst_gate (apb_rst_gate)
+      .rst_gate (apb_rst_gate),
+      .rst_warn_next(),
+      .rst_gate_next()
   );
+
+  // The input registers the outcome of s1 before it leaves as an event, as here.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      config_error    <= 1'b0;
+      no_free_context <= 1'b0;
+    end else begin
+      config_error    <= config_error_s1;
+      no_free_context <= no_free_s1;
+    end
+  end
 
   always_comb begin
     events = tb_events;
@@ -141,27 +161,40 @@ module bly_ctrl_tb;
       .irq                    (irq)
   );
 
+  // The start-of-frame decision of the input unit stands in for the input.
+  bly_input_sof u_sof (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .rst_warn_next          (core_rst_warn_next),
+      .ctrl_core_enable       (core_enable),
+      .luma_port_first_accept (sof),
+      .ctrl_input_ctx_used    (ctx_used),
+      .reg_input_bank_valid   (bank_valid),
+      .input_ctrl_sof_numbered(numbered),
+      .input_ctrl_sof_open    (sof_open),
+      .input_ctrl_sof_ctx     (grant_ctx),
+      .sof_grant_s1           (grant),
+      .sof_config_error_s1    (config_error_s1),
+      .sof_no_free_s1         (no_free_s1)
+  );
+
+  assign taken = sof_open;
+
   bly_frame_ctx u_frame_ctx (
-      .clk                     (clk),
-      .core_rst_n              (core_rst_n),
-      .core_rst_warn           (core_rst_warn),
-      .ctrl_core_enable        (core_enable),
-      .reg_ctx_bank            (bank),
-      .reg_ctx_bank_valid      (bank_valid),
-      .reg_ctx_frame_number    (frame_number),
-      .ctx_reg_sof_numbered    (numbered),
-      .ctx_reg_bank_taken      (taken),
-      .ctx_reg_used            (used),
-      .input_ctrl_sof          (sof),
-      .time_ns                 (time_ns),
-      .ctrl_input_sof_grant    (grant),
-      .ctrl_input_sof_ctx      (grant_ctx),
-      .seq_ctrl_ctx_release    (release_entry),
-      .ctrl_seq_ctx_open       (ctx_open),
-      .ctrl_all_frame_ctx      (all_ctx),
-      .core_ctrl_busy          (busy),
-      .ctx_ctrl_config_error   (config_error),
-      .ctx_ctrl_no_free_context(no_free_context)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .reg_ctx_bank        (bank),
+      .reg_ctx_bank_valid  (bank_valid),
+      .reg_ctx_frame_number(frame_number),
+      .ctx_reg_used        (used),
+      .input_ctrl_sof_open (sof_open),
+      .input_ctrl_sof_ctx  (grant_ctx),
+      .time_ns             (time_ns),
+      .ctrl_input_ctx_used (ctx_used),
+      .seq_ctrl_ctx_release(release_entry),
+      .ctrl_seq_ctx_open   (ctx_open),
+      .ctrl_all_frame_ctx  (all_ctx),
+      .core_ctrl_busy      (busy)
   );
 
   // CHECKS
@@ -239,17 +272,17 @@ module bly_ctrl_tb;
   bit last_grant;
   bit last_ctx;
 
-  // raises the start of frame for the coming edge and samples the combinational answer
+  // Raises the start of frame for the coming edge t and samples the grant that the input gives in
+  // the cycle after it. The registers and the frame contexts take it at t + 1.
   task automatic pulse_sof_now();
     sof = 1'b1;
-    #0.1;
-    last_grant = grant;
-    last_ctx   = grant_ctx;
     fork
       begin
         @(posedge clk);
         #0.2;
         sof = 1'b0;
+        last_grant = grant;
+        last_ctx   = grant_ctx;
       end
     join_none
   endtask
@@ -258,6 +291,8 @@ module bly_ctrl_tb;
     @(negedge clk);
     time_ns = 64'h0123_4567_89AB_0000 + 64'(cycle);
     pulse_sof_now();
+    @(posedge clk);
+    #0.5;
     granted = last_grant;
     entry   = last_ctx;
     @(posedge clk);
@@ -367,6 +402,8 @@ module bly_ctrl_tb;
     expect_equal("entry of first frame", entry, 0);
     expect_ctx(0, 640, 480, 24, 30, OFFSET_MIN_640, 0);
     expect_equal("capture time", all_ctx[0].capture_time, time_ns);
+    // SHADOW_VALID follows the shadow writes above four edges late.
+    idle(2);
     check_reg(A_STATUS, 32'h25);
     check_reg(A_FRAME_NUMBER, 32'h1);
     start_of_frame(granted, entry);
@@ -406,7 +443,8 @@ module bly_ctrl_tb;
     commit();
     sof_in_access = 1'b0;
     expect_equal("grant with commit in the same cycle", last_grant, 1);
-    @(negedge clk);
+    @(posedge clk);
+    #0.5;
     expect_ctx(0, 640, 480, 24, 30, OFFSET_MIN_640, 2);
     check_reg(A_CTRL, 32'h3);
     release_ctx(0);
@@ -491,9 +529,9 @@ module bly_ctrl_tb;
     @(negedge clk);
     release_entry[0] = 1'b1;
     pulse_sof_now();
-    expect_equal("grant in the release cycle", last_grant, 0);
     @(negedge clk);
     release_entry = '0;
+    expect_equal("grant in the release cycle", last_grant, 0);
     start_of_frame(granted, entry);
     expect_equal("grant after release", granted, 1);
     expect_equal("entry after release", entry, 0);
@@ -794,8 +832,8 @@ module bly_ctrl_tb;
     idle(2);
     expect_equal("register warning", apb_rst_warn, 1);
     pulse_sof_now();
-    expect_equal("grant in the register warning cycle", last_grant, 0);
     @(negedge clk);
+    expect_equal("grant in the register warning cycle", last_grant, 0);
     expect_equal("pready in reset", pready, 0);
     expect_equal("irq in reset", irq, 0);
     expect_equal("frame context kept", used, 2'b01);
@@ -838,10 +876,10 @@ module bly_ctrl_tb;
     idle(2);
     expect_equal("core warning", core_rst_warn, 1);
     pulse_sof_now();
-    expect_equal("grant in the core warning cycle", last_grant, 0);
     tb_events = '1;
     @(negedge clk);
     tb_events = '0;
+    expect_equal("grant in the core warning cycle", last_grant, 0);
     expect_equal("frame contexts cleared", used, 2'b00);
     pulse_events('1);
     idle(2);

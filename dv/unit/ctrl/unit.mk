@@ -1,5 +1,5 @@
 CTRL_UNIT_DIR   := $(BUILD)/unit/ctrl
-CTRL_UNIT_RTL   := rtl/bly_pkg.sv rtl/ctrl/bly_ctrl_pkg.sv rtl/ctrl/bly_reset_sync.sv \
+CTRL_UNIT_RTL   := rtl/bly_pkg.sv rtl/ctrl/bly_ctrl_pkg.sv rtl/ctrl/bly_reset_sync.sv rtl/input/bly_input_sof.sv \
                    rtl/ctrl/bly_cfg_check.sv rtl/ctrl/bly_reg_file.sv rtl/ctrl/bly_frame_ctx.sv \
                    rtl/ctrl/bly_ctrl_checker.sv rtl/ctrl/bly_frame_ctx_checker.sv
 CTRL_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_ctrl_tb \

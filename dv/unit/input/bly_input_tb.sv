@@ -1,6 +1,7 @@
 // Unit testbench of the input unit against the Python reference.
 module bly_input_tb;
   import bly_pkg::*;
+  import bly_ctrl_pkg::*;
 
   parameter int MAX_WIDTH = 3840;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -9,6 +10,7 @@ module bly_input_tb;
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
   logic   rst_warn = 1'b0;
+  logic   rst_warn_next = 1'b0;
   longint cycle = 0;
 
   always #1 clk = ~clk;
@@ -32,10 +34,13 @@ module bly_input_tb;
   logic           [31:0] s_chroma_tdata = '0;
   logic                  s_chroma_tlast = 1'b0;
   logic           [ 0:0] s_chroma_tuser = '0;
-  bly_frame_ctx_t [ 1:0] ctrl_all_frame_ctx = '0;
-  logic                  input_ctrl_sof;
+  bly_frame_ctx_t [ 1:0] ctrl_all_frame_ctx;
+  logic           [ 1:0] ctrl_input_ctx_used;
+  bly_cfg_bank_t         reg_bank = CFG_RESET;
   logic                  grant_next = 1'b0;
-  logic                  ctx_next = 1'b0;
+  logic                  input_ctrl_sof_numbered;
+  logic                  input_ctrl_sof_open;
+  logic                  input_ctrl_sof_ctx;
   bly_events_t           input_ctrl_events;
   logic                  input_seq_row_ready;
   logic           [ 7:0] input_seq_row;
@@ -55,6 +60,7 @@ module bly_input_tb;
       .clk                  (clk),
       .rst_n                (rst_n),
       .rst_warn             (rst_warn),
+      .rst_warn_next        (rst_warn_next),
       .s_luma_tvalid        (s_luma_tvalid),
       .s_luma_tready        (s_luma_tready),
       .s_luma_tdata         (s_luma_tdata),
@@ -67,9 +73,12 @@ module bly_input_tb;
       .s_chroma_tuser       (s_chroma_tuser),
       .ctrl_core_enable     (1'b1),
       .ctrl_all_frame_ctx   (ctrl_all_frame_ctx),
-      .input_ctrl_sof       (input_ctrl_sof),
-      .ctrl_input_sof_grant (grant_next),
-      .ctrl_input_sof_ctx   (ctx_next),
+      .ctrl_input_ctx_used  (ctrl_input_ctx_used),
+      .reg_input_bank       (reg_bank),
+      .reg_input_bank_valid (grant_next),
+      .input_ctrl_sof_numbered(input_ctrl_sof_numbered),
+      .input_ctrl_sof_open  (input_ctrl_sof_open),
+      .input_ctrl_sof_ctx   (input_ctrl_sof_ctx),
       .input_ctrl_events    (input_ctrl_events),
       .input_seq_row_ready  (input_seq_row_ready),
       .input_seq_row        (input_seq_row),
@@ -111,12 +120,56 @@ module bly_input_tb;
   end
 
   // FRAME CONTEXTS
-  bly_frame_ctx_t cfg_next = '0;
+  // The real frame contexts take the registered request. The bank on offer is the frame's own,
+  // and its range check is the frame's grant. An entry is released once its frame is closed, its
+  // rows are fetched and the other entry has been opened since, so granted frames alternate
+  // between the entries as the reference expects.
+  logic [1:0] ctx_open;
+  logic [1:0] ctx_release = '0;
+  logic [1:0] ctx_closed = '0;
+  logic [FRAME_NUMBER_W-1:0] frame_number = '0;
+
+  bly_frame_ctx u_frame_ctx (
+      .clk                 (clk),
+      .core_rst_n          (rst_n),
+      .reg_ctx_bank        (reg_bank),
+      .reg_ctx_bank_valid  (grant_next),
+      .reg_ctx_frame_number(frame_number),
+      .ctx_reg_used        (),
+      .input_ctrl_sof_open (input_ctrl_sof_open),
+      .input_ctrl_sof_ctx  (input_ctrl_sof_ctx),
+      .time_ns             (64'(cycle)),
+      .ctrl_input_ctx_used (ctrl_input_ctx_used),
+      .seq_ctrl_ctx_release(ctx_release),
+      .ctrl_seq_ctx_open   (ctx_open),
+      .ctrl_all_frame_ctx  (ctrl_all_frame_ctx),
+      .core_ctrl_busy      ()
+  );
+
+  int   rows_pending [2] = '{0, 0};
+  logic last_open = 1'b1;
 
   always @(posedge clk) begin
-    if (input_ctrl_sof && grant_next) begin
-      ctrl_all_frame_ctx[ctx_next] <= cfg_next;
-      ctx_next <= ~ctx_next;
+    if (input_ctrl_sof_numbered) frame_number <= frame_number + 1'b1;
+    if ($test$plusargs("debug") && (ctx_open != 0 || ctx_release != 0 || input_ctrl_sof_numbered))
+      $display("DBG ctx sof %0d open %b release %b used %b at %0d", input_ctrl_sof_numbered,
+               ctx_open, ctx_release, ctrl_input_ctx_used, cycle);
+    if (!rst_n) begin
+      ctx_closed  <= '0;
+      ctx_release <= '0;
+      last_open   <= 1'b1;
+    end else begin
+      for (int entry = 0; entry < 2; entry++) begin
+        if (ctx_open[entry]) begin
+          ctx_closed[entry] <= 1'b0;
+          last_open <= 1'(entry);
+        end else if (input_seq_frame_close && input_seq_frame_ctx == 1'(entry)) begin
+          ctx_closed[entry] <= 1'b1;
+        end
+        ctx_release[entry] <= ctx_closed[entry] && rows_pending[entry] == 0 &&
+            ctrl_input_ctx_used[entry] && ctrl_input_ctx_used[1-entry] && !ctx_open[entry] &&
+            last_open == 1'(1 - entry) && !ctx_release[entry];
+      end
     end
   end
 
@@ -170,8 +223,14 @@ module bly_input_tb;
   } ready_t;
   ready_t ready_queue[$];
 
+  int config_errors = 0;
+  int expected_config_errors = 0;
+  int frame_drops = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
+      config_errors += int'(input_ctrl_events.config_error);
+      frame_drops += int'(input_ctrl_events.no_free_context);
       event_count[0] += int'(input_ctrl_events.line_short);
       event_count[1] += int'(input_ctrl_events.line_long);
       event_count[2] += int'(input_ctrl_events.beat_without_sof);
@@ -193,6 +252,7 @@ module bly_input_tb;
       end
       if (expected_ready.size()) void'(expected_ready.pop_front());
       ready_queue.push_back('{row: input_seq_row, ctx: input_seq_row_ctx, at: cycle});
+      rows_pending[input_seq_row_ctx]++;
     end
     if (rst_n && input_seq_frame_close) begin
       string text;
@@ -293,6 +353,7 @@ module bly_input_tb;
         end
         entry_next = (entry_next + 1) % CTU_BUF_ENTRIES;
       end
+      rows_pending[ready.ctx]--;
       seq_fetch_slot = '0;
       fetch_busy = 1'b0;
     end
@@ -305,11 +366,13 @@ module bly_input_tb;
   int reset_beat = -1;
 
   task automatic core_reset();
+    rst_warn_next = 1'b1;
+    @(negedge clk);
+    rst_warn_next = 1'b0;
     rst_warn = 1'b1;
     @(negedge clk);
     rst_warn = 1'b0;
     rst_n    = 1'b0;
-    ctx_next = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -399,14 +462,17 @@ module bly_input_tb;
         wait_fetch_idle();
         if ($test$plusargs("debug")) $display("DBG frame %0d %0d at %0d", width, height, cycle);
         grant_next          = 1'(grant);
-        cfg_next            = '0;
-        cfg_next.width      = 12'(width);
-        cfg_next.height     = 12'(height);
-        cfg_next.depth      = bly_depth_e'(depth);
-        cfg_next.chroma_420 = 1'(chroma_420);
-        cfg_next.ctu_cols   = 8'(cols);
-        cfg_next.ctu_rows   = 8'(rows);
+        reg_bank            = CFG_RESET;
+        reg_bank.width      = 12'(width);
+        reg_bank.height     = 12'(height);
+        reg_bank.depth      = bly_depth_e'(depth);
+        reg_bank.chroma_420 = 1'(chroma_420);
         fast_frame          = 1'(fast);
+        expected_config_errors += int'(grant == 0);
+        if (int'(ctu_count(reg_bank.width)) != cols || int'(ctu_count(reg_bank.height)) != rows) begin
+          $display("ERROR reference gives %0d x %0d CTUs for %0d x %0d", cols, rows, width, height);
+          errors++;
+        end
       end else if (kind == "pair") begin
         int luma_first, chroma_first, lead, luma_count, chroma_count, gap;
         logic [31:0] luma_beats  [$];
@@ -466,6 +532,11 @@ module bly_input_tb;
     repeat (20) @(negedge clk);
 
     // SUMMARY
+    if (config_errors != expected_config_errors || frame_drops != 0) begin
+      $display("ERROR %0d CONFIG_ERROR and %0d FRAME_DROP events, expected %0d and 0", config_errors,
+               frame_drops, expected_config_errors);
+      errors++;
+    end
     for (int i = 0; i < 6; i++) begin
       if (event_count[i] != expected_events[i]) begin
         $display("ERROR event %0d counted %0d, expected %0d", i, event_count[i],

@@ -1,8 +1,9 @@
 # Input unit against the Python reference, on fixed seeds, at both line buffer widths.
 INPUT_UNIT_DIR   := $(BUILD)/unit/input
 INPUT_UNIT_SEEDS := 1 2 3 4
-INPUT_UNIT_RTL   := rtl/bly_pkg.sv rtl/mem/bly_mem_pkg.sv $(wildcard rtl/mem/bly_sram*.sv) \
-                    $(wildcard rtl/mem/model/*.sv) $(wildcard rtl/input/*.sv)
+INPUT_UNIT_RTL   := rtl/bly_pkg.sv rtl/ctrl/bly_ctrl_pkg.sv rtl/mem/bly_mem_pkg.sv $(wildcard rtl/mem/bly_sram*.sv) \
+                    $(wildcard rtl/mem/model/*.sv) $(wildcard rtl/input/*.sv) rtl/ctrl/bly_frame_ctx.sv \
+                    rtl/ctrl/bly_frame_ctx_checker.sv
 INPUT_UNIT_FLAGS := --binary --timing --assert -j $(JOBS) --top-module bly_input_tb \
                     -Mdir $(INPUT_UNIT_DIR)/obj -o Vbly_input_tb -Wno-fatal \
                     --x-assign unique --x-initial unique

@@ -24,18 +24,13 @@ module bly_sched_tb;
   bly_cfg_bank_t bank;
   logic [FRAME_NUMBER_W-1:0] frame_number;
   logic [TIME_W-1:0] time_ns;
-  logic input_ctrl_sof;
-  logic sof_grant;
+  logic input_ctrl_sof;  // registered start-of-frame request, as the input sends it
   logic sof_ctx;
-  logic numbered;
-  logic taken;
   logic [1:0] used;
   logic [1:0] release_entry;
   logic [1:0] ctx_open;
   bly_frame_ctx_t [1:0] all_ctx;
   logic busy;
-  logic config_error;
-  logic no_free_context;
 
   logic row_ready;
   logic [CTU_ROW_W-1:0] ready_row;
@@ -93,26 +88,20 @@ module bly_sched_tb;
 
   // DUT
   bly_frame_ctx u_frame_ctx (
-      .clk                     (clk),
-      .core_rst_n              (core_rst_n),
-      .core_rst_warn           (1'b0),
-      .ctrl_core_enable        (1'b1),
-      .reg_ctx_bank            (bank),
-      .reg_ctx_bank_valid      (1'b1),
-      .reg_ctx_frame_number    (frame_number),
-      .ctx_reg_sof_numbered    (numbered),
-      .ctx_reg_bank_taken      (taken),
-      .ctx_reg_used            (used),
-      .input_ctrl_sof          (input_ctrl_sof),
-      .time_ns                 (time_ns),
-      .ctrl_input_sof_grant    (sof_grant),
-      .ctrl_input_sof_ctx      (sof_ctx),
-      .seq_ctrl_ctx_release    (release_entry),
-      .ctrl_seq_ctx_open       (ctx_open),
-      .ctrl_all_frame_ctx      (all_ctx),
-      .core_ctrl_busy          (busy),
-      .ctx_ctrl_config_error   (config_error),
-      .ctx_ctrl_no_free_context(no_free_context)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .reg_ctx_bank        (bank),
+      .reg_ctx_bank_valid  (1'b1),
+      .reg_ctx_frame_number(frame_number),
+      .ctx_reg_used        (used),
+      .input_ctrl_sof_open (input_ctrl_sof),
+      .input_ctrl_sof_ctx  (sof_ctx),
+      .time_ns             (time_ns),
+      .ctrl_input_ctx_used (),
+      .seq_ctrl_ctx_release(release_entry),
+      .ctrl_seq_ctx_open   (ctx_open),
+      .ctrl_all_frame_ctx  (all_ctx),
+      .core_ctrl_busy      (busy)
   );
 
   bly_seq u_seq (
@@ -486,11 +475,15 @@ module bly_sched_tb;
     frame_close <= 1'b0;
     tready <= ready_for_edge(cycle + 1);
 
+    // The request names the entry of the frame and keeps the time of the cycle before it.
+    if (next_frame < frames.size() && frames[next_frame].edge_index - 2 == cycle) begin
+      time_ns <= frames[next_frame].capture;
+    end
     if (next_frame < frames.size() && frames[next_frame].edge_index - 1 == cycle) begin
       bank <= frames[next_frame].bank;
       frame_number <= FRAME_NUMBER_W'(frames[next_frame].number);
-      time_ns <= frames[next_frame].capture;
       input_ctrl_sof <= 1'b1;
+      sof_ctx <= frames[next_frame].ctx[0];
     end
     if (ready_ctx_at.exists(cycle)) begin
       row_ready <= 1'b1;
@@ -504,14 +497,13 @@ module bly_sched_tb;
     end
   end
 
-  // The grant is combinational, so it is checked a quarter cycle after the drive.
+  // The request is checked a quarter cycle after the drive, against the entries then in use.
   always @(negedge clk) begin
     #0.5;
     if (input_ctrl_sof) begin
-      if (!sof_grant) begin
-        fail($sformatf("start of frame %0d refused", frames[next_frame].number));
-      end else if (sof_ctx != frames[next_frame].ctx[0]) begin
-        fail($sformatf("frame %0d got entry %0d", frames[next_frame].number, sof_ctx));
+      if (used[sof_ctx]) begin
+        fail($sformatf("frame %0d requested entry %0d while it is in use", frames[next_frame].number,
+                       sof_ctx));
       end
       frame_of_ctx[sof_ctx] = frames[next_frame].number;
       next_frame++;
@@ -872,7 +864,6 @@ module bly_sched_tb;
       if (last_beat_stall) counts["last_stall"]++;
       if (row_late) counts["late"]++;
       if (frame_done) counts["frame_done"]++;
-      if (config_error || no_free_context) fail("start of frame refused");
     end
   end
 
@@ -901,6 +892,7 @@ module bly_sched_tb;
   initial begin
     string summary;
     input_ctrl_sof = 1'b0;
+    sof_ctx = 1'b0;
     row_ready = 1'b0;
     frame_close = 1'b0;
     tready = 1'b1;
