@@ -107,8 +107,8 @@ module bly_venc_top
   ) u_reg_file (
       .clk                    (clk),
       .apb_rst_n              (apb_rst_n),
-      .apb_rst_gate           (apb_rst_gate),
-      .core_rst_gate          (core_rst_gate),
+      .apb_rst_gate_next      (apb_rst_gate_next),
+      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -542,14 +542,15 @@ module bly_venc_top
   assign unit_ctrl_events = input_ctrl_events | ec_ctrl_events | control_ctrl_events;
 
   // UNUSED
-  // The busy flag has no load yet.
+  // The busy flag has no load yet. The register file takes its reset gates from the look-ahead,
+  // so the gates themselves have no load at the top.
   logic unused_top;
   assign unused_top = ^{
           core_ctrl_busy,
+          core_rst_gate,
+          apb_rst_gate,
           apb_rst_warn,
-          apb_rst_warn_next,
-          core_rst_gate_next,
-          apb_rst_gate_next
+          apb_rst_warn_next
       };
 
 endmodule

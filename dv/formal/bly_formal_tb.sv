@@ -17,13 +17,17 @@ module bly_formal_tb;
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_warn_next;
+  logic core_rst_gate_next;
 
   bly_reset_sync u_core_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n_in),
-      .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (rst_n_in),
+      .rst_n_out    (core_rst_n),
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_warn_next(core_rst_warn_next),
+      .rst_gate_next(core_rst_gate_next)
   );
 
   // FRAME CONTEXTS
@@ -168,6 +172,8 @@ module bly_formal_tb;
   logic                               apb_rst_n;
   logic                               apb_rst_warn;
   logic                               apb_rst_gate;
+  logic                               apb_rst_warn_next;
+  logic                               apb_rst_gate_next;
   logic                               psel = 1'b0;
   logic                               penable = 1'b0;
   logic                               pwrite = 1'b0;
@@ -189,11 +195,13 @@ module bly_formal_tb;
   bly_events_t                        unit_ctrl_events;
 
   bly_reset_sync u_apb_sync (
-      .clk      (clk),
-      .rst_n_in (preset_n_in),
-      .rst_n_out(apb_rst_n),
-      .rst_warn (apb_rst_warn),
-      .rst_gate (apb_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (preset_n_in),
+      .rst_n_out    (apb_rst_n),
+      .rst_warn     (apb_rst_warn),
+      .rst_gate     (apb_rst_gate),
+      .rst_warn_next(apb_rst_warn_next),
+      .rst_gate_next(apb_rst_gate_next)
   );
 
   bly_reg_file #(
@@ -201,8 +209,8 @@ module bly_formal_tb;
   ) u_regs (
       .clk                    (clk),
       .apb_rst_n              (apb_rst_n),
-      .apb_rst_gate           (apb_rst_gate),
-      .core_rst_gate          (core_rst_gate),
+      .apb_rst_gate_next      (apb_rst_gate_next),
+      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -231,6 +239,12 @@ module bly_formal_tb;
       .ctrl_mip_wr_data       (ctrl_mip_wr_data),
       .irq                    (irq)
   );
+
+  // The register file's gate copies follow both synchronizers from the second edge on.
+  a_gate_copies :
+  assert property (@(posedge clk) ##1 (u_regs.apb_gate == apb_rst_gate)
+      && (u_regs.core_gate == core_rst_gate))
+  else $error("register file gate copy differs from its synchronizer");
 
   always_comb begin
     unit_ctrl_events                 = '0;

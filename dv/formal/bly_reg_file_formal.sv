@@ -4,7 +4,7 @@ module bly_reg_file_formal
 (
     input logic clk,
     input logic preset_n_in,
-    input logic core_rst_gate,
+    input logic core_rst_gate_next,
 
     input logic                  psel,
     input logic                  penable,
@@ -28,15 +28,23 @@ module bly_reg_file_formal
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
+  logic apb_rst_warn_next;
+  logic apb_rst_gate_next;
+  logic core_rst_gate;
   logic init_q = 1'b1;
 
   bly_reset_sync u_apb_sync (
-      .clk      (clk),
-      .rst_n_in (preset_n_in),
-      .rst_n_out(apb_rst_n),
-      .rst_warn (apb_rst_warn),
-      .rst_gate (apb_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (preset_n_in),
+      .rst_n_out    (apb_rst_n),
+      .rst_warn     (apb_rst_warn),
+      .rst_gate     (apb_rst_gate),
+      .rst_warn_next(apb_rst_warn_next),
+      .rst_gate_next(apb_rst_gate_next)
   );
+
+  // The core gate is free here, so the unit's own copy of it stands for the gate of each cycle.
+  assign core_rst_gate = u_regs.core_gate;
 
   always_ff @(posedge clk) init_q <= 1'b0;
 
@@ -61,8 +69,8 @@ module bly_reg_file_formal
   ) u_regs (
       .clk                    (clk),
       .apb_rst_n              (apb_rst_n),
-      .apb_rst_gate           (apb_rst_gate),
-      .core_rst_gate          (core_rst_gate),
+      .apb_rst_gate_next      (apb_rst_gate_next),
+      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -186,6 +194,7 @@ module bly_reg_file_formal
       // The enable register matches the reference, a lemma for k-induction.
       assert (u_regs.enable_q == model_enable_q);
     end
+    if (!init_q) assert (u_regs.apb_gate == apb_rst_gate);
   end
 
 endmodule

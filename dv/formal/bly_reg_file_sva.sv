@@ -128,8 +128,8 @@ endmodule
 bind bly_reg_file bly_reg_file_sva u_reg_file_sva (
     .clk              (clk),
     .apb_rst_n        (apb_rst_n),
-    .apb_rst_gate     (apb_rst_gate),
-    .core_rst_gate    (core_rst_gate),
+    .apb_rst_gate     (apb_gate),
+    .core_rst_gate    (core_gate),
     .psel             (psel),
     .penable          (penable),
     .pwrite           (pwrite),

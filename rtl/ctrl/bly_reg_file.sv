@@ -7,8 +7,8 @@ module bly_reg_file
 ) (
     input logic clk,
     input logic apb_rst_n,
-    input logic apb_rst_gate,
-    input logic core_rst_gate,
+    input logic apb_rst_gate_next,
+    input logic core_rst_gate_next,
 
     input  logic                  psel,
     input  logic                  penable,
@@ -46,11 +46,17 @@ module bly_reg_file
   localparam logic [APB_ADDR_W-1:0] COUNTER_END = ADDR_COUNTER_BASE + APB_ADDR_W'(4 * NUM_COUNTERS);
   localparam logic [COUNTER_W-1:0] COUNTER_FULL = '1;
 
+  // RESET GATES
+  // Local copies without reset, so no output port depends on a synchronizer output in the same
+  // cycle. Each equals its domain's rst_gate from the second edge on, whatever the synchronizer
+  // held at power-up, because the look-ahead is a function of the synchronizer's state.
   logic apb_gate;
   logic core_gate;
 
-  assign apb_gate  = apb_rst_gate;
-  assign core_gate = core_rst_gate;
+  always_ff @(posedge clk) begin
+    apb_gate  <= apb_rst_gate_next;
+    core_gate <= core_rst_gate_next;
+  end
 
   // PPROT
   // Every protection type is served alike.
@@ -79,8 +85,6 @@ module bly_reg_file
       || (paddr == ADDR_CFG_OFFSET) || (paddr == ADDR_IRQ_STATUS) || (paddr == ADDR_IRQ_ENABLE);
 
   // APB RESPONSE
-  // pready rises one cycle after the register reset releases, so that the read data captured
-  // in the cycle before an access always comes from registers out of reset.
   logic                  enable_q;
   logic                  pending_q;
   logic                  ready_q;
@@ -92,6 +96,8 @@ module bly_reg_file
   logic                  access_done;
   logic                  write_done;
   logic                  mip_write_access;
+  logic                  mip_second_next;
+  logic                  wait_next;
   logic                  mip_start;
   logic                  mip_read_q;
   logic                  mip_first_q;
@@ -108,6 +114,14 @@ module bly_reg_file
   assign decode_error = !aligned || (!hit_register && !hit_mip) || (pwrite && hit_read_only)
       || (!pwrite && hit_mip) || (pwrite && hit_mip && mip_refused);
 
+  // pready is a flop, decided in the cycle before. A setup phase or an access phase that waits
+  // holds paddr and pwrite into the next cycle, so the wait state of a MIP window write is known
+  // one cycle early. A completing access drops the wait term for the idle cycle after it. pready
+  // rises one cycle after the register reset releases, so that the read data captured in the cycle
+  // before an access always comes from registers out of reset.
+  assign mip_second_next = mip_first_q & apb_gate;
+  assign wait_next = mip_write_access & ~mip_second_next & ~(penable & ready_q);
+
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
       ready_q       <= 1'b0;
@@ -116,7 +130,7 @@ module bly_reg_file
       status_read_q <= 1'b0;
       read_data_q   <= '0;
     end else begin
-      ready_q <= apb_gate;
+      ready_q <= apb_rst_gate_next & apb_gate & ~wait_next;
       if (psel) begin
         error_q       <= decode_error || mip_unprepared;
         mip_access_q  <= hit_mip;
@@ -126,12 +140,9 @@ module bly_reg_file
     end
   end
 
-  assign pready = apb_gate & ready_q & ~(mip_write_access & ~mip_second_q);
+  // STATUS.CORE_RESET is the core gate of the cycle in which the read completes.
+  assign pready = ready_q;
   assign pslverr = error_q | (mip_access_q & ~core_gate);
-
-  // STATUS.CORE_RESET is taken from the gate of the cycle in which the read completes. Registering
-  // it with the other bits would need the gate one cycle ahead, which only the first flop of the
-  // reset synchronizer knows.
   assign prdata = read_data_q | (APB_DATA_W'(status_read_q && !core_gate) << STATUS_CORE_RESET);
   assign access_done = psel & penable & pready;
   assign write_done = access_done & pwrite & ~pslverr;
@@ -450,7 +461,7 @@ module bly_reg_file
       mip_write_q  <= 1'b0;
     end else begin
       mip_first_q  <= mip_start;
-      mip_second_q <= mip_first_q & apb_gate;
+      mip_second_q <= mip_second_next;
       mip_read_q   <= mip_start & ~decode_error;
       mip_write_q  <= mip_first_q & apb_gate & ~decode_error & ~mip_unprepared;
     end
@@ -464,6 +475,6 @@ module bly_reg_file
   end
 
   assign ctrl_mip_wr_prepare = mip_read_q & core_gate;
-  assign ctrl_mip_wr_valid   = mip_write_q & apb_gate & ready_q & core_gate;
+  assign ctrl_mip_wr_valid   = mip_write_q & ready_q & core_gate;
 
 endmodule

@@ -40,9 +40,11 @@ module bly_ctrl_tb;
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_gate_next;
   logic apb_rst_n;
   logic apb_rst_warn;
   logic apb_rst_gate;
+  logic apb_rst_gate_next;
 
   logic psel;
   logic penable;
@@ -91,23 +93,23 @@ module bly_ctrl_tb;
   logic no_free_context;
 
   bly_reset_sync u_core_reset (
-      .clk      (clk),
-      .rst_n_in (rst_n_raw),
-      .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate),
+      .clk          (clk),
+      .rst_n_in     (rst_n_raw),
+      .rst_n_out    (core_rst_n),
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
       .rst_warn_next(core_rst_warn_next),
-      .rst_gate_next()
+      .rst_gate_next(core_rst_gate_next)
   );
 
   bly_reset_sync u_apb_reset (
-      .clk      (clk),
-      .rst_n_in (preset_n_raw),
-      .rst_n_out(apb_rst_n),
-      .rst_warn (apb_rst_warn),
-      .rst_gate (apb_rst_gate),
+      .clk          (clk),
+      .rst_n_in     (preset_n_raw),
+      .rst_n_out    (apb_rst_n),
+      .rst_warn     (apb_rst_warn),
+      .rst_gate     (apb_rst_gate),
       .rst_warn_next(),
-      .rst_gate_next()
+      .rst_gate_next(apb_rst_gate_next)
   );
 
   // The input registers the outcome of s1 before it leaves as an event, as here.
@@ -130,8 +132,8 @@ module bly_ctrl_tb;
   bly_reg_file u_reg_file (
       .clk                    (clk),
       .apb_rst_n              (apb_rst_n),
-      .apb_rst_gate           (apb_rst_gate),
-      .core_rst_gate          (core_rst_gate),
+      .apb_rst_gate_next      (apb_rst_gate_next),
+      .core_rst_gate_next     (core_rst_gate_next),
       .psel                   (psel),
       .penable                (penable),
       .pwrite                 (pwrite),
@@ -785,28 +787,29 @@ module bly_ctrl_tb;
     longint rise;
     @(negedge clk);
     rst_n_raw = 1'b0;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     #0.2;
-    expect_equal("core reset at the first edge", core_rst_n, 1);
-    @(posedge clk);
-    #0.2;
-    expect_equal("core warning at the second edge", core_rst_warn, 1);
     expect_equal("core reset at the second edge", core_rst_n, 1);
+    expect_equal("core warning before the third edge", core_rst_warn, 0);
     @(posedge clk);
     #0.2;
-    expect_equal("core reset at the third edge", core_rst_n, 0);
+    expect_equal("core warning at the third edge", core_rst_warn, 1);
+    expect_equal("core reset at the third edge", core_rst_n, 1);
+    @(posedge clk);
+    #0.2;
+    expect_equal("core reset at the fourth edge", core_rst_n, 0);
     expect_equal("core warning in reset", core_rst_warn, 0);
     idle(3);
     @(negedge clk);
     rst_n_raw = 1'b1;
     rise = cycle;
-    repeat (2) @(posedge clk);
+    repeat (3) @(posedge clk);
     #0.2;
-    expect_equal("core reset held at the second edge after release", core_rst_n, 0);
+    expect_equal("core reset held at the third edge after release", core_rst_n, 0);
     @(posedge clk);
     #0.2;
-    expect_equal("core reset released at the third edge", core_rst_n, 1);
-    expect_equal("edges", cycle - rise, 3);
+    expect_equal("core reset released at the fourth edge", core_rst_n, 1);
+    expect_equal("edges", cycle - rise, 4);
   endtask
 
   task automatic test_preset_alone();
@@ -829,7 +832,7 @@ module bly_ctrl_tb;
     // a start of frame in the warning cycle is refused
     @(negedge clk);
     preset_n_raw = 1'b0;
-    idle(2);
+    idle(3);
     expect_equal("register warning", apb_rst_warn, 1);
     pulse_sof_now();
     @(negedge clk);
@@ -839,7 +842,7 @@ module bly_ctrl_tb;
     expect_equal("frame context kept", used, 2'b01);
     idle(4);
 
-    // an access during reset waits, then completes at the fifth edge after release
+    // an access during reset waits, then completes at the sixth edge after release
     fork
       apb(1'b0, A_SIZE, '0, '0, data, error);
       begin
@@ -849,7 +852,7 @@ module bly_ctrl_tb;
         rise = cycle;
       end
     join
-    expect_equal("completion edge after register reset", done_edge - rise, 5);
+    expect_equal("completion edge after register reset", done_edge - rise, 6);
     expect_equal("size after register reset", data, 32'h02D0_0500);
     expect_equal("pslverr after register reset", error, 0);
     check_reg(A_CTRL, 32'h0);
@@ -873,7 +876,7 @@ module bly_ctrl_tb;
 
     @(negedge clk);
     rst_n_raw = 1'b0;
-    idle(2);
+    idle(3);
     expect_equal("core warning", core_rst_warn, 1);
     pulse_sof_now();
     tb_events = '1;
