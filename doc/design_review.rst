@@ -37,7 +37,10 @@ read counts for MIP first candidates, with the MTS term of the rate, were read t
 the architecture, without the RTL, and gave cases D5-1 and D5-2. The chroma lines held in the lead
 window, as a queue written in line order, were read the same way against the input chapter and the
 Interface specification, without the RTL or the tests, and gave cases I5-1 to I5-6. Cases I5-3 and
-I5-5 are open, and I5-2 and I5-6 still need a sentence of the input chapter changed. Each other
+I5-5 are open, and I5-2 and I5-6 still need a sentence of the input chapter changed. The third
+stage of the reset synchronizer, with every reset edge one cycle later, and the register file's
+response taken from flops were read the same way against the control chapter and the Interface
+specification, without the RTL, and gave case C1-1. Each other
 finding below was fixed in the plan or the specification, or is marked open. The last column names
 the test or run that covers it, or says that it does not exist yet.
 
@@ -1370,3 +1373,19 @@ the test or run that covers it, or says that it does not exist yet.
        every chroma beat and has to take the same exception.
      - ``chroma_lead_pair`` for (b), ``chroma_lead`` for a window that runs out after a 4:0:0 frame.
        (a) not yet
+   * - C1-1
+     - A register warning in the second access cycle of a MIP table write. ``preset_n`` falls
+       before edge 100 and rises before 104, the write has its setup in cycle 101 and its access
+       cycles in 102 and 103, and ``rst_n`` falls before 104. The warning in cycle 103 holds the
+       access with ``pready`` low, but the chapter gated the write strobe with the core gate only,
+       so the word was written in the warning cycle. The access restarts after release and
+       completes with ``pslverr`` under the core reset, which must change nothing. Without the core
+       reset the word is written twice. The prepare strobe also read the table copies in a register
+       warning that falls on the first access cycle.
+     - medium
+     - ``ctrl_mip_wr_valid`` is the AND of the second MIP flop, the ``pready`` flop and the core
+       gate copy, so it is never high while ``pready`` is low. ``ctrl_mip_wr_prepare`` is gated by
+       both gate copies. The control chapter says so under Registers.
+     - ``unit-ctrl`` (a register warning in each access cycle of a MIP write, with and without a
+       core reset that covers the restarted access), the assertion ``a_mip_write_completes`` of the
+       register file checker, and the ``bly_reg_file`` proof of ``make formal``

@@ -83,8 +83,11 @@ A write to the MIP table window has one wait state. Two flops follow it through 
 the first raises ``ctrl_mip_wr_prepare`` if the setup cycle was not refused, the second raises
 ``ctrl_mip_wr_valid`` in the cycle that ``pready`` rises. ``pready`` is high for a MIP window write
 only in the second access cycle, so an access held by the register reset starts the two flops again
-after release (see MIP table copies). Both strobes are also gated by ``core_gate_q``. A core reset
-in the first access cycle refuses the write through the decode of that cycle, and one in the second
+after release (see MIP table copies). ``ctrl_mip_wr_valid`` is the AND of the second flop, the
+``pready`` flop and ``core_gate_q``, so the table is never written while ``pready`` is low, also
+not in a register warning that falls on the second access cycle. ``ctrl_mip_wr_prepare`` is gated by
+both gate copies, so neither strobe is high in a warning cycle of either domain. A core reset in
+the first access cycle refuses the write through the decode of that cycle, and one in the second
 through ``pslverr``, which rises as the strobe is held back.
 
 Shadow writes merge by byte lane. A commit copies the whole shadow bank into the pending bank
@@ -289,6 +292,10 @@ These connections are added to the unit signal table above.
      - reset synchronizers
      - registers
      - each domain out of reset and not warning in the next cycle
+   * - ``core_rst_warn_next``
+     - core reset synchronizer
+     - input unit, frame contexts, slot scheduler
+     - the core warns in the next cycle
    * - ``reg_ctx_bank``, ``reg_ctx_bank_valid``, ``reg_ctx_frame_number``
      - registers
      - frame contexts

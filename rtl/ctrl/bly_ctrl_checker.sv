@@ -38,6 +38,11 @@ module bly_ctrl_checker
       ctrl_mip_wr_valid |-> !enable_q && (ctx_reg_used == 2'b00))
   else $error("MIP table written while the encoder is enabled or busy");
 
+  a_mip_write_completes :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      ctrl_mip_wr_valid |-> psel && penable && pready && pwrite)
+  else $error("MIP table written in a cycle that completes no write access");
+
   // COMMIT
   a_settle_only_pending :
   assert property (@(posedge clk) disable iff (!apb_rst_n) (settle_q != 3'd0) |-> pending_q)

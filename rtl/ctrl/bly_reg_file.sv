@@ -474,7 +474,9 @@ module bly_reg_file
     end
   end
 
-  assign ctrl_mip_wr_prepare = mip_read_q & core_gate;
+  // Both strobes are held back in a warning cycle of either domain, and the write strobe also
+  // whenever pready is low, so an access held by the register reset never writes the table.
+  assign ctrl_mip_wr_prepare = mip_read_q & apb_gate & core_gate;
   assign ctrl_mip_wr_valid   = mip_write_q & ready_q & core_gate;
 
 endmodule

@@ -862,6 +862,59 @@ module bly_ctrl_tb;
     release_ctx(0);
   endtask
 
+  // A register warning in either access cycle of a MIP write holds the access with no strobe in
+  // that cycle. The access is decoded again after release, and a core reset that starts after the
+  // register warning and covers the restarted access refuses it.
+  task automatic test_mip_register_warning();
+    logic [31:0] unused_data;
+    bit error;
+    for (int warn_cycle = 1; warn_cycle <= 2; warn_cycle++) begin
+      for (int core_reset = 0; core_reset < 2; core_reset++) begin
+        int valid_seen = 0;
+        int strobe_in_warning = 0;
+        int valid_without_ready = 0;
+        bit done = 1'b0;
+        expect_equal("frame contexts before the MIP write", used, 2'b00);
+        @(negedge clk);
+        preset_n_raw = 1'b0;
+        if (warn_cycle == 1) @(negedge clk);
+        fork
+          begin
+            apb(1'b1, A_MIP + 16'h10, 32'h0F0F_F0F0, 4'hF, unused_data, error);
+            done = 1'b1;
+          end
+          begin
+            idle(3);
+            @(negedge clk);
+            if (core_reset == 1) rst_n_raw = 1'b0;
+            idle(3);
+            @(negedge clk);
+            preset_n_raw = 1'b1;
+            idle(10);
+            @(negedge clk);
+            rst_n_raw = 1'b1;
+          end
+          begin
+            while (!done) begin
+              @(posedge clk);
+              valid_seen += int'(mip_valid);
+              strobe_in_warning += int'(apb_rst_warn && (mip_valid || mip_prepare));
+              valid_without_ready += int'(mip_valid && !(psel && penable && pready));
+            end
+          end
+        join
+        expect_equal($sformatf("MIP strobes in the register warning, access cycle %0d", warn_cycle),
+                     strobe_in_warning, 0);
+        expect_equal("MIP write valid without pready", valid_without_ready, 0);
+        expect_equal($sformatf("MIP writes through a register reset, core reset %0d", core_reset),
+                     valid_seen, 1 - core_reset);
+        expect_equal($sformatf("pslverr of a MIP write through a register reset, core reset %0d",
+                               core_reset), error, core_reset);
+        idle(16);
+      end
+    end
+  endtask
+
   task automatic test_core_alone();
     bit granted, entry;
     logic [31:0] data;
@@ -940,6 +993,7 @@ module bly_ctrl_tb;
     test_reset_sync();
     idle(8);
     test_preset_alone();
+    test_mip_register_warning();
     preset_n_raw = 1'b0;
     rst_n_raw = 1'b0;
     idle(6);
