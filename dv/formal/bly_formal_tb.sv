@@ -35,13 +35,14 @@ module bly_formal_tb;
   bly_cfg_bank_t                       reg_ctx_bank = CFG_RESET;
   logic                                reg_ctx_bank_valid = 1'b1;
   logic           [FRAME_NUMBER_W-1:0] reg_ctx_frame_number = '0;
-  logic                                input_ctrl_sof = 1'b0;
+  logic                                sof_beat = 1'b0;
   logic           [        TIME_W-1:0] time_ns = '0;
   logic                                ctx_reg_sof_numbered;
   logic                                ctx_reg_bank_taken;
   logic           [               1:0] ctx_reg_used;
+  logic           [               1:0] ctrl_input_ctx_used;
+  logic                                input_ctrl_sof_ctx;
   logic                                ctrl_input_sof_grant;
-  logic                                ctrl_input_sof_ctx;
   logic           [               1:0] seq_ctrl_ctx_release;
   logic           [               1:0] ctrl_seq_ctx_open;
   bly_frame_ctx_t [               1:0] ctrl_all_frame_ctx;
@@ -49,27 +50,38 @@ module bly_formal_tb;
   logic                                ctx_ctrl_config_error;
   logic                                ctx_ctrl_no_free_context;
 
+  // The start-of-frame decision of the input unit drives the frame contexts.
+  bly_input_sof u_sof (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .rst_warn_next          (core_rst_warn_next),
+      .ctrl_core_enable       (ctrl_core_enable),
+      .luma_port_first_accept (sof_beat),
+      .ctrl_input_ctx_used    (ctrl_input_ctx_used),
+      .reg_input_bank_valid   (reg_ctx_bank_valid),
+      .input_ctrl_sof_numbered(ctx_reg_sof_numbered),
+      .input_ctrl_sof_open    (ctx_reg_bank_taken),
+      .input_ctrl_sof_ctx     (input_ctrl_sof_ctx),
+      .sof_grant_s1           (ctrl_input_sof_grant),
+      .sof_config_error_s1    (ctx_ctrl_config_error),
+      .sof_no_free_s1         (ctx_ctrl_no_free_context)
+  );
+
   bly_frame_ctx u_frame_ctx (
-      .clk                     (clk),
-      .core_rst_n              (core_rst_n),
-      .core_rst_warn           (core_rst_warn),
-      .ctrl_core_enable        (ctrl_core_enable),
-      .reg_ctx_bank            (reg_ctx_bank),
-      .reg_ctx_bank_valid      (reg_ctx_bank_valid),
-      .reg_ctx_frame_number    (reg_ctx_frame_number),
-      .ctx_reg_sof_numbered    (ctx_reg_sof_numbered),
-      .ctx_reg_bank_taken      (ctx_reg_bank_taken),
-      .ctx_reg_used            (ctx_reg_used),
-      .input_ctrl_sof          (input_ctrl_sof),
-      .time_ns                 (time_ns),
-      .ctrl_input_sof_grant    (ctrl_input_sof_grant),
-      .ctrl_input_sof_ctx      (ctrl_input_sof_ctx),
-      .seq_ctrl_ctx_release    (seq_ctrl_ctx_release),
-      .ctrl_seq_ctx_open       (ctrl_seq_ctx_open),
-      .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
-      .core_ctrl_busy          (core_ctrl_busy),
-      .ctx_ctrl_config_error   (ctx_ctrl_config_error),
-      .ctx_ctrl_no_free_context(ctx_ctrl_no_free_context)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .reg_ctx_bank        (reg_ctx_bank),
+      .reg_ctx_bank_valid  (reg_ctx_bank_valid),
+      .reg_ctx_frame_number(reg_ctx_frame_number),
+      .ctx_reg_used        (ctx_reg_used),
+      .input_ctrl_sof_open (ctx_reg_bank_taken),
+      .input_ctrl_sof_ctx  (input_ctrl_sof_ctx),
+      .time_ns             (time_ns),
+      .ctrl_input_ctx_used (ctrl_input_ctx_used),
+      .seq_ctrl_ctx_release(seq_ctrl_ctx_release),
+      .ctrl_seq_ctx_open   (ctrl_seq_ctx_open),
+      .ctrl_all_frame_ctx  (ctrl_all_frame_ctx),
+      .core_ctrl_busy      (core_ctrl_busy)
   );
 
   // SEQUENCER
@@ -348,7 +360,7 @@ module bly_formal_tb;
     time_ns               <= time_ns + TIME_W'(2);
     rc_seq_qp             <= QP_W'($urandom_range(0, 63));
     sbuf_sched_rd_data    <= {$urandom, $urandom};
-    input_ctrl_sof        <= ($urandom_range(0, 2999) == 0);
+    sof_beat              <= ($urandom_range(0, 2999) == 0) || (sof_beat && $urandom_range(0, 3) == 0);
     input_seq_row_ready   <= 1'b0;
     input_seq_frame_close <= 1'b0;
 

@@ -5,11 +5,11 @@ module bly_frame_ctx_formal
     input logic clk,
     input logic rst_n_in,
 
+    input logic                               sof_beat,
     input logic                               ctrl_core_enable,
     input bly_cfg_bank_t                      reg_ctx_bank,
     input logic                               reg_ctx_bank_valid,
     input logic          [FRAME_NUMBER_W-1:0] reg_ctx_frame_number,
-    input logic                               input_ctrl_sof,
     input logic          [        TIME_W-1:0] time_ns,
 
     input logic                 input_seq_row_ready,
@@ -30,14 +30,17 @@ module bly_frame_ctx_formal
   logic core_rst_n;
   logic core_rst_warn;
   logic core_rst_gate;
+  logic core_rst_warn_next;
   logic init_q = 1'b1;
 
   bly_reset_sync u_core_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n_in),
-      .rst_n_out(core_rst_n),
-      .rst_warn (core_rst_warn),
-      .rst_gate (core_rst_gate)
+      .clk          (clk),
+      .rst_n_in     (rst_n_in),
+      .rst_n_out    (core_rst_n),
+      .rst_warn     (core_rst_warn),
+      .rst_gate     (core_rst_gate),
+      .rst_warn_next(core_rst_warn_next),
+      .rst_gate_next()
   );
 
   always_ff @(posedge clk) init_q <= 1'b0;
@@ -45,17 +48,18 @@ module bly_frame_ctx_formal
   always_comb assume (!init_q || !core_rst_n);
 
   // UNITS
-  logic                 ctx_reg_sof_numbered;
-  logic                 ctx_reg_bank_taken;
+  logic                 sof_numbered;
+  logic                 sof_open;
+  logic                 sof_ctx;
+  logic                 sof_grant;
+  logic                 sof_config_error;
+  logic                 sof_no_free;
   logic           [1:0] ctx_reg_used;
-  logic                 ctrl_input_sof_grant;
-  logic                 ctrl_input_sof_ctx;
+  logic           [1:0] ctrl_input_ctx_used;
   logic           [1:0] seq_ctrl_ctx_release;
   logic           [1:0] ctrl_seq_ctx_open;
   bly_frame_ctx_t [1:0] ctrl_all_frame_ctx;
   logic                 core_ctrl_busy;
-  logic                 ctx_ctrl_config_error;
-  logic                 ctx_ctrl_no_free_context;
   bly_slot_t            seq_fetch_slot;
   bly_slot_t            seq_search_slot;
   bly_slot_t            seq_decide_slot;
@@ -66,27 +70,41 @@ module bly_frame_ctx_formal
   logic                 seq_ctrl_row_late;
   logic                 seq_ctrl_frame_done;
 
+  // The input's start of frame is accepted only while tready is high, which is never in the
+  // warning cycle.
+  always_comb assume (!sof_beat || (core_rst_n && !core_rst_warn));
+
+  bly_input_sof u_sof (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .rst_warn_next          (core_rst_warn_next),
+      .ctrl_core_enable       (ctrl_core_enable),
+      .luma_port_first_accept (sof_beat),
+      .ctrl_input_ctx_used    (ctrl_input_ctx_used),
+      .reg_input_bank_valid   (reg_ctx_bank_valid),
+      .input_ctrl_sof_numbered(sof_numbered),
+      .input_ctrl_sof_open    (sof_open),
+      .input_ctrl_sof_ctx     (sof_ctx),
+      .sof_grant_s1           (sof_grant),
+      .sof_config_error_s1    (sof_config_error),
+      .sof_no_free_s1         (sof_no_free)
+  );
+
   bly_frame_ctx u_frame_ctx (
-      .clk                     (clk),
-      .core_rst_n              (core_rst_n),
-      .core_rst_warn           (core_rst_warn),
-      .ctrl_core_enable        (ctrl_core_enable),
-      .reg_ctx_bank            (reg_ctx_bank),
-      .reg_ctx_bank_valid      (reg_ctx_bank_valid),
-      .reg_ctx_frame_number    (reg_ctx_frame_number),
-      .ctx_reg_sof_numbered    (ctx_reg_sof_numbered),
-      .ctx_reg_bank_taken      (ctx_reg_bank_taken),
-      .ctx_reg_used            (ctx_reg_used),
-      .input_ctrl_sof          (input_ctrl_sof),
-      .time_ns                 (time_ns),
-      .ctrl_input_sof_grant    (ctrl_input_sof_grant),
-      .ctrl_input_sof_ctx      (ctrl_input_sof_ctx),
-      .seq_ctrl_ctx_release    (seq_ctrl_ctx_release),
-      .ctrl_seq_ctx_open       (ctrl_seq_ctx_open),
-      .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
-      .core_ctrl_busy          (core_ctrl_busy),
-      .ctx_ctrl_config_error   (ctx_ctrl_config_error),
-      .ctx_ctrl_no_free_context(ctx_ctrl_no_free_context)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .reg_ctx_bank        (reg_ctx_bank),
+      .reg_ctx_bank_valid  (reg_ctx_bank_valid),
+      .reg_ctx_frame_number(reg_ctx_frame_number),
+      .ctx_reg_used        (ctx_reg_used),
+      .input_ctrl_sof_open (sof_open),
+      .input_ctrl_sof_ctx  (sof_ctx),
+      .time_ns             (time_ns),
+      .ctrl_input_ctx_used (ctrl_input_ctx_used),
+      .seq_ctrl_ctx_release(seq_ctrl_ctx_release),
+      .ctrl_seq_ctx_open   (ctrl_seq_ctx_open),
+      .ctrl_all_frame_ctx  (ctrl_all_frame_ctx),
+      .core_ctrl_busy      (core_ctrl_busy)
   );
 
   bly_seq u_seq (
@@ -115,22 +133,41 @@ module bly_frame_ctx_formal
       .seq_ctrl_frame_done  (seq_ctrl_frame_done)
   );
 
-  // REFERENCE OF ENTRY OWNERSHIP
-  // An entry is in use from its grant until its frame is closed and every row made ready has
-  // reached its slot end, as the Interface specification states under Frame contexts.
+  // REFERENCE OF THE START OF FRAME
+  // As the Interface specification states under Frame contexts: a start of frame is numbered when
+  // ENABLE is set in its beat's cycle and the next cycle is no warning; it finds a free entry by
+  // the entries in use in its beat's cycle, counting one granted in that cycle; and it opens the
+  // entry in the next cycle when the bank then on offer is in range. An entry is in use from then
+  // until its frame is closed and every row made ready has reached its slot end.
   logic [1:0] model_used_q;
   logic [1:0] model_closed_q;
   logic [1:0][ROWS_W-1:0] model_rows_q;
-  logic sof_taken;
+  logic model_numbered_q;
+  logic model_free_q;
+  logic model_index_q;
+  logic [1:0] model_taken;
   logic expect_grant;
-  logic expect_index;
   logic [1:0] expect_open;
+  logic [1:0] expect_open_q;
   logic [1:0] expect_release;
 
-  assign sof_taken = input_ctrl_sof && ctrl_core_enable && !core_rst_warn;
-  assign expect_grant = sof_taken && reg_ctx_bank_valid && (model_used_q != 2'b11);
-  assign expect_index = model_used_q[0];
-  assign expect_open = expect_grant ? (expect_index ? 2'b10 : 2'b01) : 2'b00;
+  assign expect_grant = model_numbered_q && model_free_q && reg_ctx_bank_valid;
+  assign expect_open = expect_grant ? (model_index_q ? 2'b10 : 2'b01) : 2'b00;
+  assign model_taken = model_used_q | expect_open;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      model_numbered_q <= 1'b0;
+      model_free_q     <= 1'b0;
+      model_index_q    <= 1'b0;
+      expect_open_q    <= 2'b00;
+    end else begin
+      model_numbered_q <= sof_beat && ctrl_core_enable && !core_rst_warn_next;
+      model_free_q     <= (model_taken != 2'b11);
+      model_index_q    <= model_taken[0];
+      expect_open_q    <= expect_open;
+    end
+  end
 
   for (genvar entry = 0; entry < 2; entry++) begin : g_model
     logic row_in;
@@ -161,17 +198,23 @@ module bly_frame_ctx_formal
   end
 
   // INPUT RULES
-  // Rows and closures come only for an open frame, and a slot ends only for a row made ready.
+  // Rows and closures come only for an open frame that the sequencer has seen opened, which the
+  // input guarantees by holding the close of a frame that its own first beat overruns. A slot ends
+  // only for a row made ready.
   always_comb begin
     assume (!input_seq_row_ready || (model_used_q[input_seq_row_ctx]
-        && !model_closed_q[input_seq_row_ctx] && (model_rows_q[input_seq_row_ctx] < ROWS_LIMIT)));
+        && !model_closed_q[input_seq_row_ctx] && !ctrl_seq_ctx_open[input_seq_row_ctx]
+        && (model_rows_q[input_seq_row_ctx] < ROWS_LIMIT)));
     assume (!input_seq_frame_close || (model_used_q[input_seq_frame_ctx]
-        && !model_closed_q[input_seq_frame_ctx]));
+        && !model_closed_q[input_seq_frame_ctx] && !ctrl_seq_ctx_open[input_seq_frame_ctx]));
     assume (!sched_seq_slot_end || (model_rows_q[sched_seq_slot_ctx] != '0));
   end
 
-  // CONTENTS LATCHED AT A GRANT
+  // CONTENTS LATCHED AT AN OPENING
   bly_frame_ctx_t latched;
+  logic [TIME_W-1:0] time_q;
+
+  always_ff @(posedge clk) time_q <= time_ns;
 
   always_comb begin
     latched              = '0;
@@ -189,7 +232,7 @@ module bly_frame_ctx_formal
     latched.inter_row_en = reg_ctx_bank.inter_row_en;
     latched.base_qp      = reg_ctx_bank.base_qp;
     latched.frame_number = reg_ctx_frame_number;
-    latched.capture_time = time_ns;
+    latched.capture_time = time_q;
   end
 
   // FRAME DONE COUNT
@@ -216,7 +259,7 @@ module bly_frame_ctx_formal
     core_rst_n_q <= core_rst_n && !init_q;
     used_q       <= ctx_reg_used;
     release_q    <= seq_ctrl_ctx_release;
-    open_q       <= ctrl_seq_ctx_open;
+    open_q       <= expect_open;
     entry_q      <= ctrl_all_frame_ctx;
     latched_q    <= latched;
   end
@@ -225,17 +268,17 @@ module bly_frame_ctx_formal
   always_comb begin
     if (core_rst_n) begin
       assert (ctx_reg_used == model_used_q);
+      assert (ctrl_input_ctx_used == model_used_q);
       assert (seq_ctrl_ctx_release == expect_release);
-      assert (ctrl_input_sof_grant == expect_grant);
-      assert (!expect_grant || (ctrl_input_sof_ctx == expect_index));
-      assert (ctrl_seq_ctx_open == expect_open);
-      assert ((ctrl_seq_ctx_open & ctx_reg_used) == 2'b00);
+      assert (sof_numbered == model_numbered_q);
+      assert (sof_grant == expect_grant);
+      assert (!sof_open || (sof_ctx == model_index_q));
+      assert (!sof_open || !ctx_reg_used[sof_ctx]);
+      assert (ctrl_seq_ctx_open == expect_open_q);
+      assert ((expect_open & ctx_reg_used) == 2'b00);
       assert (ctrl_seq_ctx_open != 2'b11);
-      assert (ctx_reg_sof_numbered == sof_taken);
-      assert (!sof_taken || (2'(ctrl_input_sof_grant) + 2'(ctx_ctrl_config_error)
-          + 2'(ctx_ctrl_no_free_context) == 2'd1));
-      assert (sof_taken || !(ctrl_input_sof_grant || ctx_ctrl_config_error
-          || ctx_ctrl_no_free_context));
+      assert (!sof_numbered || (2'(sof_grant) + 2'(sof_config_error) + 2'(sof_no_free) == 2'd1));
+      assert (sof_numbered || !(sof_grant || sof_config_error || sof_no_free));
       assert (core_ctrl_busy == (ctx_reg_used != 2'b00));
       assert (seq_ctrl_frame_done == (done_owed != 2'd0));
       assert (done_owed_q <= 2'd1);

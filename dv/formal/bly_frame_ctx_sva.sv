@@ -4,23 +4,18 @@ module bly_frame_ctx_sva
 (
     input logic                                clk,
     input logic                                core_rst_n,
-    input logic                                core_rst_warn,
-    input logic                                ctrl_core_enable,
     input bly_cfg_bank_t                       reg_ctx_bank,
     input logic                                reg_ctx_bank_valid,
     input logic           [FRAME_NUMBER_W-1:0] reg_ctx_frame_number,
-    input logic                                input_ctrl_sof,
+    input logic                                input_ctrl_sof_open,
+    input logic                                input_ctrl_sof_ctx,
     input logic           [        TIME_W-1:0] time_ns,
-    input logic                                ctx_reg_sof_numbered,
     input logic           [               1:0] ctx_reg_used,
-    input logic                                ctrl_input_sof_grant,
-    input logic                                ctrl_input_sof_ctx,
+    input logic           [               1:0] ctrl_input_ctx_used,
     input logic           [               1:0] seq_ctrl_ctx_release,
     input logic           [               1:0] ctrl_seq_ctx_open,
     input bly_frame_ctx_t [               1:0] ctrl_all_frame_ctx,
-    input logic                                core_ctrl_busy,
-    input logic                                ctx_ctrl_config_error,
-    input logic                                ctx_ctrl_no_free_context
+    input logic                                core_ctrl_busy
 );
 
   // The checks start with the first core reset, because the state before it is random.
@@ -34,24 +29,30 @@ module bly_frame_ctx_sva
   assign checking = core_rst_n && reset_seen_q;
 
   // REFERENCE OF ENTRY USE
+  // A request opens its entry when the bank on offer in its cycle is in range.
   logic [1:0] model_used_q;
-  logic       sof_taken;
-  logic       expect_grant;
-  logic       expect_index;
   logic [1:0] expect_open;
+  logic [1:0] expect_open_q;
 
-  assign sof_taken = input_ctrl_sof && ctrl_core_enable && !core_rst_warn;
-  assign expect_grant = sof_taken && reg_ctx_bank_valid && (model_used_q != 2'b11);
-  assign expect_index = model_used_q[0];
-  assign expect_open = expect_grant ? (expect_index ? 2'b10 : 2'b01) : 2'b00;
+  assign expect_open = (input_ctrl_sof_open && reg_ctx_bank_valid) ?
+      (input_ctrl_sof_ctx ? 2'b10 : 2'b01) : 2'b00;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) model_used_q <= 2'b00;
-    else model_used_q <= expect_open | (model_used_q & ~seq_ctrl_ctx_release);
+    if (!core_rst_n) begin
+      model_used_q  <= 2'b00;
+      expect_open_q <= 2'b00;
+    end else begin
+      model_used_q  <= expect_open | (model_used_q & ~seq_ctrl_ctx_release);
+      expect_open_q <= expect_open;
+    end
   end
 
-  // CONTENTS LATCHED AT A GRANT
+  // CONTENTS OF AN OPENED ENTRY
+  // The bank and number of the request's cycle, and the time of the cycle before it.
   bly_frame_ctx_t latched;
+  logic [TIME_W-1:0] time_q;
+
+  always_ff @(posedge clk) time_q <= time_ns;
 
   always_comb begin
     latched              = '0;
@@ -69,51 +70,31 @@ module bly_frame_ctx_sva
     latched.inter_row_en = reg_ctx_bank.inter_row_en;
     latched.base_qp      = reg_ctx_bank.base_qp;
     latched.frame_number = reg_ctx_frame_number;
-    latched.capture_time = time_ns;
+    latched.capture_time = time_q;
   end
 
   // START OF FRAME
   a_used :
   assert property (@(posedge clk) disable iff (!checking) ctx_reg_used == model_used_q)
-  else $error("entry use differs from grants and releases");
+  else $error("entry use differs from requests and releases");
 
-  a_grant :
-  assert property (@(posedge clk) disable iff (!checking) ctrl_input_sof_grant == expect_grant)
-  else $error("start of frame granted or refused wrongly");
+  a_used_to_input :
+  assert property (@(posedge clk) disable iff (!checking) ctrl_input_ctx_used == ctx_reg_used)
+  else $error("input sees other entries in use than the registers");
 
-  a_grant_lower_free :
+  a_request_free :
   assert property (@(posedge clk) disable iff (!checking)
-      expect_grant |-> ctrl_input_sof_ctx == expect_index)
-  else $error("grant not in the free entry with the lower index");
+      input_ctrl_sof_open |-> !ctx_reg_used[input_ctrl_sof_ctx])
+  else $error("start of frame requested an entry in use");
 
   a_open :
-  assert property (@(posedge clk) disable iff (!checking) ctrl_seq_ctx_open == expect_open)
-  else $error("opened entry differs from the grant");
-
-  a_open_free :
-  assert property (@(posedge clk) disable iff (!checking)
-      ctrl_seq_ctx_open != 2'b00 |-> (ctrl_seq_ctx_open & ctx_reg_used) == 2'b00)
-  else $error("entry granted while in use");
+  assert property (@(posedge clk) disable iff (!checking) ctrl_seq_ctx_open == expect_open_q)
+  else $error("opened entry differs from the request");
 
   a_open_one :
   assert property (@(posedge clk) disable iff (!checking)
       ctrl_seq_ctx_open[0] |-> !ctrl_seq_ctx_open[1])
-  else $error("two entries granted in one cycle");
-
-  a_numbered :
-  assert property (@(posedge clk) disable iff (!checking) ctx_reg_sof_numbered == sof_taken)
-  else $error("start of frame numbered wrongly");
-
-  a_one_outcome :
-  assert property (@(posedge clk) disable iff (!checking)
-      sof_taken |-> 2'(ctrl_input_sof_grant) + 2'(ctx_ctrl_config_error)
-      + 2'(ctx_ctrl_no_free_context) == 2'd1)
-  else $error("start of frame without exactly one outcome");
-
-  a_no_outcome :
-  assert property (@(posedge clk) disable iff (!checking)
-      !sof_taken |-> !(ctrl_input_sof_grant || ctx_ctrl_config_error || ctx_ctrl_no_free_context))
-  else $error("outcome without a start of frame");
+  else $error("two entries opened in one cycle");
 
   a_busy :
   assert property (@(posedge clk) disable iff (!checking) core_ctrl_busy == (ctx_reg_used != 2'b00))
@@ -134,7 +115,7 @@ module bly_frame_ctx_sva
 
     a_entry_latched :
     assert property (@(posedge clk) disable iff (!checking)
-        ctrl_seq_ctx_open[entry] |=> ctrl_all_frame_ctx[entry] == $past(
+        expect_open[entry] |=> ctrl_all_frame_ctx[entry] == $past(
         latched
     ))
     else $error("entry does not hold the bank, number and time of its start of frame");
@@ -143,23 +124,18 @@ module bly_frame_ctx_sva
 endmodule
 
 bind bly_frame_ctx bly_frame_ctx_sva u_frame_ctx_sva (
-    .clk                     (clk),
-    .core_rst_n              (core_rst_n),
-    .core_rst_warn           (core_rst_warn),
-    .ctrl_core_enable        (ctrl_core_enable),
-    .reg_ctx_bank            (reg_ctx_bank),
-    .reg_ctx_bank_valid      (reg_ctx_bank_valid),
-    .reg_ctx_frame_number    (reg_ctx_frame_number),
-    .input_ctrl_sof          (input_ctrl_sof),
-    .time_ns                 (time_ns),
-    .ctx_reg_sof_numbered    (ctx_reg_sof_numbered),
-    .ctx_reg_used            (ctx_reg_used),
-    .ctrl_input_sof_grant    (ctrl_input_sof_grant),
-    .ctrl_input_sof_ctx      (ctrl_input_sof_ctx),
-    .seq_ctrl_ctx_release    (seq_ctrl_ctx_release),
-    .ctrl_seq_ctx_open       (ctrl_seq_ctx_open),
-    .ctrl_all_frame_ctx      (ctrl_all_frame_ctx),
-    .core_ctrl_busy          (core_ctrl_busy),
-    .ctx_ctrl_config_error   (ctx_ctrl_config_error),
-    .ctx_ctrl_no_free_context(ctx_ctrl_no_free_context)
+    .clk                 (clk),
+    .core_rst_n          (core_rst_n),
+    .reg_ctx_bank        (reg_ctx_bank),
+    .reg_ctx_bank_valid  (reg_ctx_bank_valid),
+    .reg_ctx_frame_number(reg_ctx_frame_number),
+    .input_ctrl_sof_open (input_ctrl_sof_open),
+    .input_ctrl_sof_ctx  (input_ctrl_sof_ctx),
+    .time_ns             (time_ns),
+    .ctx_reg_used        (ctx_reg_used),
+    .ctrl_input_ctx_used (ctrl_input_ctx_used),
+    .seq_ctrl_ctx_release(seq_ctrl_ctx_release),
+    .ctrl_seq_ctx_open   (ctrl_seq_ctx_open),
+    .ctrl_all_frame_ctx  (ctrl_all_frame_ctx),
+    .core_ctrl_busy      (core_ctrl_busy)
 );

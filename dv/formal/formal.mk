@@ -11,7 +11,8 @@ FORMAL_CHECKS  := $(words $(FORMAL_SBY) $(FORMAL_SEEDS))
 
 FORMAL_SIM_RTL := rtl/bly_pkg.sv rtl/ctrl/bly_ctrl_pkg.sv rtl/ctrl/bly_reset_sync.sv \
                   rtl/ctrl/bly_cfg_check.sv rtl/ctrl/bly_reg_file.sv \
-                  rtl/ctrl/bly_frame_ctx.sv rtl/sched/bly_seq_slot.sv rtl/sched/bly_seq.sv \
+                  rtl/ctrl/bly_frame_ctx.sv rtl/input/bly_input_sof.sv rtl/sched/bly_seq_slot.sv \
+                  rtl/sched/bly_seq.sv \
                   rtl/sched/bly_slot_sched.sv
 FORMAL_SIM_SV  := $(wildcard dv/formal/*_sva.sv) dv/formal/bly_formal_tb.sv
 FORMAL_SIM_BIN := $(FORMAL_DIR)/sim/Vbly_formal_tb

@@ -24,14 +24,14 @@ module bly_frame_ctx
 );
 
   // ENTRIES
-  // The request names a free entry. It is written whatever the range check, and opened only when
-  // the bank is in range, which is the same check the input used for its grant in this cycle.
-  // The request comes one cycle after the start-of-frame beat, so every free entry takes time_ns
-  // in each cycle without a request, and the request keeps the time of the beat's cycle.
+  // The request names a free entry, which opens when the bank is in range. That is the same check
+  // the input used for its grant in this cycle. The request comes one cycle after the
+  // start-of-frame beat, so every free entry takes time_ns in each cycle in which it does not open,
+  // and the opening keeps the time of the beat's cycle.
   bly_frame_ctx_t       latched;  // every field but the capture time
   logic           [1:0] used_q;
   logic           [1:0] open_q;
-  logic           [1:0] write;
+  logic           [1:0] open;
 
   always_comb begin
     latched              = '0;
@@ -53,8 +53,9 @@ module bly_frame_ctx
 
   bly_frame_ctx_t [1:0] written;
 
-  for (genvar entry = 0; entry < 2; entry++) begin : g_write
-    assign write[entry] = input_ctrl_sof_open && (input_ctrl_sof_ctx == 1'(entry));
+  for (genvar entry = 0; entry < 2; entry++) begin : g_open
+    assign open[entry] = input_ctrl_sof_open && reg_ctx_bank_valid
+        && (input_ctrl_sof_ctx == 1'(entry));
 
     always_comb begin
       written[entry]              = latched;
@@ -68,10 +69,10 @@ module bly_frame_ctx
       open_q             <= 2'b00;
       ctrl_all_frame_ctx <= '0;
     end else begin
-      open_q <= write & {2{reg_ctx_bank_valid}};
+      open_q <= open;
       for (int entry = 0; entry < 2; entry++) begin
-        if (write[entry]) begin
-          used_q[entry] <= reg_ctx_bank_valid;
+        if (open[entry]) begin
+          used_q[entry] <= 1'b1;
           ctrl_all_frame_ctx[entry] <= written[entry];
         end else if (!used_q[entry]) begin
           ctrl_all_frame_ctx[entry].capture_time <= time_ns;
