@@ -308,6 +308,11 @@ counts of the named stage.
      - input
      - logic [2]
      - entries in use
+   * - ``reg_input_bank``, ``reg_input_bank_valid``
+     - registers
+     - input
+     - ``bly_cfg_bank_t``, logic
+     - the bank a start of frame in s1 takes, and its range check
    * - ``input_seq_row_ready``, ``input_seq_row``, ``input_seq_row_ctx``
      - input
      - sequencer

@@ -40,7 +40,10 @@ Interface specification, without the RTL or the tests, and gave cases I5-1 to I5
 I5-5 are open, and I5-2 and I5-6 still need a sentence of the input chapter changed. The third
 stage of the reset synchronizer, with every reset edge one cycle later, and the register file's
 response taken from flops were read the same way against the control chapter and the Interface
-specification, without the RTL, and gave case C1-1. Each other
+specification, without the RTL, and gave case C1-1. The start of frame decided by the input unit,
+with a registered request that the registers and the frame contexts take one edge later, was read
+the same way against the input and control chapters and the Interface specification, without the
+RTL or the tests, and gave cases SF-1 to SF-4. Each other
 finding below was fixed in the plan or the specification, or is marked open. The last column names
 the test or run that covers it, or says that it does not exist yet.
 
@@ -1389,3 +1392,51 @@ the test or run that covers it, or says that it does not exist yet.
      - ``unit-ctrl`` (a register warning in each access cycle of a MIP write, with and without a
        core reset that covers the restarted access), the assertion ``a_mip_write_completes`` of the
        register file checker, and the ``bly_reg_file`` proof of ``make formal``
+   * - SF-1
+     - Held chroma lines at a luma start of frame that takes a bank committed at ``t - 4``. Bank B
+       (8 bit, or 4:0:0, or out of range) is committed at 100, chroma lines of one beat end at 100
+       (marker) to 104 and the luma start of frame is at 104. The chapter wrote the head of the
+       queue from the cycle of the luma start of frame, in which the registers still offer the
+       active bank and the grant is not known, so line 0 was clipped with the wrong depth or
+       written for a refused frame. Deferring the writes a cycle would have put five lines in a
+       queue of four.
+     - medium
+     - The input decides on every beat in s1, the cycle after the edge at which it is transferred,
+       and the sinks pack, clip and write from s2 on, so nothing of the beat of edge ``t`` is
+       written before the grant. The pairing, the claim of the first half and the width and depth
+       of the held lines come from the bank offered in s1, which is the one the registers take at
+       the end of s1. The queue's timing and its bound are those of the chapter before the
+       change, because the grant is still known in s1. The Input chapter says so under Frames and
+       pairing.
+     - ``unit-input`` (chroma markers 2, 4 and 6 cycles ahead, a refused frame, every bit depth,
+       with the real frame contexts), the top-level tests ``chroma_lead_lines`` and
+       ``chroma_lead_pair``. A commit at ``t - 4`` together with held lines not yet
+   * - SF-2
+     - A one-beat first luma line of a frame that takes a bank committed at ``t - 4``, with a
+       one-beat line 1 in the next cycle. The word of line 0 seemed due in the beat's cycle, before
+       the depth and grant are known, and deferring it would meet line 1 on the single write port.
+     - medium
+     - As SF-1: the luma word of the beat of edge ``t`` is packed and clipped in s2 with the width
+       and depth decided in s1, from the bank the frame takes, and written in s3. Each beat keeps
+       its own pipeline slot, so line 1 follows one cycle behind, and the row-ready pulse keeps its
+       two cycles.
+     - ``unit-input`` (short lines and widths that are not multiples of 16 at every depth). One-beat
+       lines at ``t`` and ``t + 1`` with a depth change at ``t - 4`` not yet
+   * - SF-3
+     - A start of frame at the edge at which the ``preset_n`` warning starts is taken by the frame
+       contexts in the warning cycle, while the Resets section said that no state passes between
+       the reset domains in a warning cycle.
+     - low
+     - The Resets section names this case as the one exception.
+     - ``apb_reset_sof`` (start of frame on each edge around the register reset)
+   * - SF-4
+     - The start of frame at the warning edges of ``rst_n`` after the third synchronizer stage: the
+       control branch's text took edges 1 to 3 as numbered, this change refuses edge 3 and loses
+       the event of edge 2.
+     - medium
+     - The Resets section gives the merged rule: edges 1 and 2 numbered, the ``CONFIG_ERROR`` or
+       ``FRAME_DROP`` of edge 2 lost, edge 3 refused and not numbered, and a start of frame held
+       through the reset transferred at the sixth edge after the rise. The input reads
+       ``rst_warn_next`` of the third stage.
+     - ``unit-ctrl`` (start of frame in each reset's warning cycle), the top-level tests
+       ``core_reset-1``, ``core_reset-2`` and ``reset_traffic``

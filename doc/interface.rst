@@ -772,8 +772,9 @@ Resets
 reset must be held low for at least four cycles, and ``clk`` must run while either reset is low.
 Assertion reaches the logic at the fourth edge after ``rst_n`` or ``preset_n`` falls, so transfers
 completed before that edge are taken and then lost with the reset. At the third edge a one-cycle
-warning starts, in which no RAM is enabled and no state passes between the two reset domains.
-Release reaches the logic at the fourth edge after the input rises. A start of frame is refused and
+warning starts, in which no RAM is enabled and no state passes between the two reset domains,
+except that a start of frame transferred at the edge at which the warning of ``preset_n`` starts
+still takes its bank and frame number in that warning cycle (see below). Release reaches the logic at the fourth edge after the input rises. A start of frame is refused and
 not numbered when it is transferred at the edge at which the warning of ``rst_n`` starts, or in the
 warning cycle of ``preset_n``, because ``CTRL.ENABLE`` reads as clear there.
 

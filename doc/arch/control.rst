@@ -132,8 +132,9 @@ start of frame. At the edge that ends that cycle:
   ``input_ctrl_sof_open`` (their ports ``ctx_reg_sof_numbered`` and ``ctx_reg_bank_taken``).
 
 The entry therefore holds the number and bank that stood before the edge at which the registers
-move on, and a start of frame in the next cycle finds both advanced. ``time_ns`` is registered in
-every cycle, so the entry takes it from the cycle of the beat. The ``used`` flags go to the input as
+move on, and a start of frame in the next cycle finds both advanced. Every free entry takes
+``time_ns`` in each cycle in which it does not open, so an entry that opens keeps the time of the
+beat's cycle. An entry is written only when it opens. The ``used`` flags go to the input as
 ``ctrl_input_ctx_used`` and to the registers, and ``seq_ctrl_ctx_release`` clears one.
 
 Sequencer
@@ -298,7 +299,8 @@ These connections are added to the unit signal table above.
      - the core warns in the next cycle
    * - ``reg_ctx_bank``, ``reg_ctx_bank_valid``, ``reg_ctx_frame_number``
      - registers
-     - frame contexts
+     - frame contexts, input (bank and check only, as ``reg_input_bank`` and
+       ``reg_input_bank_valid``)
      - the bank a start of frame would take now, its check, the next frame number
    * - ``input_ctrl_sof_numbered``, ``input_ctrl_sof_open``
      - input

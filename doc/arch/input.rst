@@ -37,8 +37,9 @@ Frames and pairing
 """"""""""""""""""
 
 The input unit decides every start of frame itself, from its own ports into its own flops, so no
-path runs from a port of the input through the frame contexts and back. The decision takes two
-steps.
+path runs from a port of the input through the frame contexts and back. Every beat is taken at the
+port, decided on in s1, the cycle after the edge at which it is transferred, and packed and clipped
+in s2, so the sinks write nothing of a beat before s2. The start of frame is decided in two steps.
 
 - In the cycle in which a luma beat with ``tuser[0]`` is accepted, the input registers whether it is
   numbered (``ctrl_core_enable`` high, and no core reset warning in the next cycle by
@@ -46,7 +47,9 @@ steps.
   ``ctrl_input_ctx_used``, where an entry granted in s1 of the same cycle counts as used.
 - In s1 the frame is granted when an entry was free and ``reg_input_bank_valid`` is high. The new
   frame is opened with the geometry of ``reg_input_bank`` in that cycle, because its entry is only
-  written at the end of it. A numbered start of frame with no free entry raises
+  written at the end of it. The pairing of held chroma lines, the claim of the first half, and the
+  width and bit depth that the beats of s1 are packed and clipped with in s2 all come from that
+  bank, which is the bank the registers take at the end of s1. A numbered start of frame with no free entry raises
   ``no_free_context``, and one with a free entry but a bank out of range raises ``config_error``.
 
 The registered request (``input_ctrl_sof_numbered``, ``input_ctrl_sof_open`` and

@@ -125,6 +125,7 @@ module bly_input
   ) u_luma_sink (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .rst_warn                    (rst_warn),
       .rst_warn_next               (rst_warn_next),
       .s_tvalid                    (s_luma_tvalid),
       .s_tready                    (s_luma_tready),
@@ -167,6 +168,7 @@ module bly_input
   ) u_chroma_sink (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .rst_warn                    (rst_warn),
       .rst_warn_next               (rst_warn_next),
       .s_tvalid                    (s_chroma_tvalid),
       .s_tready                    (s_chroma_tready),

@@ -17,6 +17,7 @@ module bly_line_sink
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_warn,
     input logic rst_warn_next,
 
     // STREAM PORT
@@ -71,7 +72,9 @@ module bly_line_sink
   logic [2*SAMPLE_W-1:0] beat_data_s1;
 
   // tready is a flop loaded from the look-ahead of the warning, so it falls with the warning cycle
-  // and no path runs from the synchronizer to the port.
+  // and no path runs from the synchronizer to the port. The warning itself changes nothing here,
+  // because the reset follows it, but its gate keeps the path from the port above the flop's hold
+  // time at the slow corner.
   assign s_tready          = port_ready_q;
   assign port_accept       = s_tvalid & s_tready;
   assign port_first_accept = port_accept & s_tuser;
@@ -83,7 +86,7 @@ module bly_line_sink
       beat_first_s1 <= 1'b0;
       beat_last_s1  <= 1'b0;
     end else begin
-      port_ready_q  <= ~rst_warn_next;
+      port_ready_q  <= ~(rst_warn_next | rst_warn);
       beat_valid_s1 <= port_accept;
       beat_first_s1 <= port_accept & s_tuser;
       beat_last_s1  <= port_accept & s_tlast;
