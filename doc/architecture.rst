@@ -531,8 +531,9 @@ reconstruct stages, the entropy front end and the context store as port-only stu
 one path only, ``paddr`` to ``pready`` of ``bly_reg_file`` at -213.4 ps, a port-to-port path of the
 top. Both resets met recovery by 1,297.7 ps (WC) and removal by 70.4 ps (BC) over 2,386 and 1,188
 clear pins. The start-of-frame grant, from ``s_luma_tuser`` through ``bly_input`` and
-``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there, but it crosses
-two units without a flop and so fails their unit runs.
+``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there. It crossed two
+units without a flop, and the input now registers it (see the Input chapter), so neither unit has a
+path from a port to a port. That run predates the change.
 
 Units timed with these constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -557,12 +558,11 @@ listed in the last column.
      - +13.7 ps
      -
    * - ``bly_frame_ctx``
-     - 1,544
-     - 227
-     - -260.8 ps
-     - -6.4 ps
-     - ``ctrl_core_enable``, ``core_rst_warn``, ``input_ctrl_sof`` and ``reg_ctx_bank_valid`` to
-       ``ctrl_seq_ctx_open``, ``ctrl_input_sof_grant`` and the ``ctx_*`` outputs
+     - 1,581
+     - 230
+     - +391.8 ps
+     - +7.6 ps
+     -
    * - ``bly_reg_file``
      - 7,500
      - 1,077
@@ -608,12 +608,11 @@ listed in the last column.
      - +7.6 ps
      -
    * - ``bly_input``
-     - 21,430
-     - 103,550
-     - -308.0 ps
-     - +0.8 ps
-     - ``rst_warn`` to ``input_ctrl_sof``, ``s_luma_tready`` and ``s_chroma_tready``, and
-       ``s_luma_tvalid``, ``s_luma_tuser`` and ``ctrl_core_enable`` to ``input_ctrl_sof``
+     - 23,590
+     - 103,782
+     - +94.9 ps
+     - +6.6 ps
+     -
 
 Earlier figures
 ~~~~~~~~~~~~~~~
