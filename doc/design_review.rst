@@ -1408,9 +1408,10 @@ the test or run that covers it, or says that it does not exist yet.
        the end of s1. The queue's timing and its bound are those of the chapter before the
        change, because the grant is still known in s1. The Input chapter says so under Frames and
        pairing.
-     - ``unit-input`` (chroma markers 2, 4 and 6 cycles ahead, a refused frame, every bit depth,
-       with the real frame contexts), the top-level tests ``chroma_lead_lines`` and
-       ``chroma_lead_pair``. A commit at ``t - 4`` together with held lines not yet
+     - ``unit-input``, which offers each frame's bank only from the edge of its start-of-frame beat
+       on, so the beat's cycle offers the bank of the frame before (chroma markers 2, 4 and 6
+       cycles ahead, a refused frame, every bit depth, with the real frame contexts), and the
+       top-level tests ``chroma_lead_lines`` and ``chroma_lead_pair``
    * - SF-2
      - A one-beat first luma line of a frame that takes a bank committed at ``t - 4``, with a
        one-beat line 1 in the next cycle. The word of line 0 seemed due in the beat's cycle, before
@@ -1420,8 +1421,8 @@ the test or run that covers it, or says that it does not exist yet.
        and depth decided in s1, from the bank the frame takes, and written in s3. Each beat keeps
        its own pipeline slot, so line 1 follows one cycle behind, and the row-ready pulse keeps its
        two cycles.
-     - ``unit-input`` (short lines and widths that are not multiples of 16 at every depth). One-beat
-       lines at ``t`` and ``t + 1`` with a depth change at ``t - 4`` not yet
+     - ``unit-input`` as for SF-1, with short lines and widths that are not multiples of 16 at every
+       depth. One-beat lines at ``t`` and ``t + 1`` not yet
    * - SF-3
      - A start of frame at the edge at which the ``preset_n`` warning starts is taken by the frame
        contexts in the warning cycle, while the Resets section said that no state passes between

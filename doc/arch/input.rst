@@ -357,7 +357,9 @@ random initial state. The input and line store tests run at ``MAX_WIDTH`` 3840 a
        frame, a refused frame, lines before the first start of frame, an overrun, and a core reset
        between two lines and another inside a line
      - a Python reference written from the rules above, for every CTU buffer entry, the order of
-       row-ready and close reports and every event count
+       row-ready and close reports and every event count. The real frame contexts take the
+       registered request, and each frame's bank is offered only from the edge of its
+       start-of-frame beat on
    * - ``unit-mem``
      - the plane RAM with four planes and a CTU buffer copy, seeds 1 to 3: every legal position of
        every shape written with random masks and read back in each plane, 20,000 cycles of random

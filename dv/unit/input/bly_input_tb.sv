@@ -38,6 +38,10 @@ module bly_input_tb;
   logic           [ 1:0] ctrl_input_ctx_used;
   bly_cfg_bank_t         reg_bank = CFG_RESET;
   logic                  grant_next = 1'b0;
+  // The bank of the next frame is offered from the edge of its start-of-frame beat on, so the
+  // beat's own cycle still offers the bank of the frame before.
+  bly_cfg_bank_t         bank_next = CFG_RESET;
+  logic                  bank_next_valid = 1'b0;
   logic                  input_ctrl_sof_numbered;
   logic                  input_ctrl_sof_open;
   logic                  input_ctrl_sof_ctx;
@@ -395,6 +399,10 @@ module bly_input_tb;
       s_luma_tuser  = first && i == 0;
       s_luma_tlast  = (i == beats.size() - 1);
       do @(negedge clk); while (!s_luma_tready);
+      if (first && i == 0) begin
+        reg_bank   = bank_next;
+        grant_next = bank_next_valid;
+      end
     end
     s_luma_tvalid = 1'b0;
     s_luma_tlast  = 1'b0;
@@ -461,15 +469,15 @@ module bly_input_tb;
         ));
         wait_fetch_idle();
         if ($test$plusargs("debug")) $display("DBG frame %0d %0d at %0d", width, height, cycle);
-        grant_next          = 1'(grant);
-        reg_bank            = CFG_RESET;
-        reg_bank.width      = 12'(width);
-        reg_bank.height     = 12'(height);
-        reg_bank.depth      = bly_depth_e'(depth);
-        reg_bank.chroma_420 = 1'(chroma_420);
-        fast_frame          = 1'(fast);
+        bank_next_valid      = 1'(grant);
+        bank_next            = CFG_RESET;
+        bank_next.width      = 12'(width);
+        bank_next.height     = 12'(height);
+        bank_next.depth      = bly_depth_e'(depth);
+        bank_next.chroma_420 = 1'(chroma_420);
+        fast_frame           = 1'(fast);
         expected_config_errors += int'(grant == 0);
-        if (int'(ctu_count(reg_bank.width)) != cols || int'(ctu_count(reg_bank.height)) != rows) begin
+        if (int'(ctu_count(bank_next.width)) != cols || int'(ctu_count(bank_next.height)) != rows) begin
           $display("ERROR reference gives %0d x %0d CTUs for %0d x %0d", cols, rows, width, height);
           errors++;
         end
