@@ -298,16 +298,21 @@ counts of the named stage.
      - all core units
      - ``bly_frame_ctx_t [2]``
      - the two frame contexts
-   * - ``input_ctrl_sof``
+   * - ``input_ctrl_sof_numbered``, ``input_ctrl_sof_open``, ``input_ctrl_sof_ctx``
      - input
-     - frame contexts
+     - frame contexts, registers
      - logic
-     - accepted luma start-of-frame beat
-   * - ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``
+     - registered start of frame, one cycle after its beat: numbered, and an entry free for it
+   * - ``ctrl_input_ctx_used``
      - frame contexts
      - input
-     - logic
-     - the frame is taken, in the context entry named, in the same cycle as ``input_ctrl_sof``
+     - logic [2]
+     - entries in use
+   * - ``reg_input_bank``, ``reg_input_bank_valid``
+     - registers
+     - input
+     - ``bly_cfg_bank_t``, logic
+     - the bank a start of frame in s1 takes, and its range check
    * - ``input_seq_row_ready``, ``input_seq_row``, ``input_seq_row_ctx``
      - input
      - sequencer
@@ -527,8 +532,9 @@ one path only, ``paddr`` to ``pready`` of ``bly_reg_file`` at -213.4 ps, a port-
 top. That run predates the registered response of the register file, which removed the path, and
 has not been repeated. Both resets met recovery by 1,297.7 ps (WC) and removal by 70.4 ps (BC) over 2,386 and 1,188
 clear pins. The start-of-frame grant, from ``s_luma_tuser`` through ``bly_input`` and
-``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there, but it crosses
-two units without a flop and so fails their unit runs.
+``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there. It crossed two
+units without a flop, and the input now registers it (see the Input chapter), so neither unit has a
+path from a port to a port. That run predates the change.
 
 Units timed with these constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -553,12 +559,11 @@ listed in the last column.
      - +13.3 ps
      -
    * - ``bly_frame_ctx``
-     - 1,544
-     - 227
-     - -260.8 ps
-     - -6.4 ps
-     - ``ctrl_core_enable``, ``core_rst_warn``, ``input_ctrl_sof`` and ``reg_ctx_bank_valid`` to
-       ``ctrl_seq_ctx_open``, ``ctrl_input_sof_grant`` and the ``ctx_*`` outputs
+     - 1,581
+     - 230
+     - +391.8 ps
+     - +7.6 ps
+     -
    * - ``bly_reg_file``
      - 7,636
      - 1,087
@@ -602,12 +607,11 @@ listed in the last column.
      - +7.6 ps
      -
    * - ``bly_input``
-     - 21,430
-     - 103,550
-     - -308.0 ps
-     - +0.8 ps
-     - ``rst_warn`` to ``input_ctrl_sof``, ``s_luma_tready`` and ``s_chroma_tready``, and
-       ``s_luma_tvalid``, ``s_luma_tuser`` and ``ctrl_core_enable`` to ``input_ctrl_sof``
+     - 23,590
+     - 103,782
+     - +94.9 ps
+     - +6.6 ps
+     -
 
 Earlier figures
 ~~~~~~~~~~~~~~~
