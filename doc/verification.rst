@@ -403,7 +403,7 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        then ``rst_n`` alone with a slice on the bus and an access completing on every second edge
        from the first edge after ``rst_n`` falls to the tenth after it rises, then a frame
      - the slice and the rest of the frame sent unbroken after ``preset_n``, the held read
-       completing at the fifth edge after release with the reset value, counters counting only the
+       completing at the sixth edge after release with the reset value, counters counting only the
        slots after release, ``irq`` low. Through ``rst_n`` no wait state and the written data, ``irq``
        kept, the open slice abandoned with no cut, drop or ``FRAME_DONE`` counted, counters and frame
        number kept, the next frame coded
@@ -477,16 +477,16 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - read data and ``pslverr``, no wait state outside the MIP window, ``STATUS`` whole with
        ``SHADOW_VALID`` and its reserved bits, ``irq`` through each enable bit alone and one cycle
        after an enable or clear, a W1C of one bit leaving the others, an access held by the
-       register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
+       register reset completing at the sixth edge after release, ``CORE_RESET`` from the warning
        cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
        frame coded with the bank the commit rules give it
    * - ``registers_edges``
      - shadow writes with reads five, six and seven edges later, ``preset_n`` with an illegal bank
-       and a read at the eighth or ninth edge after release, lines without a frame with a read, a
+       and a read at the ninth or tenth edge after release, lines without a frame with a read, a
        W1C or a counter clear placed around the edge ``K`` of their event, reads one and three edges
        after a start of frame, ``ENABLE`` cleared and set on a start-of-frame edge, a start of frame
-       on the first and on the second edge after ``rst_n`` falls, a commit pending through ``rst_n``
-       with a start of frame offered from the third edge, a start of frame on each of the first four
+       on each of the first three edges after ``rst_n`` falls, a commit pending through ``rst_n``
+       with a start of frame offered from the fourth edge, a start of frame on each of the first five
        edges after ``preset_n`` falls, a frame on the reset bank after ``preset_n``, 12-bit noise at
        1 bpp, and a cut slice whose stall drops the frame's last slot
      - every value on the edge of the Register timing rules of the Interface specification:
@@ -494,17 +494,18 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        ``K + 2``, the status bit kept and the counter at 1 for a W1C or clear at ``K - 1`` and
        ``K`` and removed at ``K + 1``, ``COMMIT_PENDING``, ``BUSY``, ``CTX0_USED`` and
        ``FRAME_NUMBER`` unchanged at ``t + 1`` and changed at ``t + 3``, ``CORE_RESET`` at the second
-       and fourth edges after ``rst_n`` falls and the third and fifth after it rises, a start of
-       frame on the first two edges numbered with no slice sent, the waiting start of frame accepted
-       at the fifth edge after release with the pending bank, short lines at the reset width, the
+       and fourth edges after ``rst_n`` falls and the fourth and sixth after it rises, a start of
+       frame on the first three edges numbered with no slice sent, the waiting start of frame
+       accepted at the sixth edge after release with the pending bank, short lines at the reset
+       width, the
        fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
        dropped slot
    * - ``registers_gaps``
-     - both resets released together with reads at the fifth, seventh and ninth edges after
+     - both resets released together with reads at the sixth, eighth and tenth edges after
        release, refused MIP writes, payload and budget counter clears at ``K - 1``, ``K`` and
        ``K + 1`` of a slot, reads of ``LAST_SLICE`` and ``SLICE_SENT`` one and two edges after
        their change, a luma and a chroma line with no marker that end on the same edge
-     - ``STATUS`` 0 until ``SHADOW_VALID`` is seen at the ninth edge, every register at its reset
+     - ``STATUS`` 0 until ``SHADOW_VALID`` is seen at the tenth edge, every register at its reset
        value, the wait state and ``pslverr`` of a MIP write refused for its strobes or for
        ``ENABLE``, the fill counters holding the slot's amount after a clear at ``K - 1`` or ``K``
        and zero after one at ``K + 1``, ``LAST_SLICE`` changed at ``slot_start`` and ``SLICE_SENT``
@@ -636,19 +637,19 @@ host. The table lists what each one is checked for and by which test.
        ``t + 3``
      - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``STATUS.CORE_RESET``
-     - clear at the second edge after ``rst_n`` falls and set from the third, set at the third edge
-       after ``rst_n`` rises and clear from the fourth
+     - clear at the third edge after ``rst_n`` falls and set from the fourth, set at the fourth edge
+       after ``rst_n`` rises and clear from the fifth
      - ``registers_full``, ``registers_edges``
    * - ``STATUS.SHADOW_VALID``
      - each range rule on both sides of its bound, a read at ``w + 6`` returns the new value and
-       one at ``w + 5`` the old, after ``preset_n`` set from the ninth edge after release
+       one at ``w + 5`` the old, after ``preset_n`` set from the tenth edge after release
      - ``registers_full``, ``registers_edges``
    * - ``STATUS`` bits 31:6
      - read zero in every read of the whole register
      - ``registers_full``, ``commit_last_cycle``
    * - ``FRAME_NUMBER``
      - counts starts of frame taken or refused for their configuration, not those refused while
-       disabled, numbered on the first two edges of a core reset, the old number at ``t + 1`` and
+       disabled, numbered on the first three edges of a core reset, the old number at ``t + 1`` and
        the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
        The wrap from 0xFFFF_FFFF is checked only in ``unit-ctrl``, which forces the number to
        0xFFFF_FFFE
@@ -756,11 +757,13 @@ reason:
 
 The port timing of both resets is checked by a monitor in every test, edge by edge from each
 change of the reset input, once the first reset has been released. With ``rst_n`` low,
-``s_luma_tready`` and ``s_chroma_tready`` must be high at the first two edges, low from the third
-edge to the fourth edge after release and high from the fifth, and ``m_slice_tvalid`` must be low
-from the third edge to the fourth edge after release, so the last transfer on any stream is at the
-second edge. With ``preset_n`` low, ``pready`` must be
-low from the third edge to the fourth edge after release, and ``irq`` low from the fourth.
+``s_luma_tready`` and ``s_chroma_tready`` must be high at the first three edges, low from the
+fourth edge to the fifth edge after release and high from the sixth, and ``m_slice_tvalid`` must be
+low from the fourth edge to the fifth edge after release, so the last transfer on any stream is at
+the third edge. With ``preset_n`` low, ``pready`` must be low from the fourth edge to the fifth edge
+after release, and ``irq`` low from the fifth. The edges are kept in the testbench package as the
+edge at which a reset reaches the logic (``RESET_EDGES``) and the first edge of a transfer after
+release (``FIRST_TRANSFER_EDGE``).
 
 Cases from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1039,7 +1042,7 @@ Known limits
 - Of the event edges ``K`` of the Interface specification, only that of ``NO_SOF_LINE`` is
   checked on its exact edge. The other events, ``LAST_SLICE`` and the fill counters are checked
   for their values after the event, not for the edge at which they change.
-- A start of frame on the second or third edge after ``preset_n`` falls may be taken or refused,
+- A start of frame on the third or fourth edge after ``preset_n`` falls may be taken or refused,
   because the specification does not say at which edge the warning cycle refuses it.
 - ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
   ``SHADOW_VALID`` rises and every check reads it later.

@@ -137,8 +137,8 @@ task automatic test_registers_gaps();
   bly_tb_frame line;
 
   // BOTH RESETS
-  // rst_n and preset_n rise together. The first access completes at the fifth edge, and STATUS
-  // reads its reset value of 0 until SHADOW_VALID is seen at the ninth.
+  // rst_n and preset_n rise together. The first access completes at the sixth edge, and STATUS
+  // reads its reset value of 0 until SHADOW_VALID is seen at the tenth.
   at_cycle(cycle + 4);
   fall = cycle;
   rst_n = 0;
@@ -150,9 +150,10 @@ task automatic test_registers_gaps();
   open_frame = null;
   enabled = 0;
   next_frame_number = 0;
-  read_at(fall + 10, REG_STATUS, 0, '1, "fifth edge after both resets");
-  read_at(fall + 12, REG_STATUS, 0, '1, "seventh edge after both resets");
-  read_at(fall + 14, REG_STATUS, STATUS_LEGAL, '1, "ninth edge after both resets");
+  read_at(fall + 5 + FIRST_TRANSFER_EDGE, REG_STATUS, 0, '1, "sixth edge after both resets");
+  read_at(fall + 7 + FIRST_TRANSFER_EDGE, REG_STATUS, 0, '1, "eighth edge after both resets");
+  read_at(fall + 9 + FIRST_TRANSFER_EDGE, REG_STATUS, STATUS_LEGAL, '1,
+          "tenth edge after both resets");
   check_reset_values("both resets released together");
   $display("BLY_TB cover access in the first cycle after both resets");
 
@@ -277,13 +278,13 @@ task automatic test_reset_traffic();
     begin
       at_cycle(fall + 3);
       apb.access(0, REG_IRQ_ENABLE, 0, 0, value, slave_error);
-      if (apb.completed_at != fall + 10 || slave_error || value != 0)
+      if (apb.completed_at != fall + 5 + FIRST_TRANSFER_EDGE || slave_error || value != 0)
         report_error($sformatf(
                      "read held by the register reset in mid-slot completed at edge %0d (pslverr %0b, data 0x%08h), expected edge %0d with 0",
                      apb.completed_at,
                      slave_error,
                      value,
-                     fall + 10
+                     fall + 5 + FIRST_TRANSFER_EDGE
                      ));
     end
   join

@@ -13,7 +13,9 @@ package bly_tb_pkg;
   localparam int ROW_START_DELAY = D_READY;  // from the accepted beat that completes a row
   localparam int SLICE_BUFFER_SLOTS = 4;  // fourth term of the row start
   localparam int COMMIT_SETTLE = 5;
-  localparam int RESET_EDGES = 3;  // from a reset input edge to the logic
+  localparam int RESET_EDGES = 4;  // from a reset input edge to the logic
+  localparam int RESET_WARNING_EDGE = RESET_EDGES - 1;
+  localparam int FIRST_TRANSFER_EDGE = RESET_EDGES + 2;  // first beat or access after release
   localparam int HEADER_PAYLOAD_LENGTH = 18;  // two bytes, then the slice QP
   localparam int HEADER_SLICE_QP = 20;
   localparam int HEADER_SLICE_FLAGS = 23;  // byte with the late flag in bit 0

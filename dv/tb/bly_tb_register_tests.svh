@@ -565,8 +565,8 @@ task automatic test_registers_full();
   apb.check(REG_IRQ_STATUS, status_bits);
 
   // CORE RESET ALONE
-  // The encoder is enabled and irq is high. CORE_RESET reads 1 from the warning cycle, which
-  // starts at the second edge after rst_n falls, to the third edge after it rises.
+  // The encoder is enabled and irq is high. CORE_RESET reads 1 from the warning cycle to the
+  // edge at which the release reaches the logic.
   apb.write(REG_IRQ_ENABLE, 32'h4);
   @(negedge clk);
   if (irq !== 1'b1) report_error("irq low before the core reset");
@@ -580,11 +580,12 @@ task automatic test_registers_full();
       rst_n = 1;
     end
     begin
-      read_at(fall + 2, REG_STATUS, 32'h10, 32'h10, "warning cycle");
-      read_at(fall + 4, REG_STATUS, 32'h10, 32'h10, "core reset");
-      read_at(fall + 6, REG_STATUS, 32'h10, 32'h10, "core reset");
-      read_at(fall + 8, REG_STATUS, 32'h10, 32'h10, "core reset, last cycle");
-      read_at(fall + 10, REG_STATUS, 32'h00, 32'h10, "fifth edge after rst_n rises");
+      read_at(fall + RESET_EDGES - 1, REG_STATUS, 32'h10, 32'h10, "warning cycle");
+      read_at(fall + RESET_EDGES + 1, REG_STATUS, 32'h10, 32'h10, "core reset");
+      read_at(fall + RESET_EDGES + 3, REG_STATUS, 32'h10, 32'h10, "core reset");
+      read_at(fall + 5 + RESET_EDGES, REG_STATUS, 32'h10, 32'h10, "core reset, last cycle");
+      read_at(fall + 5 + FIRST_TRANSFER_EDGE, REG_STATUS, 32'h00, 32'h10,
+              "first transfer edge after rst_n rises");
     end
     begin
       repeat (14) begin
@@ -612,9 +613,9 @@ task automatic test_registers_full();
       read_at(fall + 1, REG_STATUS, 32'h00, 32'h10, "before the warning cycle");
       write_at(fall + 4, REG_MIP_TABLE + 16'hC, '0, 1, "MIP write in core reset");
       read_at(fall + 7, REG_STATUS, 32'h10, 32'h10, "core reset");
-      write_at(fall + 9, REG_MIP_TABLE + 16'hC, bly_tb_mip_table_word(3), 0,
+      write_at(fall + 6 + RESET_EDGES, REG_MIP_TABLE + 16'hC, bly_tb_mip_table_word(3), 0,
                "MIP write in the first cycle after the core reset");
-      read_at(fall + 12, REG_STATUS, 32'h00, 32'h10, "after the core reset");
+      read_at(fall + 9 + RESET_EDGES, REG_STATUS, 32'h00, 32'h10, "after the core reset");
     end
   join
   core_restart(fall + RESET_EDGES);
@@ -656,8 +657,8 @@ task automatic test_registers_full();
   apb.check(REG_IRQ_STATUS, 0);
 
   // REGISTER RESET ALONE
-  // An access set up while the register reset is asserted is held and completes at the fifth
-  // edge after preset_n rises. irq is low, everything reads its reset value, the MIP table stays.
+  // An access set up while the register reset is asserted is held and completes at the first
+  // edge that allows a transfer after preset_n rises. irq is low, everything reads its reset value, the MIP table stays.
   stray.luma_lines = 1;
   run(stray);
   repeat (64) @(negedge clk);
@@ -678,13 +679,14 @@ task automatic test_registers_full();
     begin
       at_cycle(fall + 3);
       apb.access(0, REG_CFG_SIZE, 0, 0, value, slave_error);
-      if (apb.completed_at != fall + 10 || slave_error || value != CFG_SIZE_RESET)
+      if (apb.completed_at != fall + 5 + FIRST_TRANSFER_EDGE || slave_error ||
+          value != CFG_SIZE_RESET)
         report_error($sformatf(
                      "access held by the register reset completed at edge %0d (pslverr %0b, data 0x%08h), expected edge %0d with 0x%08h",
                      apb.completed_at,
                      slave_error,
                      value,
-                     fall + 10,
+                     fall + 5 + FIRST_TRANSFER_EDGE,
                      CFG_SIZE_RESET
                      ));
     end
@@ -705,7 +707,8 @@ task automatic test_registers_full();
   preset_n = 0;
   at_cycle(fall + 6);
   preset_n = 1;
-  write_at(fall + 10, REG_CFG_RATE, rate_b, 0, "first access after the register reset");
+  write_at(fall + 5 + FIRST_TRANSFER_EDGE, REG_CFG_RATE, rate_b, 0,
+           "first access after the register reset");
   apb.check(REG_CFG_RATE, rate_b);
   apb.write(REG_CFG_RATE, CFG_RATE_RESET);
   check_reset_values("a second preset_n");
@@ -861,9 +864,11 @@ always @(posedge clk) begin
   end
 
   if (core_armed) begin
-    core_held = core_since_fall >= 3 || (core_since_rise >= 1 && core_since_rise <= 4);
-    core_open = core_since_rise >= 5 ||
-        (core_since_fall inside {[1 : 2]} && core_run_before_fall >= 5);
+    core_held = core_since_fall >= RESET_EDGES ||
+        (core_since_rise >= 1 && core_since_rise < FIRST_TRANSFER_EDGE);
+    core_open = core_since_rise >= FIRST_TRANSFER_EDGE ||
+        (core_since_fall inside {[1 : RESET_EDGES - 1]} &&
+         core_run_before_fall >= FIRST_TRANSFER_EDGE);
     if (core_held && (s_luma_tready !== 1'b0 || s_chroma_tready !== 1'b0))
       report_error($sformatf(
                    "tready high at edge %0d after rst_n %s",
@@ -876,8 +881,7 @@ always @(posedge clk) begin
                    rst_n ? core_since_rise : core_since_fall,
                    rst_n ? "rose" : "fell"
                    ));
-    if ((core_since_fall >= 3 || (core_since_rise >= 1 && core_since_rise <= 4)) &&
-        m_slice_tvalid !== 1'b0)
+    if (core_held && m_slice_tvalid !== 1'b0)
       report_error($sformatf(
                    "m_slice_tvalid high at edge %0d after rst_n %s",
                    rst_n ? core_since_rise : core_since_fall,
@@ -885,22 +889,23 @@ always @(posedge clk) begin
                    ));
   end
   if (register_armed &&
-      (register_since_fall >= 3 || (register_since_rise >= 1 && register_since_rise <= 4))) begin
+      (register_since_fall >= RESET_EDGES ||
+       (register_since_rise >= 1 && register_since_rise < FIRST_TRANSFER_EDGE))) begin
     if (pready !== 1'b0)
       report_error($sformatf(
                    "pready high at edge %0d after preset_n %s",
                    preset_n ? register_since_rise : register_since_fall,
                    preset_n ? "rose" : "fell"
                    ));
-    if ((register_since_fall >= 4 || register_since_rise >= 1) && irq !== 1'b0)
+    if ((register_since_fall > RESET_EDGES || register_since_rise >= 1) && irq !== 1'b0)
       report_error($sformatf(
                    "irq high at edge %0d after preset_n %s",
                    preset_n ? register_since_rise : register_since_fall,
                    preset_n ? "rose" : "fell"
                    ));
   end
-  if (core_since_rise >= 5) core_armed = 1;
-  if (register_since_rise >= 5) register_armed = 1;
+  if (core_since_rise >= FIRST_TRANSFER_EDGE) core_armed = 1;
+  if (register_since_rise >= FIRST_TRANSFER_EDGE) register_armed = 1;
 end
 
 // REGISTER EDGES
@@ -969,9 +974,10 @@ task automatic test_registers_edges();
   read_at(written + 5, REG_STATUS, 0, '1, "five edges after a legal WIDTH");
   read_at(written + 7, REG_STATUS, STATUS_LEGAL, '1, "seven edges after a legal WIDTH");
 
-  // After preset_n SHADOW_VALID rises at the seventh edge from the release, so with an illegal
-  // bank before the reset a read completing at the eighth edge still returns it clear.
-  for (int edge_index = 8; edge_index <= 9; edge_index++) begin
+  // After preset_n SHADOW_VALID rises four edges after the release reaches the logic, so with an
+  // illegal bank before the reset a read completing one edge before the sixth still returns it
+  // clear.
+  for (int edge_index = RESET_EDGES + 5; edge_index <= RESET_EDGES + 6; edge_index++) begin
     apb.write(REG_CFG_RATE, {CFG_RATE_RESET[31:6], 6'd49});
     repeat (8) @(negedge clk);
     apb.check(REG_STATUS, 0);
@@ -979,7 +985,7 @@ task automatic test_registers_edges();
     preset_n = 0;
     at_cycle(fall + 6);
     preset_n = 1;
-    read_at(fall + 5 + edge_index, REG_STATUS, edge_index >= 9 ? STATUS_LEGAL : 0, '1,
+    read_at(fall + 5 + edge_index, REG_STATUS, edge_index >= RESET_EDGES + 6 ? STATUS_LEGAL : 0, '1,
             $sformatf("edge %0d after preset_n rose", edge_index));
     apb.check(REG_CFG_RATE, CFG_RATE_RESET);
   end
@@ -1118,10 +1124,10 @@ task automatic test_registers_edges();
   expect_counter(EVENT_NO_SOF_LINE, no_frame_lines + 1);
 
   // START OF FRAME ON THE FIRST EDGES OF A CORE RESET
-  // tready is still high at the first two edges after rst_n falls. A start of frame taken there is
-  // numbered and then lost with the reset, so no slice of it may appear. The rest of its line is
-  // withdrawn at the third edge, where tready is low.
-  for (int edge_index = 1; edge_index <= 2; edge_index++) begin
+  // tready is still high up to the warning edge after rst_n falls. A start of frame taken there
+  // is numbered and then lost with the reset, so no slice of it may appear. The rest of its line
+  // is withdrawn at the next edge, where tready is low.
+  for (int edge_index = 1; edge_index <= RESET_WARNING_EDGE; edge_index++) begin
     frame = make_frame($sformatf("lost-in-core-reset-%0d", edge_index), "gradient_256x64_10", 64,
                        16, 8, 16 * edge_index, 0);
     frame.chroma_420 = 0;
@@ -1136,7 +1142,7 @@ task automatic test_registers_edges();
       begin
         at_cycle(fall);
         rst_n = 0;
-        at_cycle(fall + 2);
+        at_cycle(fall + RESET_WARNING_EDGE);
         isp.abort = 1;
         at_cycle(fall + 6);
         rst_n = 1;
@@ -1155,8 +1161,8 @@ task automatic test_registers_edges();
 
   // PENDING BANK ACROSS A CORE RESET
   // A bank committed before rst_n stays pending and is taken by a start of frame that is offered
-  // from the third edge after rst_n falls, waits at the port through the reset and is accepted at
-  // the fifth edge after rst_n rises.
+  // from the first edge after rst_n falls with tready low, waits at the port through the reset and
+  // is accepted at the first edge after rst_n rises with tready high.
   frame = make_frame("pending-across-core-reset", "texture_256x64_10", 64, 32, 10);
   frame.chroma_420 = 0;
   frame.bpp16 = 40;
@@ -1168,7 +1174,7 @@ task automatic test_registers_edges();
   apb.check(REG_STATUS, STATUS_LEGAL | 32'h2);
   number = next_frame_number;
   fall = cycle + 2;
-  frame.sof_at = fall + 2;
+  frame.sof_at = fall + RESET_EDGES - 1;
   fork
     launch(frame);
     begin
@@ -1180,32 +1186,36 @@ task automatic test_registers_edges();
       open_frame = null;
       at_cycle(fall + 6);
       rst_n = 1;
-      read_at(fall + 8, REG_STATUS, STATUS_LEGAL | 32'h12, '1, "third edge after rst_n rose");
-      read_at(fall + 10, REG_STATUS, STATUS_LEGAL | 32'h2, '1, "start of frame edge t");
-      read_at(fall + 12, REG_FRAME_NUMBER, number + 1, '1, "after the first start of frame");
-      read_at(fall + 14, REG_STATUS, STATUS_LEGAL | 32'h5, '1, "after the first start of frame");
+      read_at(fall + 5 + RESET_EDGES, REG_STATUS, STATUS_LEGAL | 32'h12, '1,
+              "release edge after rst_n rose");
+      read_at(fall + 5 + FIRST_TRANSFER_EDGE, REG_STATUS, STATUS_LEGAL | 32'h2, '1,
+              "start of frame edge t");
+      read_at(fall + 7 + FIRST_TRANSFER_EDGE, REG_FRAME_NUMBER, number + 1, '1,
+              "after the first start of frame");
+      read_at(fall + 9 + FIRST_TRANSFER_EDGE, REG_STATUS, STATUS_LEGAL | 32'h5, '1,
+              "after the first start of frame");
     end
   join
-  if (frame.sof_cycle != fall + 10)
+  if (frame.sof_cycle != fall + 5 + FIRST_TRANSFER_EDGE)
     report_error($sformatf(
                  "start of frame waiting through the core reset accepted at edge %0d, expected %0d",
                  frame.sof_cycle,
-                 fall + 10
+                 fall + 5 + FIRST_TRANSFER_EDGE
                  ));
   wait_sent(frame);
   drain(4 * longint'(frame.slot_offset) + 4 * row_period(64));
   $display("BLY_TB cover beat in the first cycle after a core reset");
 
   // START OF FRAME ON THE EDGES OF A REGISTER RESET
-  // A start of frame on the first edge after preset_n falls is taken, and one on the fourth is
-  // refused because ENABLE is already clear. The second and third edges border the warning cycle
-  // and may go either way.
-  for (int edge_index = 1; edge_index <= 4; edge_index++) begin
+  // A start of frame before the warning edge of preset_n is taken, and one after the edge at
+  // which the reset reaches the logic is refused because ENABLE is already clear. Those two edges
+  // border the warning cycle and may go either way.
+  for (int edge_index = 1; edge_index <= RESET_EDGES + 1; edge_index++) begin
     frame = make_frame($sformatf("register-reset-edge-%0d", edge_index), "gradient_256x64_10", 64,
                        32, 8, 8 * edge_index, 0);
     configure(frame);
     frame.sof_at = cycle + 40;
-    frame.grant_expected = edge_index == 1 ? 1 : edge_index == 4 ? 0 : -1;
+    frame.grant_expected = edge_index < RESET_WARNING_EDGE ? 1 : edge_index > RESET_EDGES ? 0 : -1;
     fork
       launch(frame);
       begin

@@ -72,14 +72,16 @@ task automatic pulse_core_reset(int cycles = 6);
   rst_n = 1;
 endtask
 
+// Called at a falling edge. The reset is held for whole cycles and released at a falling edge.
 task automatic pulse_apb_reset(int cycles = 6);
+  longint unsigned fall = cycle;
   if (stages_busy()) apb_resets_mid_slot++;
   preset_n = 0;
   repeat (RESET_EDGES) @(posedge clk);
   enabled = 0;
   number_before_reset = next_frame_number;
   next_frame_number = 0;
-  repeat (cycles - RESET_EDGES) @(negedge clk);
+  at_cycle(fall + longint'(cycles));
   preset_n = 1;
 endtask
 

@@ -44,11 +44,11 @@ module bly_tb_top;
 
   initial forever #(HALF_PERIOD_PS) clk = ~clk;
 
-  // The reset synchronizers reach the logic at the third edge, and the state before that edge is
-  // undefined, so the bound checkers start at the fourth.
+  // The state before the first reset reaches the logic is undefined, so the bound checkers start
+  // one edge later.
   initial begin
     $assertoff;
-    repeat (4) @(posedge clk);
+    repeat (RESET_EDGES + 1) @(posedge clk);
     $asserton;
   end
 
