@@ -368,7 +368,9 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
      - every slice equal to the model, which sees no timing
    * - ``short_frames``
-     - short frames back to back with changed sizes, depths and rates
+     - short frames back to back with changed sizes, depths and rates, at offsets 16 cycles below
+       the largest. The second frame stops two lines into its second row, so the third start of
+       frame comes while the first frame's last slot is still to come
      - a start of frame finds both contexts in use, every slice carries its own frame's number,
        time and settings, frame short and drop counters and their ``IRQ_STATUS`` bits
    * - ``first_row_cut``
@@ -592,8 +594,11 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - one short line and no ``NO_SOF_LINE`` for the 4:2:0 frame, no count for the 4:0:0 frame,
        both frames coded whole
    * - ``row_start``
-     - a one-row 1024-wide frame at its largest offset, then a 256-wide frame at its smallest
-       offset whose lines follow at the wide frame's pace
+     - a one-row 1024-wide frame at its largest offset, then a two-row 256-wide frame at its
+       smallest offset with lines at two cycles a beat. Its start of frame is placed halfway between
+       the edge after which its second row no longer reaches the half of the wide row before that
+       row is fetched, and the edge after which its second row would be ready too late for the
+       slice buffer term
      - the last-slot term starts the narrow frame's first row and the slice buffer term its second,
        no overrun or short frame
 

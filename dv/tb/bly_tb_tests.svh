@@ -342,6 +342,9 @@ task automatic test_row_period();
 endtask
 
 // Short frames back to back with changed settings, each slice checked against its own frame.
+// Frame 1 stops two lines into its second row. Frame 2's start of frame then closes it while the
+// last slot of frame 0, about two row periods after its ready edge, is still to come, so both
+// entries are in use and frame 2 is dropped.
 task automatic test_short_frames();
   bly_tb_frame frames[4];
   foreach (frames[i]) begin
@@ -349,7 +352,7 @@ task automatic test_short_frames();
                            i % 2 ? 12 : 8, 8 * i, 0);
     frames[i].bpp16 = 20 + 8 * i;
     frames[i].line_period = input_line_period(frames[i].width);
-    frames[i].luma_lines = i == 3 ? 64 : i == 0 ? 36 : 20 + 4 * i;
+    frames[i].luma_lines = i == 3 ? 64 : i == 0 ? 36 : i == 1 ? 18 : 28;
     frames[i].slot_offset = offset_max(frames[i].width, frames[i].bpp16) - 16;
     write_config(frames[i]);
     commit();
@@ -748,21 +751,36 @@ task automatic test_registers();
 endtask
 
 
-// A one-row 1024-wide frame at its largest offset, then a 256-wide frame at its smallest offset
-// whose lines follow at the wide frame's pace. The last-slot term starts the narrow frame's first
-// row, and the slice buffer term its second row, 64 cycles after the row period would.
+// A one-row 1024-wide frame at its largest offset, then a two-row 256-wide frame at its smallest
+// offset. The last-slot term starts the narrow frame's first row, and the slice buffer term its
+// second row, 64 cycles after the row period would.
+// The narrow lines come at two cycles a beat. Its start of frame is placed, counted from the
+// wide row's ready edge, halfway between two bounds: its row 1 must not begin before the wide
+// row has been fetched from the half it reuses, and row 1 must be ready before the slice buffer
+// term, four slots before the wide slot ends.
 task automatic test_row_start();
   bly_tb_frame wide = make_frame("wide-late-slot", "texture_256x64_10", 1024, 16, 10);
   bly_tb_frame narrow = make_frame("narrow-early-slot", "texture_256x64_10", 256, 32, 10, 32, 16);
+  longint fetched;
+  longint wide_slot_end;
+  longint earliest;
+  longint latest;
   wide.bpp16 = 16;
   wide.slot_offset = offset_max(1024, wide.bpp16);
-  narrow.line_period = row_period(1024) / CTU_SIZE - 12;
+  narrow.line_period = narrow.width;
+  fetched = ROW_START_DELAY + row_period(1024);
+  wide_slot_end = ROW_START_DELAY + wide.slot_offset + slot_beats(1024, wide.bpp16);
+  earliest = fetched - 16 * longint'(narrow.line_period);
+  latest = wide_slot_end - SLICE_BUFFER_SLOTS * SLOT_CYCLES - ROW_START_DELAY -
+      32 * longint'(narrow.line_period);
+  if (latest < earliest + 2 * SLOT_CYCLES)
+    report_error($sformatf("stimulus: no room for the narrow frame, %0d to %0d", earliest, latest));
   configure(wide);
   launch(wide);
   write_config(narrow);
   commit();
   wait_sent(wide);
-  narrow.sof_at = wide.row_ready(0) + 400;
+  narrow.sof_at = wide.row_ready(0) + longint'((earliest + latest) / 2);
   run(narrow);
   drain(4 * longint'(wide.slot_offset) + 4 * row_period(1024));
   if (row_start_terms[2] == 0) report_error("stimulus: no row was started by the last slot term");
