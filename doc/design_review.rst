@@ -1318,8 +1318,9 @@ the test or run that covers it, or says that it does not exist yet.
      - medium
      - The rule of I5-1 covers the case, ``x`` being the line's own ``tlast``. The chapter's phrase
        still has to be limited to a line that ends while the queue is empty.
-     - ``chroma_lead_lines`` (a second line ending at the luma marker). Lines joining the queue
-       after that, and back-to-back frames, not yet
+     - ``chroma_lead_lines`` (a second line ending at the luma marker), ``chroma_queue_join`` (lines
+       ending at ``t``, ``t + 2`` and ``t + 3`` behind four held lines), ``chroma_queue_closed``
+       (the next frame's line 0 behind three queued lines)
    * - I5-3
      - Unpaired held lines counted at other edges than the specification's ``m + CHROMA_LEAD + 4``.
        (a) The window of a marker at 100 runs out with one-beat lines at 100 to 103, and one-beat
@@ -1334,8 +1335,9 @@ the test or run that covers it, or says that it does not exist yet.
        plus 3 and every chroma ``NO_SOF_LINE`` one edge after the one before, in line order. (c) is
        open: the depth of the waiting chroma ``NO_SOF_LINE`` events, or a rule that keeps later
        lines at their own ``x + 3``, is not decided.
-     - ``chroma_lead`` for one dropped line of two beats, by count only. The drop of several
-       window lines, a line that ends at ``m + 4`` and the depth of (c) not yet
+     - ``chroma_lead`` for one dropped line of two beats, by count only. ``chroma_window_drops``
+       for (a) with four held lines, and with two held lines and a line that ends at ``m + 4``, and
+       for (b). The depth of (c) not yet, because it is not decided
    * - I5-4
      - A luma start of frame that is granted at 102 but finds its first half still holding the
        previous frame's row, ready and not fetched, after a marker at 100 on a two-beat line 0. The
@@ -1345,7 +1347,7 @@ the test or run that covers it, or says that it does not exist yet.
      - The Interface specification lists the failed claim among the drops of held lines in Start
        of frame and pairing, in ``NO_SOF_LINE`` of Events, counters and interrupt, and in Errors
        under input faster than the encoder.
-     - not yet
+     - ``chroma_claim_overrun``
    * - I5-5
      - A closed frame's queued lines are written late into the half that the next frame has
        taken. Frame A pairs at 104 with four held one-beat lines, and the luma beat at 105 carries
@@ -1357,7 +1359,9 @@ the test or run that covers it, or says that it does not exist yet.
      - Open. The Interface specification counts such a line at ``w + 4`` as a line of its frame and
        defines no overrun for it. The chapter still writes it into the freed half, and whether it
        is only popped at its turn is not decided.
-     - not yet
+     - ``chroma_queue_closed`` for the counts of the queued lines as lines of the closed frame and
+       for the next frame coded whole with no overrun. The write into the freed half not yet,
+       because it is not decided
    * - I5-6
      - 4:0:0 and the lead window. (a) After a 4:0:0 frame, a 4:2:0 frame whose chroma marker leads
        by 2 cycles never pairs if every chroma beat, marker included, is discarded, and its chroma

@@ -593,6 +593,37 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        then a 4:0:0 frame
      - one short line and no ``NO_SOF_LINE`` for the 4:2:0 frame, no count for the 4:0:0 frame,
        both frames coded whole
+   * - ``chroma_queue_join``
+     - 64 x 32 at 8 bits in 4:2:0. Four one-beat chroma lines held from the marker at ``t - 4``,
+       then lines 4 to 6 of one, two and one beats that end at ``t``, ``t + 2`` and ``t + 3``, with
+       the luma marker at ``t``
+     - ``LINE_SHORT`` of line ``k`` at ``t + 4 + k``, read on every second edge from ``t + 6``, seven
+       short lines, the frame coded whole and equal to the model
+   * - ``chroma_queue_closed``
+     - frame A paired at ``t`` with four held one-beat lines, its luma line cut after the marked
+       beat by frame B's luma marker at ``t + 1``. B's chroma marker comes at ``t + 1`` on a
+       one-beat line
+     - A's lines 1 to 3 counted as its own, B's line 0 behind them, ``LINE_SHORT`` at ``t + 4`` to
+       ``t + 8``, ``FRAME_SHORT`` for A, no ``OVERRUN`` or ``NO_SOF_LINE``, B coded whole. Whether
+       A's lines are written into the half that B takes is not checked, because the specification
+       leaves it open and B overwrites them
+   * - ``chroma_window_drops``
+     - chroma with no luma marker: four one-beat lines held from ``m``, then two two-beat lines
+       held from ``m`` and a one-beat line that ends at ``m + 4``. Then two one-beat lines held from
+       ``m`` and dropped by a second marker at ``m + 2``, whose three held lines pair with the luma
+       marker at ``m + 6``
+     - ``NO_SOF_LINE`` one edge apart from ``m + 8`` for the lines of a window that runs out, the
+       line at ``m + 4`` behind them, at ``m + 5`` and ``m + 6`` for the lines dropped by the new
+       marker, and ``LINE_SHORT`` at ``t + 4`` to ``t + 6`` for the new window's lines. At most three
+       chroma ``NO_SOF_LINE`` events are outstanding, because the specification gives no depth for
+       more
+   * - ``chroma_claim_overrun``
+     - a 128 x 32 frame at 80 cycles a line, whose row 1 is ready while row 0 is still in its fetch.
+       400 edges later a luma marker at ``t``, led by a chroma marker at ``t - 2`` on a two-beat
+       line, then two luma lines, then a frame at the normal pace
+     - the marker taken and its frame closed at once, ``OVERRUN``, ``FRAME_SHORT`` and
+       ``NO_SOF_LINE`` seen in ``IRQ_STATUS`` at ``t + 5``, no ``LINE_SHORT``, three ``NO_SOF_LINE``
+       (the held line and both luma lines), the first frame's two rows and the next frame coded
    * - ``row_start``
      - a one-row 1024-wide frame at its largest offset, then a two-row 256-wide frame at its
        smallest offset with lines at two cycles a beat. Its start of frame is placed halfway between

@@ -17,32 +17,38 @@ typedef struct {
   int line;
   int beats;
   bit first;  // tuser on the first beat
+  bit second;  // a line of script_second, whose marker follows the first frame's
+  bit unended;  // no tlast on the last beat
   longint unsigned at;  // edge of the first beat
 } script_line_t;
 
 script_line_t script[$];
+bly_tb_frame script_second;
 bit script_high_bits = 0;
 int unsigned script_high_lanes = 0;  // lanes sent with bits 15:12 not all zero
 
 function automatic void script_line(bit chroma, int line, int beats, longint unsigned at,
-                                    bit first = 0);
+                                    bit first = 0, bit second = 0, bit unended = 0);
   script_line_t entry;
   entry.chroma = chroma;
   entry.line = line;
   entry.beats = beats;
   entry.first = first;
+  entry.second = second;
+  entry.unended = unended;
   entry.at = at;
   script.push_back(entry);
 endfunction
 
 // Whole lines at the ISP's own pace from a luma marker at edge t, chroma from line first_chroma on.
 function automatic void script_ordinary(bly_tb_frame frame, longint unsigned t,
-                                        int first_chroma = 0);
+                                        int first_chroma = 0, bit second = 0);
   for (int y = 0; y < frame.height; y++)
-    script_line(0, y, frame.width / 2, t + frame.line_start(y), y == 0);
+    script_line(0, y, frame.width / 2, t + frame.line_start(y), y == 0, second);
   if (frame.chroma_420)
     for (int y = first_chroma; y < frame.height / 2; y++)
-      script_line(1, y, frame.width / 2, t + frame.line_start(2 * y) + frame.chroma_delay, y == 0);
+      script_line(1, y, frame.width / 2, t + frame.line_start(2 * y) + frame.chroma_delay, y == 0,
+                  second);
 endfunction
 
 function automatic logic [15:0] script_lane(logic [15:0] sample);
@@ -59,7 +65,9 @@ task automatic play_stream(bly_tb_frame frame, bit chroma);
     longint unsigned accepted;
     logic [63:0] stamp;
     logic [31:0] data;
+    bly_tb_frame source;
     if (script[i].chroma != chroma) continue;
+    source = script[i].second ? script_second : frame;
     while (cycle < script[i].at) @(negedge clk);
     if (cycle != script[i].at)
       report_error($sformatf("stimulus: %s line %0d of %s offered at edge %0d, planned %0d",
@@ -67,18 +75,19 @@ task automatic play_stream(bly_tb_frame frame, bit chroma);
                              script[i].at));
     for (int k = 0; k < script[i].beats; k++) begin
       bit first = script[i].first && k == 0;
-      bit last = k == script[i].beats - 1;
+      bit last = k == script[i].beats - 1 && !script[i].unended;
       if (chroma) begin
-        data[15:0]  = script_lane(frame.sample(COMPONENT_CB, k, script[i].line));
-        data[31:16] = script_lane(frame.sample(COMPONENT_CR, k, script[i].line));
+        data[15:0]  = script_lane(source.sample(COMPONENT_CB, k, script[i].line));
+        data[31:16] = script_lane(source.sample(COMPONENT_CR, k, script[i].line));
         isp.chroma_beat(data, first, last, accepted);
-        if (last && script[i].line < frame.chroma_end.size())
-          frame.chroma_end[script[i].line] = accepted;
+        if (last && script[i].line < source.chroma_end.size())
+          source.chroma_end[script[i].line] = accepted;
       end else begin
-        data[15:0]  = script_lane(frame.sample(COMPONENT_LUMA, 2 * k, script[i].line));
-        data[31:16] = script_lane(frame.sample(COMPONENT_LUMA, 2 * k + 1, script[i].line));
+        data[15:0]  = script_lane(source.sample(COMPONENT_LUMA, 2 * k, script[i].line));
+        data[31:16] = script_lane(source.sample(COMPONENT_LUMA, 2 * k + 1, script[i].line));
         isp.luma_beat(data, first, last, accepted, stamp);
-        if (last && script[i].line < frame.luma_end.size()) frame.luma_end[script[i].line] = accepted;
+        if (last && script[i].line < source.luma_end.size())
+          source.luma_end[script[i].line] = accepted;
       end
     end
   end

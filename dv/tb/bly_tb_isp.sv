@@ -132,10 +132,12 @@ module bly_tb_isp
     @(negedge clk);
     while (cycle < frame.sof_at) @(negedge clk);
     start = cycle + frame.chroma_lead;
-    frame.luma_end = new[lines];
-    frame.chroma_end = new[(lines + 1) / 2];
-    foreach (frame.luma_end[y]) frame.luma_end[y] = 0;
-    foreach (frame.chroma_end[y]) frame.chroma_end[y] = 0;
+    if (!frame.scripted) begin
+      frame.luma_end = new[lines];
+      frame.chroma_end = new[(lines + 1) / 2];
+      foreach (frame.luma_end[y]) frame.luma_end[y] = 0;
+      foreach (frame.chroma_end[y]) frame.chroma_end[y] = 0;
+    end
     fork
       begin
         for (int y = 0; y < lines && frame.send_luma && !abort; y++) begin

@@ -340,6 +340,7 @@ package bly_tb_pkg;
     int chroma_lead;  // cycles from the chroma marker to the luma marker
     int chroma_short_line = -1;  // chroma line that ends early with tlast
     int chroma_short_beats;
+    bit scripted;  // lines come from a script, which owns the line end arrays
 
     // seen on the ports
     longint unsigned sof_cycle;

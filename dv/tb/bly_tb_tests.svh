@@ -1863,6 +1863,10 @@ initial begin
       "search_mip_schedule",
       "input_high_bits",
       "chroma_lead_lines",
+      "chroma_queue_join",
+      "chroma_queue_closed",
+      "chroma_window_drops",
+      "chroma_claim_overrun",
       "frame_done_pair",
       "latency_offset_max",
       "mts_rate"

@@ -296,5 +296,6 @@ module bly_tb_top;
   `include "bly_tb_mode_tests.svh"
   `include "bly_tb_search_mip_tests.svh"
   `include "bly_tb_defect_tests.svh"
+  `include "bly_tb_lead_tests.svh"
 
 endmodule
