@@ -485,7 +485,7 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
    * - ``registers_edges``
      - shadow writes with reads five, six and seven edges later, ``preset_n`` with an illegal bank
        and a read at the ninth or tenth edge after release, lines without a frame with a read, a
-       W1C or a counter clear placed around the edge ``K`` of their event, reads one and three edges
+       W1C or a counter clear placed around the edge ``K`` of their event, reads one to four edges
        after a start of frame, ``ENABLE`` cleared and set on a start-of-frame edge, a start of frame
        on each of the first three edges after ``rst_n`` falls, a commit pending through ``rst_n``
        with a start of frame offered from the fourth edge, a start of frame on each of the first five
@@ -494,13 +494,14 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - every value on the edge of the Register timing rules of the Interface specification:
        ``SHADOW_VALID``, ``NO_SOF_LINE`` status and counter from ``K + 2``, ``irq`` sampled high at
        ``K + 2``, the status bit kept and the counter at 1 for a W1C or clear at ``K - 1`` and
-       ``K`` and removed at ``K + 1``, ``COMMIT_PENDING``, ``BUSY``, ``CTX0_USED`` and
-       ``FRAME_NUMBER`` unchanged at ``t + 1`` and changed at ``t + 3``, ``CORE_RESET`` at the second
-       and fourth edges after ``rst_n`` falls and the fourth and sixth after it rises, a start of
-       frame on the first three edges numbered with no slice sent, the waiting start of frame
-       accepted at the sixth edge after release with the pending bank, short lines at the reset
-       width, the
-       fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
+       ``K`` and removed at ``K + 1``, ``COMMIT_PENDING``, ``BUSY`` and ``CTX0_USED`` unchanged at
+       ``t + 2`` and changed at ``t + 4``, ``FRAME_NUMBER`` unchanged at ``t + 1`` and changed at
+       ``t + 3``, ``CORE_RESET`` at the second and fourth edges after ``rst_n`` falls and the fourth
+       and sixth after it rises, a start of frame on the first two edges after ``rst_n`` falls
+       numbered with no slice sent and one on the third refused without a number, one on the first
+       three edges after ``preset_n`` falls taken and one on the fourth or fifth refused, the waiting
+       start of frame accepted at the sixth edge after release with the pending bank, short lines at
+       the reset width, the fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
        dropped slot
    * - ``registers_gaps``
      - both resets released together with reads at the sixth, eighth and tenth edges after
@@ -685,8 +686,8 @@ host. The table lists what each one is checked for and by which test.
      - ``registers_full``, ``commit_last_cycle``
    * - ``FRAME_NUMBER``
      - counts starts of frame taken or refused for their configuration, not those refused while
-       disabled, numbered on the first three edges of a core reset, the old number at ``t + 1`` and
-       the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
+       disabled, numbered on the first two edges of a core reset and not on the third, the old
+       number at ``t + 1`` and the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
        The wrap from 0xFFFF_FFFF is checked only in ``unit-ctrl``, which forces the number to
        0xFFFF_FFFE
      - ``registers_full``, ``core_reset``, ``apb_reset``, ``commit_last_cycle``,
@@ -1078,8 +1079,6 @@ Known limits
 - Of the event edges ``K`` of the Interface specification, only that of ``NO_SOF_LINE`` is
   checked on its exact edge. The other events, ``LAST_SLICE`` and the fill counters are checked
   for their values after the event, not for the edge at which they change.
-- A start of frame on the third or fourth edge after ``preset_n`` falls may be taken or refused,
-  because the specification does not say at which edge the warning cycle refuses it.
 - ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
   ``SHADOW_VALID`` rises and every check reads it later.
 - Two errors of ``registers_edges`` came from the test, not the design. Its reads after a W1C or

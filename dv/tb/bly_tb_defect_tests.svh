@@ -85,6 +85,7 @@ task automatic play_stream(bly_tb_frame frame, bit chroma);
       end else begin
         data[15:0]  = script_lane(source.sample(COMPONENT_LUMA, 2 * k, script[i].line));
         data[31:16] = script_lane(source.sample(COMPONENT_LUMA, 2 * k + 1, script[i].line));
+        if (first) isp.current = source;
         isp.luma_beat(data, first, last, accepted, stamp);
         if (last && script[i].line < source.luma_end.size())
           source.luma_end[script[i].line] = accepted;

@@ -1063,7 +1063,8 @@ task automatic test_registers_edges();
 
   // STATUS AND FRAME_NUMBER AROUND A START OF FRAME
   // The start of frame at t clears COMMIT_PENDING, sets BUSY and CTX0_USED and counts
-  // FRAME_NUMBER at t, so a read completing at t + 1 still returns the values before it.
+  // FRAME_NUMBER at t + 1, so a read completing at t + 2 still returns the values before it and
+  // one at t + 3 the new ones.
   frame = make_frame("status-at-sof", "gradient_256x64_10", 64, 32);
   configure(frame);
   number = next_frame_number;
@@ -1071,8 +1072,8 @@ task automatic test_registers_edges();
   fork
     launch(frame);
     begin
-      read_at(frame.sof_at + 1, REG_STATUS, STATUS_LEGAL | 32'h2, '1, "STATUS at t + 1");
-      read_at(frame.sof_at + 3, REG_STATUS, STATUS_LEGAL | 32'h5, '1, "STATUS at t + 3");
+      read_at(frame.sof_at + 2, REG_STATUS, STATUS_LEGAL | 32'h2, '1, "STATUS at t + 2");
+      read_at(frame.sof_at + 4, REG_STATUS, STATUS_LEGAL | 32'h5, '1, "STATUS at t + 4");
     end
   join
   wait_sent(frame);
@@ -1124,9 +1125,10 @@ task automatic test_registers_edges();
   expect_counter(EVENT_NO_SOF_LINE, no_frame_lines + 1);
 
   // START OF FRAME ON THE FIRST EDGES OF A CORE RESET
-  // tready is still high up to the warning edge after rst_n falls. A start of frame taken there
-  // is numbered and then lost with the reset, so no slice of it may appear. The rest of its line
-  // is withdrawn at the next edge, where tready is low.
+  // tready is still high up to the warning edge after rst_n falls. A start of frame taken before
+  // that edge is numbered and then lost with the reset, so no slice of it may appear. One on the
+  // warning edge itself is refused and not numbered. The rest of the line is withdrawn at the next
+  // edge, where tready is low.
   for (int edge_index = 1; edge_index <= RESET_WARNING_EDGE; edge_index++) begin
     frame = make_frame($sformatf("lost-in-core-reset-%0d", edge_index), "gradient_256x64_10", 64,
                        16, 8, 16 * edge_index, 0);
@@ -1135,7 +1137,7 @@ task automatic test_registers_edges();
     configure(frame);
     number = next_frame_number;
     frame.sof_at = cycle + 40;
-    frame.grant_expected = 1;
+    frame.grant_expected = edge_index < RESET_WARNING_EDGE;
     fall = frame.sof_at - edge_index + 1;
     fork
       launch(frame);
@@ -1153,9 +1155,10 @@ task automatic test_registers_edges();
                              edge_index, frame.sof_cycle, frame.sof_at));
     core_restart(fall + RESET_EDGES);
     open_frame = null;
+    next_frame_number = number + (edge_index < RESET_WARNING_EDGE ? 1 : 0);
     wait_sent(frame);
     repeat (64) @(negedge clk);
-    apb.check(REG_FRAME_NUMBER, number + 1);
+    apb.check(REG_FRAME_NUMBER, next_frame_number);
     apb.check(REG_STATUS, STATUS_LEGAL);
   end
 
@@ -1190,9 +1193,9 @@ task automatic test_registers_edges();
               "release edge after rst_n rose");
       read_at(fall + 5 + FIRST_TRANSFER_EDGE, REG_STATUS, STATUS_LEGAL | 32'h2, '1,
               "start of frame edge t");
-      read_at(fall + 7 + FIRST_TRANSFER_EDGE, REG_FRAME_NUMBER, number + 1, '1,
+      read_at(fall + 8 + FIRST_TRANSFER_EDGE, REG_FRAME_NUMBER, number + 1, '1,
               "after the first start of frame");
-      read_at(fall + 9 + FIRST_TRANSFER_EDGE, REG_STATUS, STATUS_LEGAL | 32'h5, '1,
+      read_at(fall + 10 + FIRST_TRANSFER_EDGE, REG_STATUS, STATUS_LEGAL | 32'h5, '1,
               "after the first start of frame");
     end
   join
@@ -1207,15 +1210,14 @@ task automatic test_registers_edges();
   $display("BLY_TB cover beat in the first cycle after a core reset");
 
   // START OF FRAME ON THE EDGES OF A REGISTER RESET
-  // A start of frame before the warning edge of preset_n is taken, and one after the edge at
-  // which the reset reaches the logic is refused because ENABLE is already clear. Those two edges
-  // border the warning cycle and may go either way.
+  // A start of frame up to the warning edge of preset_n is taken, with the bank and number from
+  // before the reset. From the next edge ENABLE reads as clear, so it is refused.
   for (int edge_index = 1; edge_index <= RESET_EDGES + 1; edge_index++) begin
     frame = make_frame($sformatf("register-reset-edge-%0d", edge_index), "gradient_256x64_10", 64,
                        32, 8, 8 * edge_index, 0);
     configure(frame);
     frame.sof_at = cycle + 40;
-    frame.grant_expected = edge_index < RESET_WARNING_EDGE ? 1 : edge_index > RESET_EDGES ? 0 : -1;
+    frame.grant_expected = edge_index <= RESET_WARNING_EDGE;
     fork
       launch(frame);
       begin

@@ -529,21 +529,27 @@ int model_tools = MODEL_TOOLS_STAGES;
 initial void'($value$plusargs("model_tools=%d", model_tools));
 
 // The model codes a frame once its start of frame is granted, because the header carries the
-// capture time sampled with that beat.
+// capture time sampled with that beat. The grant is seen one edge after the beat, while ENABLE and
+// the frame number are those at the beat.
 task automatic launch(bly_tb_frame frame);
   int expected;
+  bit enabled_at_sof;
+  int number_at_sof;
   if (model_tools != MODEL_TOOLS_STAGES) frame.tools = model_tools;
   fork
     isp.send(frame);
   join_none
   if (!frame.send_sof || !frame.send_luma) return;
   while (frame.sof_cycle == 0) @(negedge clk);
+  enabled_at_sof = enabled;
+  number_at_sof = enabled ? next_frame_number++ : number_before_reset;
+  while (cycle < frame.sof_cycle + 2) @(negedge clk);
 
   if (open_frame != null) close_frame(open_frame, frame.sof_cycle);
   open_frame = null;
   // A start of frame on the edge that a register reset reaches may still be taken, with the
   // number it had before the reset.
-  if (!enabled && !(frame.granted && frame.grant_expected == -1)) begin
+  if (!enabled_at_sof && !(frame.granted && frame.grant_expected == -1)) begin
     $display("BLY_TB frame %s: start of frame in cycle %0d while disabled", frame.name,
              frame.sof_cycle);
     if (frame.grant_expected == 1 || frame.granted)
@@ -554,8 +560,7 @@ task automatic launch(bly_tb_frame frame);
                    ));
     return;
   end
-  if (enabled) frame.frame_number = next_frame_number++;
-  else frame.frame_number = number_before_reset;
+  frame.frame_number = number_at_sof;
 
   expected = frame.grant_expected;
   if (expected == -2) expected = config_legal(frame) ? context_free(frame.sof_cycle) : 0;
@@ -569,9 +574,10 @@ task automatic launch(bly_tb_frame frame);
                  string'(frame.granted ? "taken" : "refused"),
                  string'(expected != 0 ? "taken" : "refused")
                  ));
+  // Both entries in use is checked before the range of the configuration.
   if (!frame.granted) begin
-    if (config_legal(frame)) frames_dropped++;
-    else frames_refused++;
+    if (!config_legal(frame) && context_free(frame.sof_cycle) != 0) frames_refused++;
+    else frames_dropped++;
     return;
   end
 

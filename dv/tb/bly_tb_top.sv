@@ -275,17 +275,20 @@ module bly_tb_top;
       .write_data (dut.u_recon_stage.u_mip_table.merged_row)
   );
 
-  // Frames are given their context entry in the cycle the start of frame is granted.
+  // The input sends its registered request for a start of frame in the cycle after the beat, so
+  // the frame of the beat is held for one edge and then given its context entry.
   bly_tb_frame ctx_frame[2];
+  bly_tb_frame sof_frame;  // frame whose marked luma beat was taken at the last edge
 
   always @(posedge clk) begin
-    if (dut.input_ctrl_sof && isp.current != null) begin
-      isp.current.granted = dut.ctrl_input_sof_grant;
-      if (dut.ctrl_input_sof_grant) begin
-        isp.current.ctx = int'(dut.ctrl_input_sof_ctx);
-        ctx_frame[dut.ctrl_input_sof_ctx] = isp.current;
+    if (sof_frame != null && (dut.input_ctrl_sof_numbered || dut.input_ctrl_sof_open)) begin
+      sof_frame.granted = dut.input_ctrl_sof_open;
+      if (dut.input_ctrl_sof_open) begin
+        sof_frame.ctx = int'(dut.input_ctrl_sof_ctx);
+        ctx_frame[dut.input_ctrl_sof_ctx] = sof_frame;
       end
     end
+    sof_frame = s_luma_tvalid && s_luma_tready && s_luma_tuser ? isp.current : null;
   end
 
   `include "bly_tb_scoreboard.svh"
