@@ -797,8 +797,9 @@ change of the reset input, once the first reset has been released. With ``rst_n`
 ``s_luma_tready`` and ``s_chroma_tready`` must be high at the first three edges, low from the
 fourth edge to the fifth edge after release and high from the sixth, and ``m_slice_tvalid`` must be
 low from the fourth edge to the fifth edge after release, so the last transfer on any stream is at
-the third edge. With ``preset_n`` low, ``pready`` must be low from the fourth edge to the fifth edge
-after release, and ``irq`` low from the fifth. The edges are kept in the testbench package as the
+the third edge. With ``preset_n`` low, ``pready`` must be low from the fourth edge to the fourth
+edge after release, and at the fifth edge after release in an access phase, and ``irq`` low from the
+fifth. The edges are kept in the testbench package as the
 edge at which a reset reaches the logic (``RESET_EDGES``) and the first edge of a transfer after
 release (``FIRST_TRANSFER_EDGE``).
 

@@ -888,10 +888,12 @@ always @(posedge clk) begin
                    rst_n ? "rose" : "fell"
                    ));
   end
+  // pready is low in every cycle of the register reset and its warning. After release it is
+  // specified in an access phase only, where no access completes before the first transfer edge.
   if (register_armed &&
       (register_since_fall >= RESET_EDGES ||
        (register_since_rise >= 1 && register_since_rise < FIRST_TRANSFER_EDGE))) begin
-    if (pready !== 1'b0)
+    if (pready !== 1'b0 && (register_since_rise <= RESET_EDGES || (psel && penable)))
       report_error($sformatf(
                    "pready high at edge %0d after preset_n %s",
                    preset_n ? register_since_rise : register_since_fall,
