@@ -165,9 +165,10 @@ after the commit, and each is compared with the model's reconstruction. The deci
 (``decide_recon_decision``) is taken at count 0 of reconstruct's slot, and for every CTU that the
 model codes normally its partition and QP' are compared with the model's decision, so a mismatch
 can be told apart as decide's or reconstruct's. The token of each stage
-(``seq_<stage>_slot``) is probed to measure the cycles per CTU. The start-of-frame grant
-(``input_ctrl_sof``, ``ctrl_input_sof_grant``, ``ctrl_input_sof_ctx``) is probed to link a frame
-context entry to its frame. These are the unit signals of the microarchitecture document.
+(``seq_<stage>_slot``) is probed to measure the cycles per CTU. The registered start of frame
+(``input_ctrl_sof_numbered``, ``input_ctrl_sof_open``, ``input_ctrl_sof_ctx``) and
+``reg_ctx_bank_valid`` are probed one edge after the start-of-frame beat to link a frame context
+entry to its frame. These are the unit signals of the microarchitecture document.
 
 Measurements
 ~~~~~~~~~~~~

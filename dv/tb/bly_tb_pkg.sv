@@ -349,6 +349,8 @@ package bly_tb_pkg;
     longint unsigned chroma_end[];
     bit sent;
     bit granted;  // start of frame taken by a frame context
+    bit enabled_at_sof;  // ENABLE at the marked luma beat
+    int number_at_sof;
     int ctx = -1;
 
     // expectation

@@ -522,6 +522,15 @@ initial begin
   $fatal(1, "too many errors");
 end
 
+// ENABLE AT THE START OF FRAME
+// A start of frame is decided from ENABLE as it stands at its marked beat, so the frame is
+// numbered there. Its grant is seen one edge later.
+always @(posedge clk)
+  if (s_luma_tvalid && s_luma_tready && s_luma_tuser && isp.current != null) begin
+    isp.current.enabled_at_sof = enabled;
+    isp.current.number_at_sof = enabled ? next_frame_number++ : number_before_reset;
+  end
+
 // FRAME LAUNCH
 // +model_tools sets the tool set of the model's decisions for every frame, so the whole suite can
 // be run against decisions that use tools the stages do not run yet.
@@ -529,27 +538,22 @@ int model_tools = MODEL_TOOLS_STAGES;
 initial void'($value$plusargs("model_tools=%d", model_tools));
 
 // The model codes a frame once its start of frame is granted, because the header carries the
-// capture time sampled with that beat. The grant is seen one edge after the beat, while ENABLE and
-// the frame number are those at the beat.
+// capture time sampled with that beat.
 task automatic launch(bly_tb_frame frame);
   int expected;
-  bit enabled_at_sof;
-  int number_at_sof;
   if (model_tools != MODEL_TOOLS_STAGES) frame.tools = model_tools;
   fork
     isp.send(frame);
   join_none
   if (!frame.send_sof || !frame.send_luma) return;
   while (frame.sof_cycle == 0) @(negedge clk);
-  enabled_at_sof = enabled;
-  number_at_sof = enabled ? next_frame_number++ : number_before_reset;
-  while (cycle < frame.sof_cycle + 2) @(negedge clk);
+  @(negedge clk);
 
   if (open_frame != null) close_frame(open_frame, frame.sof_cycle);
   open_frame = null;
   // A start of frame on the edge that a register reset reaches may still be taken, with the
   // number it had before the reset.
-  if (!enabled_at_sof && !(frame.granted && frame.grant_expected == -1)) begin
+  if (!frame.enabled_at_sof && !(frame.granted && frame.grant_expected == -1)) begin
     $display("BLY_TB frame %s: start of frame in cycle %0d while disabled", frame.name,
              frame.sof_cycle);
     if (frame.grant_expected == 1 || frame.granted)
@@ -560,7 +564,7 @@ task automatic launch(bly_tb_frame frame);
                    ));
     return;
   end
-  frame.frame_number = number_at_sof;
+  frame.frame_number = frame.number_at_sof;
 
   expected = frame.grant_expected;
   if (expected == -2) expected = config_legal(frame) ? context_free(frame.sof_cycle) : 0;

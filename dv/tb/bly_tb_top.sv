@@ -275,20 +275,20 @@ module bly_tb_top;
       .write_data (dut.u_recon_stage.u_mip_table.merged_row)
   );
 
-  // The input sends its registered request for a start of frame in the cycle after the beat, so
-  // the frame of the beat is held for one edge and then given its context entry.
+  // Frames are given their context entry one edge after their start-of-frame beat, when the
+  // registered request meets the range check of the bank that the frame contexts take.
   bly_tb_frame ctx_frame[2];
-  bly_tb_frame sof_frame;  // frame whose marked luma beat was taken at the last edge
+  bly_tb_frame sof_frame;
 
   always @(posedge clk) begin
-    if (sof_frame != null && (dut.input_ctrl_sof_numbered || dut.input_ctrl_sof_open)) begin
-      sof_frame.granted = dut.input_ctrl_sof_open;
-      if (dut.input_ctrl_sof_open) begin
+    if (dut.input_ctrl_sof_numbered && sof_frame != null) begin
+      sof_frame.granted = dut.input_ctrl_sof_open && dut.reg_ctx_bank_valid;
+      if (sof_frame.granted) begin
         sof_frame.ctx = int'(dut.input_ctrl_sof_ctx);
         ctx_frame[dut.input_ctrl_sof_ctx] = sof_frame;
       end
     end
-    sof_frame = s_luma_tvalid && s_luma_tready && s_luma_tuser ? isp.current : null;
+    sof_frame = (dut.s_luma_tvalid && dut.s_luma_tready && dut.s_luma_tuser[0]) ? isp.current : null;
   end
 
   `include "bly_tb_scoreboard.svh"
