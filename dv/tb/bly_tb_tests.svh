@@ -597,6 +597,24 @@ task automatic test_shadow_commit();
   next = make_frame("committed-a-last", "texture_256x64_10", 128, 32, 10, 0, 0);
   next.bpp16 = 24;
   run_and_drain(next);
+
+  // a commit completing four edges before the start of frame is taken by that frame
+  write_config(b);
+  next = make_frame("commit-four-before", "texture_256x64_10", 192, 48, 10, 8, 0);
+  next.bpp16 = 40;
+  next.slot_offset = b.slot_offset;
+  next.sof_at = cycle + 30;
+  fork
+    begin
+      at_cycle(next.sof_at - COMMIT_SETTLE);
+      commit();
+      if (apb.completed_at != next.sof_at - COMMIT_SETTLE + 1)
+        report_error($sformatf("stimulus: commit completed at edge %0d, planned %0d",
+                               apb.completed_at, next.sof_at - COMMIT_SETTLE + 1));
+    end
+    run(next);
+  join
+  drain(4 * offset_min(192) + 4 * row_period(192));
 endtask
 
 // Chroma of a short frame ends inside a line, and the next frame's chroma must not move.
