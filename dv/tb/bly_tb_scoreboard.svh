@@ -528,7 +528,8 @@ end
 always @(posedge clk)
   if (s_luma_tvalid && s_luma_tready && s_luma_tuser && isp.current != null) begin
     isp.current.enabled_at_sof = enabled;
-    isp.current.number_at_sof = enabled ? next_frame_number++ : number_before_reset;
+    isp.current.number_at_sof = enabled ? next_frame_number : number_before_reset;
+    if (enabled) next_frame_number++;
   end
 
 // FRAME LAUNCH
