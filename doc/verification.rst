@@ -369,7 +369,9 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - the same picture at input row periods of ``P``, ``P + 160``, ``P + 48`` and ``P + 592``
      - every slice equal to the model, which sees no timing
    * - ``short_frames``
-     - short frames back to back with changed sizes, depths and rates
+     - short frames back to back with changed sizes, depths and rates, at offsets 16 cycles below
+       the largest. The second frame stops two lines into its second row, so the third start of
+       frame comes while the first frame's last slot is still to come
      - a start of frame finds both contexts in use, every slice carries its own frame's number,
        time and settings, frame short and drop counters and their ``IRQ_STATUS`` bits
    * - ``first_row_cut``
@@ -404,7 +406,7 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        then ``rst_n`` alone with a slice on the bus and an access completing on every second edge
        from the first edge after ``rst_n`` falls to the tenth after it rises, then a frame
      - the slice and the rest of the frame sent unbroken after ``preset_n``, the held read
-       completing at the fifth edge after release with the reset value, counters counting only the
+       completing at the sixth edge after release with the reset value, counters counting only the
        slots after release, ``irq`` low. Through ``rst_n`` no wait state and the written data, ``irq``
        kept, the open slice abandoned with no cut, drop or ``FRAME_DONE`` counted, counters and frame
        number kept, the next frame coded
@@ -430,9 +432,11 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        without ``pslverr``, every copy equal to the whole load, a frame coded afterwards
    * - ``shadow_commit``
      - configuration A committed, B written from before to after the start of frame, no commit; a
-       later commit in the start-of-frame cycle
-     - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle is
-       taken by the frame after it
+       later commit in the start-of-frame cycle, one three edges before a start of frame and one
+       four edges before
+     - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle or
+       three edges before it is taken by the frame after it, and one four edges before it by that
+       frame
    * - ``commit_last_cycle``
      - eight 64 x 32 frames on five banks. A shadow write on the last edge of a frame and one on
        the edge after it, each with a commit pending. A commit on the last edge followed by a
@@ -478,34 +482,36 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
      - read data and ``pslverr``, no wait state outside the MIP window, ``STATUS`` whole with
        ``SHADOW_VALID`` and its reserved bits, ``irq`` through each enable bit alone and one cycle
        after an enable or clear, a W1C of one bit leaving the others, an access held by the
-       register reset completing at the fifth edge after release, ``CORE_RESET`` from the warning
+       register reset completing at the sixth edge after release, ``CORE_RESET`` from the warning
        cycle to release, counters, fill counters and ``LAST_SLICE`` from the model's slices, every
        frame coded with the bank the commit rules give it
    * - ``registers_edges``
      - shadow writes with reads five, six and seven edges later, ``preset_n`` with an illegal bank
-       and a read at the eighth or ninth edge after release, lines without a frame with a read, a
-       W1C or a counter clear placed around the edge ``K`` of their event, reads one and three edges
+       and a read at the ninth or tenth edge after release, lines without a frame with a read, a
+       W1C or a counter clear placed around the edge ``K`` of their event, reads one to four edges
        after a start of frame, ``ENABLE`` cleared and set on a start-of-frame edge, a start of frame
-       on the first and on the second edge after ``rst_n`` falls, a commit pending through ``rst_n``
-       with a start of frame offered from the third edge, a start of frame on each of the first four
+       on each of the first three edges after ``rst_n`` falls, a commit pending through ``rst_n``
+       with a start of frame offered from the fourth edge, a start of frame on each of the first five
        edges after ``preset_n`` falls, a frame on the reset bank after ``preset_n``, 12-bit noise at
        1 bpp, and a cut slice whose stall drops the frame's last slot
      - every value on the edge of the Register timing rules of the Interface specification:
        ``SHADOW_VALID``, ``NO_SOF_LINE`` status and counter from ``K + 2``, ``irq`` sampled high at
        ``K + 2``, the status bit kept and the counter at 1 for a W1C or clear at ``K - 1`` and
-       ``K`` and removed at ``K + 1``, ``COMMIT_PENDING``, ``BUSY``, ``CTX0_USED`` and
-       ``FRAME_NUMBER`` unchanged at ``t + 1`` and changed at ``t + 3``, ``CORE_RESET`` at the second
-       and fourth edges after ``rst_n`` falls and the third and fifth after it rises, a start of
-       frame on the first two edges numbered with no slice sent, the waiting start of frame accepted
-       at the fifth edge after release with the pending bank, short lines at the reset width, the
-       fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
+       ``K`` and removed at ``K + 1``, ``COMMIT_PENDING``, ``BUSY`` and ``CTX0_USED`` unchanged at
+       ``t + 2`` and changed at ``t + 4``, ``FRAME_NUMBER`` unchanged at ``t + 1`` and changed at
+       ``t + 3``, ``CORE_RESET`` at the second and fourth edges after ``rst_n`` falls and the fourth
+       and sixth after it rises, a start of frame on the first two edges after ``rst_n`` falls
+       numbered with no slice sent and one on the third refused without a number, one on the first
+       three edges after ``preset_n`` falls taken and one on the fourth or fifth refused, the waiting
+       start of frame accepted at the sixth edge after release with the pending bank, short lines at
+       the reset width, the fallback counter equal to the model, ``LAST_SLICE`` and the fill counters without the
        dropped slot
    * - ``registers_gaps``
-     - both resets released together with reads at the fifth, seventh and ninth edges after
+     - both resets released together with reads at the sixth, eighth and tenth edges after
        release, refused MIP writes, payload and budget counter clears at ``K - 1``, ``K`` and
        ``K + 1`` of a slot, reads of ``LAST_SLICE`` and ``SLICE_SENT`` one and two edges after
        their change, a luma and a chroma line with no marker that end on the same edge
-     - ``STATUS`` 0 until ``SHADOW_VALID`` is seen at the ninth edge, every register at its reset
+     - ``STATUS`` 0 until ``SHADOW_VALID`` is seen at the tenth edge, every register at its reset
        value, the wait state and ``pslverr`` of a MIP write refused for its strobes or for
        ``ENABLE``, the fill counters holding the slot's amount after a clear at ``K - 1`` or ``K``
        and zero after one at ``K + 1``, ``LAST_SLICE`` changed at ``slot_start`` and ``SLICE_SENT``
@@ -591,9 +597,43 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        then a 4:0:0 frame
      - one short line and no ``NO_SOF_LINE`` for the 4:2:0 frame, no count for the 4:0:0 frame,
        both frames coded whole
+   * - ``chroma_queue_join``
+     - 64 x 32 at 8 bits in 4:2:0. Four one-beat chroma lines held from the marker at ``t - 4``,
+       then lines 4 to 6 of one, two and one beats that end at ``t``, ``t + 2`` and ``t + 3``, with
+       the luma marker at ``t``
+     - ``LINE_SHORT`` of line ``k`` at ``t + 4 + k``, read on every second edge from ``t + 6``, seven
+       short lines, the frame coded whole and equal to the model
+   * - ``chroma_queue_closed``
+     - frame A paired at ``t`` with four held one-beat lines, its luma line cut after the marked
+       beat by frame B's luma marker at ``t + 1``. B's chroma marker comes at ``t + 1`` on a
+       one-beat line
+     - A's lines 1 to 3 counted as its own, B's line 0 behind them, ``LINE_SHORT`` at ``t + 4`` to
+       ``t + 8``, ``FRAME_SHORT`` for A, no ``OVERRUN`` or ``NO_SOF_LINE``, B coded whole. Whether
+       A's lines are written into the half that B takes is not checked, because the specification
+       leaves it open and B overwrites them
+   * - ``chroma_window_drops``
+     - chroma with no luma marker: four one-beat lines held from ``m``, then two two-beat lines
+       held from ``m`` and a one-beat line that ends at ``m + 4``. Then two one-beat lines held from
+       ``m`` and dropped by a second marker at ``m + 2``, whose three held lines pair with the luma
+       marker at ``m + 6``
+     - ``NO_SOF_LINE`` one edge apart from ``m + 8`` for the lines of a window that runs out, the
+       line at ``m + 4`` behind them, at ``m + 5`` and ``m + 6`` for the lines dropped by the new
+       marker, and ``LINE_SHORT`` at ``t + 4`` to ``t + 6`` for the new window's lines. At most three
+       chroma ``NO_SOF_LINE`` events are outstanding, because the specification gives no depth for
+       more
+   * - ``chroma_claim_overrun``
+     - a 128 x 32 frame at 80 cycles a line, whose row 1 is ready while row 0 is still in its fetch.
+       400 edges later a luma marker at ``t``, led by a chroma marker at ``t - 2`` on a two-beat
+       line, then two luma lines, then a frame at the normal pace
+     - the marker taken and its frame closed at once, ``OVERRUN``, ``FRAME_SHORT`` and
+       ``NO_SOF_LINE`` seen in ``IRQ_STATUS`` at ``t + 5``, no ``LINE_SHORT``, three ``NO_SOF_LINE``
+       (the held line and both luma lines), the first frame's two rows and the next frame coded
    * - ``row_start``
-     - a one-row 1024-wide frame at its largest offset, then a 256-wide frame at its smallest
-       offset whose lines follow at the wide frame's pace
+     - a one-row 1024-wide frame at its largest offset, then a two-row 256-wide frame at its
+       smallest offset with lines at two cycles a beat. Its start of frame is placed halfway between
+       the edge after which its second row no longer reaches the half of the wide row before that
+       row is fetched, and the edge after which its second row would be ready too late for the
+       slice buffer term
      - the last-slot term starts the narrow frame's first row and the slice buffer term its second,
        no overrun or short frame
 
@@ -637,20 +677,20 @@ host. The table lists what each one is checked for and by which test.
        ``t + 3``
      - ``registers_full``, ``commit_last_cycle``, ``registers_edges``
    * - ``STATUS.CORE_RESET``
-     - clear at the second edge after ``rst_n`` falls and set from the third, set at the third edge
-       after ``rst_n`` rises and clear from the fourth
+     - clear at the third edge after ``rst_n`` falls and set from the fourth, set at the fourth edge
+       after ``rst_n`` rises and clear from the fifth
      - ``registers_full``, ``registers_edges``
    * - ``STATUS.SHADOW_VALID``
      - each range rule on both sides of its bound, a read at ``w + 6`` returns the new value and
-       one at ``w + 5`` the old, after ``preset_n`` set from the ninth edge after release
+       one at ``w + 5`` the old, after ``preset_n`` set from the tenth edge after release
      - ``registers_full``, ``registers_edges``
    * - ``STATUS`` bits 31:6
      - read zero in every read of the whole register
      - ``registers_full``, ``commit_last_cycle``
    * - ``FRAME_NUMBER``
      - counts starts of frame taken or refused for their configuration, not those refused while
-       disabled, numbered on the first two edges of a core reset, the old number at ``t + 1`` and
-       the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
+       disabled, numbered on the first two edges of a core reset and not on the third, the old
+       number at ``t + 1`` and the next at ``t + 3``, kept by ``rst_n`` alone, cleared by ``preset_n`` alone, write refused.
        The wrap from 0xFFFF_FFFF is checked only in ``unit-ctrl``, which forces the number to
        0xFFFF_FFFE
      - ``registers_full``, ``core_reset``, ``apb_reset``, ``commit_last_cycle``,
@@ -757,11 +797,14 @@ reason:
 
 The port timing of both resets is checked by a monitor in every test, edge by edge from each
 change of the reset input, once the first reset has been released. With ``rst_n`` low,
-``s_luma_tready`` and ``s_chroma_tready`` must be high at the first two edges, low from the third
-edge to the fourth edge after release and high from the fifth, and ``m_slice_tvalid`` must be low
-from the third edge to the fourth edge after release, so the last transfer on any stream is at the
-second edge. With ``preset_n`` low, ``pready`` must be
-low from the third edge to the fourth edge after release, and ``irq`` low from the fourth.
+``s_luma_tready`` and ``s_chroma_tready`` must be high at the first three edges, low from the
+fourth edge to the fifth edge after release and high from the sixth, and ``m_slice_tvalid`` must be
+low from the fourth edge to the fifth edge after release, so the last transfer on any stream is at
+the third edge. With ``preset_n`` low, ``pready`` must be low from the fourth edge to the fourth
+edge after release, and at the fifth edge after release in an access phase, and ``irq`` low from the
+fifth. The edges are kept in the testbench package as the
+edge at which a reset reaches the logic (``RESET_EDGES``) and the first edge of a transfer after
+release (``FIRST_TRANSFER_EDGE``).
 
 Cases from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1040,8 +1083,6 @@ Known limits
 - Of the event edges ``K`` of the Interface specification, only that of ``NO_SOF_LINE`` is
   checked on its exact edge. The other events, ``LAST_SLICE`` and the fill counters are checked
   for their values after the event, not for the edge at which they change.
-- A start of frame on the second or third edge after ``preset_n`` falls may be taken or refused,
-  because the specification does not say at which edge the warning cycle refuses it.
 - ``STATUS`` reads 0x20 in every reset value check, because its reset value of 0 holds only until
   ``SHADOW_VALID`` rises and every check reads it later.
 - Two errors of ``registers_edges`` came from the test, not the design. Its reads after a W1C or

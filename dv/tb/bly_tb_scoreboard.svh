@@ -522,6 +522,16 @@ initial begin
   $fatal(1, "too many errors");
 end
 
+// ENABLE AT THE START OF FRAME
+// A start of frame is decided from ENABLE as it stands at its marked beat, so the frame is
+// numbered there. Its grant is seen one edge later.
+always @(posedge clk)
+  if (s_luma_tvalid && s_luma_tready && s_luma_tuser && isp.current != null) begin
+    isp.current.enabled_at_sof = enabled;
+    isp.current.number_at_sof = enabled ? next_frame_number : number_before_reset;
+    if (enabled) next_frame_number++;
+  end
+
 // FRAME LAUNCH
 // +model_tools sets the tool set of the model's decisions for every frame, so the whole suite can
 // be run against decisions that use tools the stages do not run yet.
@@ -544,7 +554,7 @@ task automatic launch(bly_tb_frame frame);
   open_frame = null;
   // A start of frame on the edge that a register reset reaches may still be taken, with the
   // number it had before the reset.
-  if (!enabled && !(frame.granted && frame.grant_expected == -1)) begin
+  if (!frame.enabled_at_sof && !(frame.granted && frame.grant_expected == -1)) begin
     $display("BLY_TB frame %s: start of frame in cycle %0d while disabled", frame.name,
              frame.sof_cycle);
     if (frame.grant_expected == 1 || frame.granted)
@@ -555,8 +565,7 @@ task automatic launch(bly_tb_frame frame);
                    ));
     return;
   end
-  if (enabled) frame.frame_number = next_frame_number++;
-  else frame.frame_number = number_before_reset;
+  frame.frame_number = frame.number_at_sof;
 
   expected = frame.grant_expected;
   if (expected == -2) expected = config_legal(frame) ? context_free(frame.sof_cycle) : 0;
@@ -570,9 +579,10 @@ task automatic launch(bly_tb_frame frame);
                  string'(frame.granted ? "taken" : "refused"),
                  string'(expected != 0 ? "taken" : "refused")
                  ));
+  // Both entries in use is checked before the range of the configuration.
   if (!frame.granted) begin
-    if (config_legal(frame)) frames_dropped++;
-    else frames_refused++;
+    if (!config_legal(frame) && context_free(frame.sof_cycle) != 0) frames_refused++;
+    else frames_dropped++;
     return;
   end
 

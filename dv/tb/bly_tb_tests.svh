@@ -72,14 +72,16 @@ task automatic pulse_core_reset(int cycles = 6);
   rst_n = 1;
 endtask
 
+// Called at a falling edge. The reset is held for whole cycles and released at a falling edge.
 task automatic pulse_apb_reset(int cycles = 6);
+  longint unsigned fall = cycle;
   if (stages_busy()) apb_resets_mid_slot++;
   preset_n = 0;
   repeat (RESET_EDGES) @(posedge clk);
   enabled = 0;
   number_before_reset = next_frame_number;
   next_frame_number = 0;
-  repeat (cycles - RESET_EDGES) @(negedge clk);
+  at_cycle(fall + longint'(cycles));
   preset_n = 1;
 endtask
 
@@ -340,6 +342,9 @@ task automatic test_row_period();
 endtask
 
 // Short frames back to back with changed settings, each slice checked against its own frame.
+// Frame 1 stops two lines into its second row. Frame 2's start of frame then closes it while the
+// last slot of frame 0, about two row periods after its ready edge, is still to come, so both
+// entries are in use and frame 2 is dropped.
 task automatic test_short_frames();
   bly_tb_frame frames[4];
   foreach (frames[i]) begin
@@ -347,7 +352,7 @@ task automatic test_short_frames();
                            i % 2 ? 12 : 8, 8 * i, 0);
     frames[i].bpp16 = 20 + 8 * i;
     frames[i].line_period = input_line_period(frames[i].width);
-    frames[i].luma_lines = i == 3 ? 64 : i == 0 ? 36 : 20 + 4 * i;
+    frames[i].luma_lines = i == 3 ? 64 : i == 0 ? 36 : i == 1 ? 18 : 28;
     frames[i].slot_offset = offset_max(frames[i].width, frames[i].bpp16) - 16;
     write_config(frames[i]);
     commit();
@@ -592,6 +597,24 @@ task automatic test_shadow_commit();
   next = make_frame("committed-a-last", "texture_256x64_10", 128, 32, 10, 0, 0);
   next.bpp16 = 24;
   run_and_drain(next);
+
+  // a commit completing four edges before the start of frame is taken by that frame
+  write_config(b);
+  next = make_frame("commit-four-before", "texture_256x64_10", 192, 48, 10, 8, 0);
+  next.bpp16 = 40;
+  next.slot_offset = b.slot_offset;
+  next.sof_at = cycle + 30;
+  fork
+    begin
+      at_cycle(next.sof_at - COMMIT_SETTLE);
+      commit();
+      if (apb.completed_at != next.sof_at - COMMIT_SETTLE + 1)
+        report_error($sformatf("stimulus: commit completed at edge %0d, planned %0d",
+                               apb.completed_at, next.sof_at - COMMIT_SETTLE + 1));
+    end
+    run(next);
+  join
+  drain(4 * offset_min(192) + 4 * row_period(192));
 endtask
 
 // Chroma of a short frame ends inside a line, and the next frame's chroma must not move.
@@ -746,21 +769,36 @@ task automatic test_registers();
 endtask
 
 
-// A one-row 1024-wide frame at its largest offset, then a 256-wide frame at its smallest offset
-// whose lines follow at the wide frame's pace. The last-slot term starts the narrow frame's first
-// row, and the slice buffer term its second row, 64 cycles after the row period would.
+// A one-row 1024-wide frame at its largest offset, then a two-row 256-wide frame at its smallest
+// offset. The last-slot term starts the narrow frame's first row, and the slice buffer term its
+// second row, 64 cycles after the row period would.
+// The narrow lines come at two cycles a beat. Its start of frame is placed, counted from the
+// wide row's ready edge, halfway between two bounds: its row 1 must not begin before the wide
+// row has been fetched from the half it reuses, and row 1 must be ready before the slice buffer
+// term, four slots before the wide slot ends.
 task automatic test_row_start();
   bly_tb_frame wide = make_frame("wide-late-slot", "texture_256x64_10", 1024, 16, 10);
   bly_tb_frame narrow = make_frame("narrow-early-slot", "texture_256x64_10", 256, 32, 10, 32, 16);
+  longint fetched;
+  longint wide_slot_end;
+  longint earliest;
+  longint latest;
   wide.bpp16 = 16;
   wide.slot_offset = offset_max(1024, wide.bpp16);
-  narrow.line_period = row_period(1024) / CTU_SIZE - 12;
+  narrow.line_period = narrow.width;
+  fetched = ROW_START_DELAY + row_period(1024);
+  wide_slot_end = ROW_START_DELAY + wide.slot_offset + slot_beats(1024, wide.bpp16);
+  earliest = fetched - 16 * longint'(narrow.line_period);
+  latest = wide_slot_end - SLICE_BUFFER_SLOTS * SLOT_CYCLES - ROW_START_DELAY -
+      32 * longint'(narrow.line_period);
+  if (latest < earliest + 2 * SLOT_CYCLES)
+    report_error($sformatf("stimulus: no room for the narrow frame, %0d to %0d", earliest, latest));
   configure(wide);
   launch(wide);
   write_config(narrow);
   commit();
   wait_sent(wide);
-  narrow.sof_at = wide.row_ready(0) + 400;
+  narrow.sof_at = wide.row_ready(0) + longint'((earliest + latest) / 2);
   run(narrow);
   drain(4 * longint'(wide.slot_offset) + 4 * row_period(1024));
   if (row_start_terms[2] == 0) report_error("stimulus: no row was started by the last slot term");
@@ -1843,6 +1881,10 @@ initial begin
       "search_mip_schedule",
       "input_high_bits",
       "chroma_lead_lines",
+      "chroma_queue_join",
+      "chroma_queue_closed",
+      "chroma_window_drops",
+      "chroma_claim_overrun",
       "frame_done_pair",
       "latency_offset_max",
       "mts_rate"
