@@ -177,6 +177,11 @@ summary:
 # report links all netlists into one hierarchy. The linked top is then timed whole, which is the
 # only run that sees the paths between units. A module of a level must have one parameter set in
 # every instance.
+# Only the units and the top take the port budgets of syn/constraints.sdc. A module below a unit is
+# driven and taken by its parent, so its own run times the paths between its registers and reports
+# its port paths without a verdict. Every run links the netlists below its module, and a port path
+# of a black box is timed in the first parent where both ends are registers, at the latest in the
+# unit. The summary fails when no unit or top links a module below a unit.
 SYN_DIR     := $(abspath $(BUILD)/synth)
 SYN_JOBS    ?= 2
 SYN_LEAVES  := bly_xform_tree bly_xform_transpose
@@ -186,7 +191,8 @@ SYN_BLOCKS  := bly_recon_loop4 bly_recon_fallback bly_recon_rates bly_decide_rat
                bly_decide_residual bly_decide_distortion bly_decide_cost bly_decide_predict \
                bly_cand_buffer bly_decision_buffer bly_search_mip bly_search_mip_cost
 SYN_UNITS   := $(TOP_UNITS)
-SYN_ALL     := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_BLOCKS) $(SYN_UNITS)
+SYN_BELOW   := $(SYN_LEAVES) $(SYN_PARTS) $(SYN_BLOCKS)
+SYN_ALL     := $(SYN_BELOW) $(SYN_UNITS)
 SYN_CHECKS  := $(addprefix synth-,$(SYN_ALL) $(TOP)) $(addprefix sta-,$(SYN_ALL) $(TOP)) synth-summary
 syn_boxes    = $(strip $(if $(filter $(TOP),$(1)),$(SYN_ALL),\
                $(if $(filter $(SYN_LEAVES),$(1)),,\
@@ -215,10 +221,13 @@ run-synth-%:
 	@$(CHECK) synth-$* 7200 env TMPDIR=/tmp BLY_TOP=$* BLY_BOXES="$(call syn_boxes,$*)" \
 	  BLY_OUT=$(SYN_DIR) $(YOSYS) -c syn/synth.tcl
 
-# syn/sta.tcl exits with an error when a worst slack is negative or missing at either corner.
+# syn/sta.tcl exits with an error when a worst slack is negative or missing at either corner, and
+# below a unit only the slacks between registers count.
+sta_verdict  = $(if $(filter $(SYN_BELOW),$(1)),port paths left to the parent,timing met at both corners)
+
 run-sta-%:
-	@$(CHECK) sta-$* 3600 --expect "timing met at both corners" env BLY_TOP=$* BLY_OUT=$(SYN_DIR) \
-	  sta -exit syn/sta.tcl
+	@$(CHECK) sta-$* 3600 --expect "$(call sta_verdict,$*)" env BLY_TOP=$* BLY_OUT=$(SYN_DIR) \
+	  BLY_BELOW_UNIT=$(if $(filter $(SYN_BELOW),$*),1,0) sta -exit syn/sta.tcl
 
 # The whole design is far past the 40,000 cells that the flow routes on this machine, so make pnr lays
 # out the units of the top one after another from the same configuration and constraints.

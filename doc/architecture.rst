@@ -441,8 +441,9 @@ Constraints
 ~~~~~~~~~~~
 
 ``syn/constraints.sdc`` constrains the top, every unit that ``make synth`` times and every unit
-that ``make pnr`` lays out. It has one clock of 2,083 ps with 50 ps of setup uncertainty and 10 ps
-of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
+that ``make pnr`` lays out. A module that ``make synth`` keeps apart below a unit takes the clock
+but no port delays (see Modules below a unit). It has one clock of 2,083 ps with 50 ps of setup
+uncertainty and 10 ps of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
 tree.
 
 The port budgets compose across a unit boundary. The sender keeps a flop-to-port path within the
@@ -528,6 +529,38 @@ top. Both resets met recovery by 1,297.7 ps (WC) and removal by 70.4 ps (BC) ove
 clear pins. The start-of-frame grant, from ``s_luma_tuser`` through ``bly_input`` and
 ``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there, but it crosses
 two units without a flop and so fails their unit runs.
+
+Modules below a unit
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` keeps the lane trees and transpose stores, the transforms, the trellis engines and
+the other large modules of the stages apart, and reads their netlists as black boxes above them.
+Such a module sits below a unit, so the port budgets do not apply to it. Its parent drives and
+takes its ports, mostly from and into flops. In a transform, for example, the terms, correction,
+shift and inversion of every lane tree come from the pass's stage 3 registers and sideband, and the
+clipped sum goes through the narrowing into the pass's output register. The stores take a pass's
+output register and feed the first stage of the next pass or the output register. Under the unit
+budgets the port-to-port paths of this version's tree and store miss by 615.3 ps and 573.7 ps at
+the slow corner, although neither is a path of the chip.
+
+We time these modules as follows:
+
+- The Makefile runs ``syn/sta.tcl`` with ``BLY_BELOW_UNIT=1`` for the modules of ``SYN_LEAVES``,
+  ``SYN_PARTS`` and ``SYN_BLOCKS``, and the constraints then give their ports no delay. Only the
+  paths between the module's own registers get a verdict. Its input-to-output, input-to-register
+  and register-to-output paths are reported as delays at both corners, without a verdict, and its
+  reset port is timed with the unit.
+- Every timing run links the netlists below its module, so a path through a black box is timed
+  whole, with its real drivers and loads, in the first parent where both ends are registers. At
+  the latest it is timed in the unit, under the port budgets. Each run below the top reports its
+  worst setup and hold path through every module it links.
+- ``dv/tools/bly_synth_summary.sh`` names, for each module below a unit, the first unit (or the
+  top) whose timing links it, and fails when there is none. A port path therefore never goes
+  untimed.
+
+The run of a module below a unit passes with "internal paths met at both corners", or with "no
+internal path" when no path of its own has a register at both ends. Both verdicts end in "port
+paths left to the parent".
 
 Units timed with these constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -40,11 +40,15 @@ set register_clocks {}
 foreach pin [all_registers -clock_pins] { lappend register_clocks [get_full_name $pin] }
 set reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
 
+# A module that synthesis keeps apart below a unit has no budgets, because its parent drives and
+# takes its ports. syn/sta.tcl sets bly_below_unit for it, and its ports then carry no delays.
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $async_ports]]
-set_input_delay -max $input_max -clock core_clock {*}$reference $data_inputs
-set_input_delay -min $input_min -clock core_clock {*}$reference $data_inputs
-set_output_delay -max $output_max -clock core_clock {*}$reference [all_outputs]
-set_output_delay -min $output_min -clock core_clock {*}$reference [all_outputs]
+if {![info exists bly_below_unit] || !$bly_below_unit} {
+  set_input_delay -max $input_max -clock core_clock {*}$reference $data_inputs
+  set_input_delay -min $input_min -clock core_clock {*}$reference $data_inputs
+  set_output_delay -max $output_max -clock core_clock {*}$reference [all_outputs]
+  set_output_delay -min $output_min -clock core_clock {*}$reference [all_outputs]
+}
 
 # RESETS
 # The asynchronous inputs carry port delays for completeness, and their false path is the only

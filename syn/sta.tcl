@@ -1,9 +1,10 @@
 # Timing of one synthesized netlist at both corners: sta -exit syn/sta.tcl
-# Environment: BLY_TOP, BLY_OUT (the folder written by syn/synth.tcl). Exits with 1 when a worst
-# slack is negative or cannot be taken.
+# Environment: BLY_TOP, BLY_OUT (the folder written by syn/synth.tcl), BLY_BELOW_UNIT (1 for a
+# module below a unit of the top). Exits with 1 when a worst slack is negative or cannot be taken.
 set root [file normalize [file join [file dirname [info script]] ..]]
 set top [expr {[info exists ::env(BLY_TOP)] ? $::env(BLY_TOP) : "bly_venc_top"}]
 set out [expr {[info exists ::env(BLY_OUT)] ? $::env(BLY_OUT) : [file join $root build synth]}]
+set below_unit [expr {[info exists ::env(BLY_BELOW_UNIT)] && $::env(BLY_BELOW_UNIT) == 1}]
 set platform_lib [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 
 # LIBRARIES
@@ -32,6 +33,9 @@ foreach box [split [string trim [read $handle]] "\n"] { read_verilog [file join 
 close $handle
 read_verilog [file join $out $top.v]
 link_design $top
+# Below a unit the parent drives and takes every port, so the constraints give the ports no delay
+# and only the paths between registers of this netlist are timed here.
+set bly_below_unit $below_unit
 read_sdc [file join $root syn constraints.sdc]
 
 proc leaf_pins {net kind} {
@@ -54,7 +58,8 @@ proc leaf_pins {net kind} {
 # leaves about 1,200 ps after the tree, the recovery time and the uncertainty. The recovery and
 # removal checks of every clear pin are timed against them. In a unit run the input delay of the
 # port already stands for the synchronizer and the tree outside the unit, so the run is
-# pessimistic by that part of the budget.
+# pessimistic by that part of the budget. Below a unit the reset port has no delay, and the unit
+# that links the module times its clear pins.
 set tree_budget {
   WC {max_delay 625 min_delay 104 max_slew 80 min_slew 20}
   BC {max_delay 312 min_delay 52 max_slew 40 min_slew 10}
@@ -66,7 +71,7 @@ foreach cell [get_cells -quiet * -filter "ref_name == bly_reset_sync"] {
   set name [get_full_name $cell]
   lappend reset_nets [list [get_nets -of_objects [get_pins $name/rst_n_out]] $name/]
 }
-if {$top ne "bly_venc_top" && $top ne "bly_reset_sync"} {
+if {!$below_unit && $top ne "bly_venc_top" && $top ne "bly_reset_sync"} {
   foreach port [get_ports -quiet {rst_n core_rst_n apb_rst_n}] {
     lappend reset_nets [list [get_nets [get_name $port]] ""]
   }
@@ -123,24 +128,98 @@ report_checks -scene BC -path_delay min -path_group asynchronous -fields {fanout
 report_tns
 report_check_types -recovery -removal -violators
 
+# A search frees the paths of the one before, so each figure is taken before the next search.
+proc worst_path {value args} {
+  set paths [find_timing_paths {*}$args -sort_by_slack]
+  if {[llength $paths] == 0} { return "" }
+  return [sta::time_sta_ui [[lindex $paths 0] $value]]
+}
+
+# PATHS THROUGH LINKED NETLISTS
+# A path through a black box is timed whole here, from the registers of this module or its ports.
+# The worst of them is reported for every module linked below this one. The top links every
+# netlist, and its own report already holds the paths between units, so it leaves this out.
+set handle [open [file join $out $top.boxes.txt]]
+set linked [split [string trim [read $handle]] "\n"]
+close $handle
+if {$top eq "bly_venc_top"} { set linked {} }
+foreach box $linked {
+  set pins {}
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $box" *] {
+    set pins [concat $pins [get_pins [get_full_name $cell]/*]]
+  }
+  if {[llength $pins] == 0} { error "no instance of linked module $box" }
+  foreach {corner check} {WC max BC min} {
+    set slack [worst_path slack -scenes $corner -path_delay $check -through $pins]
+    if {$slack eq ""} {
+      puts "worst slack $check $corner through $box: no constrained path"
+      continue
+    }
+    report_checks -scene $corner -path_delay $check -through $pins -fields {fanout cap slew}
+    puts [format "worst slack %s %s through %s: %.1f" $check $corner $box $slack]
+  }
+}
+
+# PORT PATHS
+# Below a unit the port paths have no budget of their own, so their delays are reported without
+# a verdict. The first parent in which both ends are registers, or the unit with its budgets,
+# times them with every driver and load in place.
+if {!$below_unit} {
+  puts "port paths: unit budgets"
+} else {
+  puts "port paths: left to the parent"
+  set inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set kinds [list "input to output" $inputs [all_outputs] \
+    "input to register" $inputs [all_registers -data_pins] \
+    "register to output" [all_registers -clock_pins] [all_outputs]]
+  foreach {kind from to} $kinds {
+    if {[llength $from] == 0 || [llength $to] == 0} {
+      puts "port paths $kind: none"
+      continue
+    }
+    report_checks -scene WC -path_delay max -unconstrained -from $from -to $to
+    set figures {}
+    foreach {corner check} {WC max BC min} {
+      set arrival [worst_path data_arrival_time -scenes $corner -path_delay $check -unconstrained \
+        -from $from -to $to]
+      lappend figures [expr {$arrival eq "" ? "none" : [format "%.1f ps" $arrival]}]
+    }
+    puts "port paths $kind: longest [lindex $figures 0] WC, shortest [lindex $figures 1] BC,\
+      no verdict"
+  }
+}
+
 # VERDICT
-# A corner or check with no constrained path gives no figure, and that fails as a miss does.
+# A corner or check with no constrained path gives no figure, and that fails as a miss does. Below
+# a unit a netlist may have no path between its own registers, and then only its parents time it.
 set met 1
+set found 0
 foreach corner {WC BC} {
   foreach check {max min} {
     set slack [sta::worst_slack -scene $corner -$check]
     if {![string is double -strict $slack] || abs($slack) >= 1e29} {
       puts "worst slack $check $corner not found"
-      set met 0
+      if {!$below_unit} { set met 0 }
       continue
     }
+    incr found
     puts [format "worst slack %s %s %.1f" $check $corner $slack]
     if {$slack < 0} { set met 0 }
   }
 }
-puts [format "worst slack max %.1f" [sta::worst_slack -max]]
+if {$found > 0} {
+  puts [format "worst slack max %.1f" [sta::worst_slack -max]]
+} else {
+  puts "worst slack max none"
+}
 if {!$met} {
   puts "timing missed"
   exit 1
 }
-puts "timing met at both corners"
+if {!$below_unit} {
+  puts "timing met at both corners"
+} elseif {$found > 0} {
+  puts "internal paths met at both corners, port paths left to the parent"
+} else {
+  puts "no internal path, port paths left to the parent"
+}

@@ -2,6 +2,8 @@
 # Usage: bly_synth_summary.sh SYNTH_DIR RESULTS TOP MODULE...
 # Collects the cells, area, peak memory and worst setup slack of every module of make synth, and of
 # the linked top, into SYNTH_DIR/summary.txt, and fails when a report or one of its lines is missing.
+# A module below a unit has its port paths timed in a parent, so it fails as well when no module
+# timed with the port budgets links its netlist.
 set -u
 out=$1
 results=$2
@@ -27,24 +29,46 @@ total_cells='/design hierarchy/ { whole = 1 } whole && /^ +[0-9.E+]+ +[0-9.E+]+ 
 total_area='/^ +Chip area for top module/ { print $NF }'
 memory='/^End of script\./ { for (i = 1; i < NF; i++) if ($i == "MEM:") print $(i + 1) }'
 slack='/^worst slack max/ { print $NF }'
+below='/^port paths: left to the parent$/ { print "parent" } /^port paths: unit budgets$/ { print "budgets" }'
 
+# The first module with port budgets whose timing links the netlist.
+timed_in() {
+  local module=$1 parent
+  shift
+  for parent in "$@" "$top"; do
+    if [ "$(awk "$below" "$results/sta-$parent.log" 2>/dev/null | head -n 1)" = budgets ] &&
+      grep -qx "$module" "$out/$parent.boxes.txt" 2>/dev/null; then
+      printf '%s' "$parent"
+      return
+    fi
+  done
+  echo "missing: no module timed with port budgets links $module" | tee -a "$missing" >&2
+  printf '%s' "-"
+}
+
+row='%-22s %10s %14s %10s %12s  %s\n'
 {
-  printf '%-20s %10s %14s %10s %12s\n' module cells "area (um2)" "peak (MB)" "slack (ps)"
+  printf "$row" module cells "area (um2)" "peak (MB)" "slack (ps)" "port paths timed in"
   for module in "$@"; do
-    printf '%-20s %10s %14s %10s %12s\n' "$module" \
+    verdict=$(take "$results/sta-$module.log" "$below" "verdict")
+    ports=$module
+    if [ "$verdict" = parent ]; then
+      ports=$(timed_in "$module" "$@")
+    fi
+    printf "$row" "$module" \
       "$(take "$out/$module.stat.txt" "$cells" "cell count")" \
       "$(take "$out/$module.stat.txt" "$area" "chip area")" \
       "$(take "$results/synth-$module.log" "$memory" "peak memory")" \
-      "$(take "$results/sta-$module.log" "$slack" "worst slack")"
+      "$(take "$results/sta-$module.log" "$slack" "worst slack")" "$ports"
   done
-  printf '%-20s %10s %14s %10s %12s\n' "$top (glue)" \
+  printf "$row" "$top (glue)" \
     "$(take "$out/$top.stat.txt" "$cells" "cell count")" \
     "$(take "$out/$top.stat.txt" "$area" "chip area")" \
-    "$(take "$results/synth-$top.log" "$memory" "peak memory")" "-"
-  printf '%-20s %10s %14s %10s %12s\n' "whole design" \
+    "$(take "$results/synth-$top.log" "$memory" "peak memory")" "-" "-"
+  printf "$row" "whole design" \
     "$(take "$out/$top.total.txt" "$total_cells" "cell count of the hierarchy")" \
     "$(take "$out/$top.total.txt" "$total_area" "chip area of the hierarchy")" "-" \
-    "$(take "$results/sta-$top.log" "$slack" "worst slack of the linked top")"
+    "$(take "$results/sta-$top.log" "$slack" "worst slack of the linked top")" "$top"
 } >"$out/summary.txt"
 
 [ ! -s "$missing" ]
