@@ -562,6 +562,65 @@ The run of a module below a unit passes with "internal paths met at both corners
 internal path" when no path of its own has a register at both ends. Both verdicts end in "port
 paths left to the parent".
 
+We ran the levels of the transforms this way on this version with ``make run-synth-<module>
+run-sta-<module>``, the transforms and ``bly_decide_residual`` with ``BLY_GENERIC_ABC=0``. The
+cells and area of a module include the netlists it links. The last column gives the longest port
+paths of a leaf at the slow corner, which carry no verdict, and for a parent the worst setup slack
+through each module it links.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - WC setup
+     - BC hold
+     - port paths, or paths through linked modules
+   * - ``bly_xform_tree``
+     - 2,035
+     - 269
+     - +1,818.2 ps
+     - +40.5 ps
+     - input to output 565.3 ps, input to register 908.2 ps, register to output 602.4 ps
+   * - ``bly_xform_transpose``
+     - 52,584
+     - 7,103
+     - +1,320.5 ps
+     - +40.5 ps
+     - input to output 523.7 ps, input to register 635.0 ps, register to output 902.7 ps
+   * - ``bly_fwd_xform``
+     - 399,289
+     - 51,402
+     - +269.9 ps
+     - +29.0 ps
+     - stores +269.9 ps, lane trees +817.8 ps
+   * - ``bly_inv_xform``
+     - not run on this version
+     -
+     -
+     -
+     -
+   * - ``bly_decide_residual``
+     - 467,889
+     - 59,649
+     - +269.9 ps
+     - +25.5 ps
+     - ``bly_fwd_xform`` +988.0 ps, stores +269.9 ps, lane trees +817.8 ps
+
+The leaves' own slacks are those of their enable loops, and their real paths are timed in the
+transforms. In ``bly_fwd_xform`` the worst path runs from the drain counter of ``u_turn_rows``
+through the read map, the bank read and the lane order into the first butterfly level of the
+column pass (``odd8_s1``). The worst path through a lane tree runs from the stage 3 terms through
+the carry-save levels and the carry-propagate add into ``sum_s1``. No path through a tree or a
+store misses in its transform, so the pass schedule stays as it is. In ``bly_decide_residual`` the
+worst path through the forward transform runs from the queued beat (``queue_beat``) through the TU
+size into the first butterfly level of the row pass.
+The port paths of ``bly_decide_residual`` get their verdict in ``bly_decide_stage``, and those of
+the two transforms of reconstruct, which ``bly_recon_tu`` drives and takes, in
+``bly_recon_stage``. Neither stage was synthesized on this version, so those paths have not been
+timed with a verdict, and ``make synth`` as a whole was not run.
+
 Units timed with these constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

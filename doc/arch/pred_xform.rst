@@ -515,10 +515,11 @@ Synthesis
 their netlists as black boxes in both transforms, and the transform netlists are black boxes in the
 stages. The timing of a transform links these netlists, so every path through a lane or a store is
 timed whole. The figures below come from ``make run-synth-<module>`` and ``make run-sta-<module>``
-at 480 MHz and the slow corner, before placement. A transform's cells and area include its 32 lane
-trees and two stores. The MIP table copy and the input framer of the transforms were synthesized
-alone with the same scripts, the framer with ``BLY_GENERIC_ABC=0``. The store's row is a
-single-unit run of this version with ``BLY_GENERIC_ABC=0``, not the ``make synth`` run.
+at 480 MHz and the slow corner, before placement, the transforms with ``BLY_GENERIC_ABC=0``. A
+transform's cells and area include its 32 lane trees and two stores, and the slack of a lane tree
+or a store is that of the worst path through it in the forward transform. The MIP table copy and
+the input framer of the transforms were synthesized alone with the same scripts, the framer with
+``BLY_GENERIC_ABC=0``.
 
 .. list-table::
    :header-rows: 1
@@ -531,18 +532,18 @@ single-unit run of this version with ``BLY_GENERIC_ABC=0``, not the ``make synth
    * - ``bly_xform_tree``
      - 2,035
      - 269 um2
-     - +218 ps
-     - 40 s, 170 MB
+     - +817.8 ps
+     - 12 s, 169 MB
    * - ``bly_xform_transpose``
-     - 52,832, of which 8,192 flops of the banks
-     - 7,155 um2
-     - +276.7 ps
-     - 297 s, 209 MB
+     - 52,584, of which 8,192 flops of the banks
+     - 7,103 um2
+     - +269.9 ps
+     - 107 s, 215 MB
    * - ``bly_fwd_xform``
-     - not run in this version
-     -
-     -
-     -
+     - 399,289
+     - 51,402 um2
+     - +269.9 ps
+     - 746 s, 2,642 MB
    * - ``bly_inv_xform``
      - not run in this version
      -
@@ -564,18 +565,17 @@ single-unit run of this version with ``BLY_GENERIC_ABC=0``, not the ``make synth
      - +1.14 ns
      - not recorded
 
-A lane module alone is timed with the port delays of a unit, 30% of the period at each side. The
-worst path of ``bly_xform_tree`` runs from the shift input through the shift and clip to the
-output, and every path through the carry-save levels and the carry-propagate add into the sum
-register meets the clock with at least as much to spare, with 625 ps of input delay in front.
-The worst path of ``bly_xform_transpose`` runs from the size input of the TU through the bypass
-select to the transposed output, through both port budgets. Before the bank addresses were taken
-from registers, the path from the last-beat flag through the read address and the bank read missed
-by 0.2 ps in the same run (52,141 cells, 7,075 um2), and the run with the generic abc pass had
-measured 52,367 cells, 7,071 um2 and +21 ps. Inside a
-transform its input is a pass's output register, and its output feeds the first stage of the next
-pass, so the stage behind a store is the path to watch in the transform runs. The stores are a
-large share of each transform, about 14,100 um2 for the two of them.
+A lane tree or a store alone is timed between its own registers only, and its port paths are
+timed in the transform that links it (Area and timing, Modules below a unit). Inside a transform
+the store's input is a pass's output register, and its output feeds the first stage of the next
+pass, so the stage behind a store is the path to watch. In the forward transform it is the worst
+path, from the drain counter of ``u_turn_rows`` through the read map, the bank read and the lane
+order into the first butterfly level of the column pass. A lane tree's worst path runs from the
+stage 3 terms through the carry-save levels and the carry-propagate add into its sum register.
+Before the bank addresses were taken from registers, the path from the last-beat flag through the
+read address and the bank read missed by 0.2 ps in a run of the store alone under the unit port
+budgets (52,141 cells, 7,075 um2). The stores are a large share of each transform, about 14,200
+um2 for the two of them.
 
 The transforms of the first release, with their general multipliers, measured 522,759 cells
 (``bly_fwd_xform``) and 538,098 cells (``bly_inv_xform``).
