@@ -446,8 +446,9 @@ Constraints
 ~~~~~~~~~~~
 
 ``syn/constraints.sdc`` constrains the top, every unit that ``make synth`` times and every unit
-that ``make pnr`` lays out. It has one clock of 2,083 ps with 50 ps of setup uncertainty and 10 ps
-of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
+that ``make pnr`` lays out. A module that ``make synth`` keeps apart below a unit takes the clock
+but no port delays (see Modules below a unit). It has one clock of 2,083 ps with 50 ps of setup
+uncertainty and 10 ps of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
 tree.
 
 The port budgets compose across a unit boundary. The sender keeps a flop-to-port path within the
@@ -535,6 +536,97 @@ clear pins. The start-of-frame grant, from ``s_luma_tuser`` through ``bly_input`
 ``bly_frame_ctx`` into the frame number of ``bly_reg_file``, met by 367.9 ps there. It crossed two
 units without a flop, and the input now registers it (see the Input chapter), so neither unit has a
 path from a port to a port. That run predates the change.
+
+Modules below a unit
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` keeps the lane trees and transpose stores, the transforms, the trellis engines and
+the other large modules of the stages apart, and reads their netlists as black boxes above them.
+Such a module sits below a unit, so the port budgets do not apply to it. Its parent drives and
+takes its ports, mostly from and into flops. In a transform, for example, the terms, correction,
+shift and inversion of every lane tree come from the pass's stage 3 registers and sideband, and the
+clipped sum goes through the narrowing into the pass's output register. The stores take a pass's
+output register and feed the first stage of the next pass or the output register. Under the unit
+budgets the port-to-port paths of this version's tree and store miss by 615.3 ps and 573.7 ps at
+the slow corner, although neither is a path of the chip.
+
+We time these modules as follows:
+
+- The Makefile runs ``syn/sta.tcl`` with ``BLY_BELOW_UNIT=1`` for the modules of ``SYN_LEAVES``,
+  ``SYN_PARTS`` and ``SYN_BLOCKS``, and the constraints then give their ports no delay. Only the
+  paths between the module's own registers get a verdict. Its input-to-output, input-to-register
+  and register-to-output paths are reported as delays at both corners, without a verdict, and its
+  reset port is timed with the unit.
+- Every timing run links the netlists below its module, so a path through a black box is timed
+  whole, with its real drivers and loads, in the first parent where both ends are registers. At
+  the latest it is timed in the unit, under the port budgets. Each run below the top reports its
+  worst setup and hold path through every module it links.
+- ``dv/tools/bly_synth_summary.sh`` names, for each module below a unit, the first unit (or the
+  top) whose timing links it, and fails when there is none. A port path therefore never goes
+  untimed.
+
+The run of a module below a unit passes with "internal paths met at both corners", or with "no
+internal path" when no path of its own has a register at both ends. Both verdicts end in "port
+paths left to the parent".
+
+We ran the levels of the transforms this way on this version with ``make run-synth-<module>
+run-sta-<module>``, the transforms and ``bly_decide_residual`` with ``BLY_GENERIC_ABC=0``. The
+cells and area of a module include the netlists it links. The last column gives the longest port
+paths of a leaf at the slow corner, which carry no verdict, and for a parent the worst setup slack
+through each module it links.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - WC setup
+     - BC hold
+     - port paths, or paths through linked modules
+   * - ``bly_xform_tree``
+     - 2,035
+     - 269
+     - +1,818.2 ps
+     - +40.5 ps
+     - input to output 565.3 ps, input to register 908.2 ps, register to output 602.4 ps
+   * - ``bly_xform_transpose``
+     - 52,584
+     - 7,103
+     - +1,320.5 ps
+     - +40.5 ps
+     - input to output 523.7 ps, input to register 635.0 ps, register to output 902.7 ps
+   * - ``bly_fwd_xform``
+     - 399,289
+     - 51,402
+     - +269.9 ps
+     - +29.0 ps
+     - stores +269.9 ps, lane trees +817.8 ps
+   * - ``bly_inv_xform``
+     - not run on this version
+     -
+     -
+     -
+     -
+   * - ``bly_decide_residual``
+     - 467,889
+     - 59,649
+     - +269.9 ps
+     - +25.5 ps
+     - ``bly_fwd_xform`` +988.0 ps, stores +269.9 ps, lane trees +817.8 ps
+
+The leaves' own slacks are those of their enable loops, and their real paths are timed in the
+transforms. In ``bly_fwd_xform`` the worst path runs from the drain counter of ``u_turn_rows``
+through the read map, the bank read and the lane order into the first butterfly level of the
+column pass (``odd8_s1``). The worst path through a lane tree runs from the stage 3 terms through
+the carry-save levels and the carry-propagate add into ``sum_s1``. No path through a tree or a
+store misses in its transform, so the pass schedule stays as it is. In ``bly_decide_residual`` the
+worst path through the forward transform runs from the queued beat (``queue_beat``) through the TU
+size into the first butterfly level of the row pass.
+The port paths of ``bly_decide_residual`` get their verdict in ``bly_decide_stage``, and those of
+the two transforms of reconstruct, which ``bly_recon_tu`` drives and takes, in
+``bly_recon_stage``. Neither stage was synthesized on this version, so those paths have not been
+timed with a verdict, and ``make synth`` as a whole was not run.
 
 Units timed with these constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
