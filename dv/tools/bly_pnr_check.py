@@ -18,7 +18,10 @@ def metric(path, key):
     data = json.loads(path.read_text())
     if key not in data:
         sys.exit(f"FAIL  {key} is not in {path}")
-    return float(data[key])
+    try:
+        return float(data[key])
+    except (TypeError, ValueError):
+        sys.exit(f"FAIL  {key} in {path} is not a number: {data[key]}")
 
 
 def signoff(path):
@@ -26,16 +29,25 @@ def signoff(path):
         sys.exit(f"FAIL  {path} is missing")
     figures = {}
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"(\S+) (\S+) (-?[0-9.]+|none)", line.strip())
+        match = re.fullmatch(r"(\S+) (\S+) (-?[0-9]+(?:\.[0-9]+)?|none)", line.strip())
         if not match:
             sys.exit(f"FAIL  unparsed line in {path}: {line}")
+        if (match[1], match[2]) in figures:
+            sys.exit(f"FAIL  {match[1]} {match[2]} is given twice in {path}")
         figures[(match[1], match[2])] = match[3]
     return figures
 
 
+if len(sys.argv) != 3:
+    sys.exit(__doc__)
 logs = Path(sys.argv[1])
 reports = Path(sys.argv[2])
 failed = False
+
+# CELLS
+cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
+macros = metric(logs / "6_report.json", "finish__design__instance__count__macros")
+print(f"standard cells {cells:.0f}, macros {macros:.0f}")
 
 # ROUTING
 figures = signoff(reports / "6_signoff.txt")
@@ -63,7 +75,8 @@ for corner in CORNERS:
             print(f"{corner} {check}: no check")
             continue
         print(f"{corner} worst {check} slack {float(value):.1f} ps")
-        failed |= float(value) < 0
+        # A slack rounded to -0.0 is still negative.
+        failed |= value.startswith("-")
 
 if failed:
     sys.exit("FAIL  the layout misses a sign-off criterion")
