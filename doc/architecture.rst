@@ -610,6 +610,60 @@ listed in the last column.
      - ``rst_warn`` to ``input_ctrl_sof``, ``s_luma_tready`` and ``s_chroma_tready``, and
        ``s_luma_tvalid``, ``s_luma_tuser`` and ``ctrl_core_enable`` to ``input_ctrl_sof``
 
+Units laid out
+~~~~~~~~~~~~~~
+
+We laid out the units below on this version's RTL, one unit per run of ``make pnr
+PNR_UNITS=<unit>``, and every figure in a row comes from the run named in its last column. Each
+unit routed every net without a router DRC violation and met setup, hold, recovery and removal at
+both corners. The cell count is the standard cells of the routed unit with its buffers and tap
+cells and without fillers. Recovery and removal are the worst of the two corners, which was the
+slow corner for recovery and the fast corner for removal in every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - unrouted nets
+     - DRC violations
+     - WC setup
+     - BC hold
+     - recovery
+     - removal
+     - run
+   * - ``bly_seq``
+     - 4,837
+     - 0
+     - 0
+     - +294.7 ps
+     - +17.2 ps
+     - +966.1 ps
+     - +17.2 ps
+     - ``make pnr PNR_UNITS=bly_seq``
+   * - ``bly_rate_ctrl``
+     - 4,572
+     - 0
+     - 0
+     - +128.1 ps
+     - +14.5 ps
+     - +962.6 ps
+     - +16.1 ps
+     - ``make pnr PNR_UNITS=bly_rate_ctrl``
+   * - ``bly_ec_coder``
+     - 21,196 and 4 macros
+     - 0
+     - 0
+     - +62.7 ps
+     - +18.7 ps
+     - +983.1 ps
+     - +23.3 ps
+     - ``make pnr PNR_UNITS=bly_ec_coder``
+
+The other units of ``make pnr`` (``bly_reset_sync``, ``bly_frame_ctx``, ``bly_reg_file``,
+``bly_slot_sched`` and ``bly_slice_buffer``) change in this version and are not in this table.
+The line store was still being routed when this table was written.
+
 Earlier figures
 ~~~~~~~~~~~~~~~
 
