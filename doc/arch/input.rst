@@ -49,8 +49,9 @@ in s2, so the sinks write nothing of a beat before s2. The start of frame is dec
   frame is opened with the geometry of ``reg_input_bank`` in that cycle, because its entry is only
   written at the end of it. The pairing of held chroma lines, the claim of the first half, and the
   width and bit depth that the beats of s1 are packed and clipped with in s2 all come from that
-  bank, which is the bank the registers take at the end of s1. A numbered start of frame with no free entry raises
-  ``no_free_context``, and one with a free entry but a bank out of range raises ``config_error``.
+  bank, which is the bank the registers take at the end of s1. A numbered start of frame with no
+  free entry raises ``no_free_context``, and one with a free entry but a bank out of range raises
+  ``config_error``.
 
 The registered request (``input_ctrl_sof_numbered``, ``input_ctrl_sof_open`` and
 ``input_ctrl_sof_ctx``) is seen by the registers and the frame contexts in s1 as well. They number
