@@ -614,6 +614,10 @@ listed in the last column.
      - +6.6 ps
      -
 
+``make pnr PNR_UNITS=bly_frame_ctx`` laid out this version of ``bly_frame_ctx`` with every net
+routed and no router DRC violation. Its worst slacks were +291.2 ps setup and +8.9 ps hold at WC,
+and +447.2 ps setup and +8.0 ps hold at BC, with recovery and removal met at its 356 clear pins.
+
 Earlier figures
 ~~~~~~~~~~~~~~~
 
