@@ -759,6 +759,10 @@ The other units of ``make pnr`` (``bly_reset_sync``, ``bly_frame_ctx``, ``bly_re
 ``bly_slot_sched`` and ``bly_slice_buffer``) change in this version and are not in this table.
 The line store was still being routed when this table was written.
 
+``make pnr PNR_UNITS=bly_frame_ctx`` laid out this version of ``bly_frame_ctx`` with every net
+routed and no router DRC violation. Its worst slacks were +291.2 ps setup and +8.9 ps hold at WC,
+and +447.2 ps setup and +8.0 ps hold at BC, with recovery and removal met at its 356 clear pins.
+
 Earlier figures
 ~~~~~~~~~~~~~~~
 
