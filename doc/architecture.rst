@@ -596,11 +596,11 @@ through each module it links.
      - +29.0 ps
      - stores +269.9 ps, lane trees +817.8 ps
    * - ``bly_inv_xform``
-     - not run on this version
-     -
-     -
-     -
-     -
+     - 401,778
+     - 51,217
+     - +732.0 ps
+     - +29.0 ps
+     - stores +939.1 ps, lane trees +944.0 ps
    * - ``bly_decide_residual``
      - 467,889
      - 59,649
@@ -608,14 +608,19 @@ through each module it links.
      - +25.5 ps
      - ``bly_fwd_xform`` +988.0 ps, stores +269.9 ps, lane trees +817.8 ps
 
-The leaves' own slacks are those of their enable loops, and their real paths are timed in the
-transforms. In ``bly_fwd_xform`` the worst path runs from the drain counter of ``u_turn_rows``
-through the read map, the bank read and the lane order into the first butterfly level of the
-column pass (``odd8_s1``). The worst path through a lane tree runs from the stage 3 terms through
-the carry-save levels and the carry-propagate add into ``sum_s1``. No path through a tree or a
-store misses in its transform, so the pass schedule stays as it is. In ``bly_decide_residual`` the
-worst path through the forward transform runs from the queued beat (``queue_beat``) through the TU
-size into the first butterfly level of the row pass.
+A leaf's own paths are short, the enable loop of the tree's sum register and the store's write
+counter into its banks, and its real paths are timed in the transforms:
+
+- In ``bly_fwd_xform`` the worst path runs from the drain counter of ``u_turn_rows`` through the
+  read map, the bank read and the lane order into the first butterfly level of the column pass
+  (``odd8_s1``). The worst path through a lane tree runs from the stage 3 terms through the
+  carry-save levels and the carry-propagate add into ``sum_s1``.
+- In ``bly_inv_xform`` the worst path is a constant product of the row pass into its terms
+  register, and the paths through the stores and the trees keep more than 900 ps.
+- In ``bly_decide_residual`` the worst path through the forward transform runs from the queued
+  beat (``queue_beat``) through the TU size into the first butterfly level of the row pass.
+
+No path through a tree or a store misses in its transform, so the pass schedule stays as it is.
 The port paths of ``bly_decide_residual`` get their verdict in ``bly_decide_stage``, and those of
 the two transforms of reconstruct, which ``bly_recon_tu`` drives and takes, in
 ``bly_recon_stage``. Neither stage was synthesized on this version, so those paths have not been

@@ -545,10 +545,10 @@ the input framer of the transforms were synthesized alone with the same scripts,
      - +269.9 ps
      - 746 s, 2,642 MB
    * - ``bly_inv_xform``
-     - not run in this version
-     -
-     -
-     -
+     - 401,778
+     - 51,217 um2
+     - +732.0 ps
+     - 894 s, 2,240 MB
    * - ``bly_mts_former``
      - not finished in this version
      -
