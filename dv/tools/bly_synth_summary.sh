@@ -28,7 +28,7 @@ area='/^ +Chip area for module/ { print $NF }'
 total_cells='/design hierarchy/ { whole = 1 } whole && /^ +[0-9.E+]+ +[0-9.E+]+ +cells$/ { print $1 }'
 total_area='/^ +Chip area for top module/ { print $NF }'
 memory='/^End of script\./ { for (i = 1; i < NF; i++) if ($i == "MEM:") print $(i + 1) }'
-slack='/^worst slack max/ { print $NF }'
+slack='/^worst slack max (-?[0-9.]+|none)$/ { print $NF }'
 below='/^port paths: left to the parent$/ { print "parent" } /^port paths: unit budgets$/ { print "budgets" }'
 
 # The first module with port budgets whose timing links the netlist.
