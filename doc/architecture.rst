@@ -441,10 +441,10 @@ Constraints
 ~~~~~~~~~~~
 
 ``syn/constraints.sdc`` constrains the top, every unit that ``make synth`` times and every unit
-that ``make pnr`` lays out. A module that ``make synth`` keeps apart below a unit takes the clock
-but no port delays (see Modules below a unit). It has one clock of 2,083 ps with 50 ps of setup
-uncertainty and 10 ps of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
-tree.
+that ``make pnr`` lays out. It has one clock of 2,083 ps with 50 ps of setup uncertainty and 10 ps
+of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
+tree. A module that ``make synth`` keeps apart below a unit takes the clock but no port delays
+(see Modules below a unit).
 
 The port budgets compose across a unit boundary. The sender keeps a flop-to-port path within the
 period less the output delay, the receiver keeps a port-to-flop path within the period less the
@@ -541,7 +541,8 @@ shift and inversion of every lane tree come from the pass's stage 3 registers an
 clipped sum goes through the narrowing into the pass's output register. The stores take a pass's
 output register and feed the first stage of the next pass or the output register. Under the unit
 budgets the port-to-port paths of this version's tree and store miss by 615.3 ps and 573.7 ps at
-the slow corner, although neither is a path of the chip.
+the slow corner (``make run-sta-bly_xform_tree`` and ``run-sta-bly_xform_transpose`` timed as
+units), although neither is a path of the chip.
 
 We time these modules as follows:
 
@@ -552,7 +553,7 @@ We time these modules as follows:
   reset port is timed with the unit.
 - Every timing run links the netlists below its module, so a path through a black box is timed
   whole, with its real drivers and loads, in the first parent where both ends are registers. At
-  the latest it is timed in the unit, under the port budgets. Each run below the top reports its
+  the latest it is timed in the unit, under the port budgets. Every run but the top's reports its
   worst setup and hold path through every module it links.
 - ``dv/tools/bly_synth_summary.sh`` names, for each module below a unit, the first unit (or the
   top) whose timing links it, and fails when there is none. A port path therefore never goes
