@@ -446,10 +446,10 @@ Constraints
 ~~~~~~~~~~~
 
 ``syn/constraints.sdc`` constrains the top, every unit that ``make synth`` times and every unit
-that ``make pnr`` lays out. A module that ``make synth`` keeps apart below a unit takes the clock
-but no port delays (see Modules below a unit). It has one clock of 2,083 ps with 50 ps of setup
-uncertainty and 10 ps of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
-tree.
+that ``make pnr`` lays out. It has one clock of 2,083 ps with 50 ps of setup uncertainty and 10 ps
+of hold uncertainty. Jitter does not act on a hold check, and the layout times the skew of its own
+tree. A module that ``make synth`` keeps apart below a unit takes the clock but no port delays
+(see Modules below a unit).
 
 The port budgets compose across a unit boundary. The sender keeps a flop-to-port path within the
 period less the output delay, the receiver keeps a port-to-flop path within the period less the
@@ -548,7 +548,8 @@ shift and inversion of every lane tree come from the pass's stage 3 registers an
 clipped sum goes through the narrowing into the pass's output register. The stores take a pass's
 output register and feed the first stage of the next pass or the output register. Under the unit
 budgets the port-to-port paths of this version's tree and store miss by 615.3 ps and 573.7 ps at
-the slow corner, although neither is a path of the chip.
+the slow corner (``make run-sta-bly_xform_tree`` and ``run-sta-bly_xform_transpose`` timed as
+units), although neither is a path of the chip.
 
 We time these modules as follows:
 
@@ -559,7 +560,7 @@ We time these modules as follows:
   reset port is timed with the unit.
 - Every timing run links the netlists below its module, so a path through a black box is timed
   whole, with its real drivers and loads, in the first parent where both ends are registers. At
-  the latest it is timed in the unit, under the port budgets. Each run below the top reports its
+  the latest it is timed in the unit, under the port budgets. Every run but the top's reports its
   worst setup and hold path through every module it links.
 - ``dv/tools/bly_synth_summary.sh`` names, for each module below a unit, the first unit (or the
   top) whose timing links it, and fails when there is none. A port path therefore never goes
@@ -603,11 +604,11 @@ through each module it links.
      - +29.0 ps
      - stores +269.9 ps, lane trees +817.8 ps
    * - ``bly_inv_xform``
-     - not run on this version
-     -
-     -
-     -
-     -
+     - 401,778
+     - 51,217
+     - +732.0 ps
+     - +29.0 ps
+     - stores +939.1 ps, lane trees +944.0 ps
    * - ``bly_decide_residual``
      - 467,889
      - 59,649
@@ -615,14 +616,19 @@ through each module it links.
      - +25.5 ps
      - ``bly_fwd_xform`` +988.0 ps, stores +269.9 ps, lane trees +817.8 ps
 
-The leaves' own slacks are those of their enable loops, and their real paths are timed in the
-transforms. In ``bly_fwd_xform`` the worst path runs from the drain counter of ``u_turn_rows``
-through the read map, the bank read and the lane order into the first butterfly level of the
-column pass (``odd8_s1``). The worst path through a lane tree runs from the stage 3 terms through
-the carry-save levels and the carry-propagate add into ``sum_s1``. No path through a tree or a
-store misses in its transform, so the pass schedule stays as it is. In ``bly_decide_residual`` the
-worst path through the forward transform runs from the queued beat (``queue_beat``) through the TU
-size into the first butterfly level of the row pass.
+A leaf's own paths are short, the enable loop of the tree's sum register and the store's write
+counter into its banks, and its real paths are timed in the transforms:
+
+- In ``bly_fwd_xform`` the worst path runs from the drain counter of ``u_turn_rows`` through the
+  read map, the bank read and the lane order into the first butterfly level of the column pass
+  (``odd8_s1``). The worst path through a lane tree runs from the stage 3 terms through the
+  carry-save levels and the carry-propagate add into ``sum_s1``.
+- In ``bly_inv_xform`` the worst path is a constant product of the row pass into its terms
+  register, and the paths through the stores and the trees keep more than 900 ps.
+- In ``bly_decide_residual`` the worst path through the forward transform runs from the queued
+  beat (``queue_beat``) through the TU size into the first butterfly level of the row pass.
+
+No path through a tree or a store misses in its transform, so the pass schedule stays as it is.
 The port paths of ``bly_decide_residual`` get their verdict in ``bly_decide_stage``, and those of
 the two transforms of reconstruct, which ``bly_recon_tu`` drives and takes, in
 ``bly_recon_stage``. Neither stage was synthesized on this version, so those paths have not been
