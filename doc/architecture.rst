@@ -609,6 +609,10 @@ listed in the last column.
      - ``rst_warn`` to ``input_ctrl_sof``, ``s_luma_tready`` and ``s_chroma_tready``, and
        ``s_luma_tvalid``, ``s_luma_tuser`` and ``ctrl_core_enable`` to ``input_ctrl_sof``
 
+We laid out ``bly_slot_sched`` of this version with ``make pnr PNR_UNITS=bly_slot_sched``. It
+routed with no router violation and no unrouted net, and met setup by 339.6 ps (WC), hold by
+16.1 ps (BC), recovery by 957.8 ps (WC) and removal by 24.2 ps (BC) at 469 clear pins.
+
 Earlier figures
 ~~~~~~~~~~~~~~~
 
