@@ -609,9 +609,31 @@ listed in the last column.
      - ``rst_warn`` to ``input_ctrl_sof``, ``s_luma_tready`` and ``s_chroma_tready``, and
        ``s_luma_tvalid``, ``s_luma_tuser`` and ``ctrl_core_enable`` to ``input_ctrl_sof``
 
-We laid out ``bly_slot_sched`` of this version with ``make pnr PNR_UNITS=bly_slot_sched``. It
-routed with no router violation and no unrouted net, and met setup by 339.6 ps (WC), hold by
-16.1 ps (BC), recovery by 957.8 ps (WC) and removal by 24.2 ps (BC) at 469 clear pins.
+We laid out ``bly_slot_sched`` and ``bly_slice_buffer`` of this version with
+``make pnr PNR_UNITS="bly_slot_sched bly_slice_buffer"``. Both routed with no router violation and
+no unrouted net, and met every check at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC setup
+     - BC hold
+     - WC recovery
+     - BC removal
+     - clear pins
+   * - ``bly_slot_sched``
+     - +339.6 ps
+     - +16.1 ps
+     - +957.8 ps
+     - +24.2 ps
+     - 469
+   * - ``bly_slice_buffer``
+     - +56.4 ps
+     - +13.2 ps
+     - +988.3 ps
+     - +20.4 ps
+     - 100
 
 Earlier figures
 ~~~~~~~~~~~~~~~
