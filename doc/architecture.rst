@@ -769,6 +769,32 @@ The line store was still being routed when this table was written.
 routed and no router DRC violation. Its worst slacks were +291.2 ps setup and +8.9 ps hold at WC,
 and +447.2 ps setup and +8.0 ps hold at BC, with recovery and removal met at its 356 clear pins.
 
+We laid out ``bly_slot_sched`` and ``bly_slice_buffer`` of this version with
+``make pnr PNR_UNITS="bly_slot_sched bly_slice_buffer"``. Both routed with no router violation and
+no unrouted net, and met every check at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC setup
+     - BC hold
+     - WC recovery
+     - BC removal
+     - clear pins
+   * - ``bly_slot_sched``
+     - +339.6 ps
+     - +16.1 ps
+     - +957.8 ps
+     - +24.2 ps
+     - 469
+   * - ``bly_slice_buffer``
+     - +56.4 ps
+     - +13.2 ps
+     - +988.3 ps
+     - +20.4 ps
+     - 100
+
 Earlier figures
 ~~~~~~~~~~~~~~~
 
