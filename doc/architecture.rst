@@ -615,10 +615,10 @@ Units laid out
 
 We laid out the units below on this version's RTL, one unit per run of ``make pnr
 PNR_UNITS=<unit>``, and every figure in a row comes from the run named in its last column. Each
-unit routed every net without a router DRC violation and met setup, hold, recovery and removal at
-both corners. The cell count is the standard cells of the routed unit with its buffers and tap
-cells and without fillers. Recovery and removal are the worst of the two corners, which was the
-slow corner for recovery and the fast corner for removal in every unit.
+unit routed every net without a router DRC violation, and all but the line store met setup,
+hold, recovery and removal at both corners. The cell count is the standard cells of the routed
+unit with its buffers and tap cells and without fillers. Recovery and removal are the worst of the
+two corners, which was the slow corner for recovery and the fast corner for removal in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -659,10 +659,23 @@ slow corner for recovery and the fast corner for removal in every unit.
      - +983.1 ps
      - +23.3 ps
      - ``make pnr PNR_UNITS=bly_ec_coder``
+   * - ``bly_line_store``
+     - 25,291 and 2 macros
+     - 0
+     - 0
+     - +269.7 ps
+     - -15.6 ps
+     - +1,152.2 ps
+     - +27.5 ps
+     - ``make pnr PNR_UNITS=bly_line_store``
 
 The other units of ``make pnr`` (``bly_reset_sync``, ``bly_frame_ctx``, ``bly_reg_file``,
 ``bly_slot_sched`` and ``bly_slice_buffer``) change in this version and are not in this table.
-The line store was still being routed when this table was written.
+
+The line store misses hold at the fast corner at 212 endpoints, the worst at the write data of
+a line RAM macro. Its hold repair after global routing met these pins to a 5 ps margin, but the
+routed clock reaches the macro 22 ps after the launching flop, so the margin was too small. The
+unit was not laid out again with a larger margin.
 
 Earlier figures
 ~~~~~~~~~~~~~~~

@@ -42,7 +42,7 @@ if len(sys.argv) != 3:
     sys.exit(__doc__)
 logs = Path(sys.argv[1])
 reports = Path(sys.argv[2])
-failed = False
+missed = []
 
 # CELLS
 cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
@@ -56,7 +56,10 @@ unrouted = figures.get(("unrouted", "nets"))
 if unrouted is None:
     sys.exit("FAIL  no count of unrouted nets")
 print(f"router DRC violations {drc:.0f}, unrouted nets {unrouted}")
-failed |= drc > 0 or unrouted != "0"
+if drc > 0:
+    missed.append(f"router DRC violations {drc:.0f}")
+if unrouted != "0":
+    missed.append(f"unrouted nets {unrouted}")
 
 # TIMING
 endpoints = figures.get(("recovery", "endpoints"))
@@ -76,8 +79,14 @@ for corner in CORNERS:
             continue
         print(f"{corner} worst {check} slack {float(value):.1f} ps")
         # A slack rounded to -0.0 is still negative.
-        failed |= value.startswith("-")
+        if value.startswith("-"):
+            missed.append(f"{corner} {check} slack {value} ps")
 
-if failed:
+# VERDICT
+# A miss is printed only once every figure has been read, so that a known issue naming it never
+# excuses a figure that is missing.
+if missed:
+    for item in missed:
+        print(f"MISSED {item}")
     sys.exit("FAIL  the layout misses a sign-off criterion")
 print("layout meets routing and timing at both corners")
