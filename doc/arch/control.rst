@@ -360,7 +360,8 @@ Three unit tests run under ``make test``.
        wrap of ``FRAME_NUMBER``, the MIP window with its wait
        state, prepare and write cycles and a refusal in either decode cycle, reset
        timing, each reset alone with a start of frame in its warning cycle and an access held
-       across the register reset
+       across the register reset, and a register warning in either access cycle of a MIP write,
+       with and without a core reset over the restarted access
    * - ``unit-sched``
      - ``bly_sched_ref.py``, written from the Interface specification and Rate control
      - every transferred beat and its edge, the QP of every CTU, late rows, cut slices, a stalled
