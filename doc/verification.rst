@@ -977,6 +977,14 @@ kill, so it was never counted.
    * - M38
      - left when the chroma lead window became a queue of held lines and its line went away
      - killed by ``run-top-chroma_lead``
+   * - M12
+     - its line in the bank latch of ``bly_frame_ctx`` was realigned. The fault is the same and was
+       applied to the new text of the line
+     - killed
+   * - M30
+     - left when the start of frame was decided in the input unit, so the grant term of
+       ``bly_frame_ctx`` went away
+     - killed
    * - first draw, one row
      - did not build, so it left before the table was committed
      - not built
