@@ -432,11 +432,11 @@ the synthetic images in ``dv/tests/cases/``, cropped and rescaled to each frame'
        without ``pslverr``, every copy equal to the whole load, a frame coded afterwards
    * - ``shadow_commit``
      - configuration A committed, B written from before to after the start of frame, no commit; a
-       later commit in the start-of-frame cycle, one three edges before a start of frame and one
-       four edges before
-     - the frame gets all of A, the next frame reuses A, a commit in the start-of-frame cycle or
-       three edges before it is taken by the frame after it, and one four edges before it by that
-       frame
+       later commit one edge after a start of frame with another bank pending, one three edges
+       before a start of frame and one four edges before
+     - the frame gets all of A, the next frame reuses A, a commit one edge after the start of frame
+       leaves it the bank pending before and is taken by the frame after it, one three edges before
+       it is taken by the frame after it, and one four edges before it by that frame
    * - ``commit_last_cycle``
      - eight 64 x 32 frames on five banks. A shadow write on the last edge of a frame and one on
        the edge after it, each with a commit pending. A commit on the last edge followed by a

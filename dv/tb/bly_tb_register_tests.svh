@@ -1161,7 +1161,7 @@ task automatic test_registers_edges();
     wait_sent(frame);
     repeat (64) @(negedge clk);
     apb.check(REG_FRAME_NUMBER, next_frame_number);
-    apb.check(REG_STATUS, STATUS_LEGAL);
+    apb.check(REG_STATUS, STATUS_LEGAL | (edge_index < RESET_WARNING_EDGE ? 0 : 32'h2));
   end
 
   // PENDING BANK ACROSS A CORE RESET

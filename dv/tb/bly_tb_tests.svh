@@ -547,7 +547,9 @@ task automatic test_shadow_commit();
   next.bpp16 = 24;
   run_and_drain(next);
 
-  // a commit in the cycle of the start of frame is taken by the frame after it
+  // A commit completing at t + 1 of a start of frame at t does not touch that frame, which takes
+  // the bank that was pending before, and it is taken by the frame after it. One at t would
+  // already replace the pending bank that the start of frame takes.
   commit();
   next = make_frame("commit-at-sof", "texture_256x64_10", 192, 48, 10);
   next.bpp16 = 40;
@@ -556,7 +558,7 @@ task automatic test_shadow_commit();
   next.sof_at = cycle + 30;
   fork
     begin
-      at_cycle(next.sof_at - 1);
+      at_cycle(next.sof_at);
       commit();
     end
     run(next);
