@@ -81,8 +81,9 @@ the half and line index of every entry. The queue is a shift register read only 
 is not an array read by index.
 
 When the luma marker pairs, the frame unit claims the frame's first half for row 0, and the held
-lines become chroma lines 0, 1 and so on of the frame. From the cycle of the luma start of frame
-on, the sink writes the head of the queue in every cycle: word 0 of the line with its pairs clipped
+lines become chroma lines 0, 1 and so on of the frame. The grant and the bank are decided in s1 of
+the luma start-of-frame beat, so from s2 of that beat on the sink writes the head of the queue in
+every cycle: word 0 of the line with its pairs clipped
 to the frame's bit depth, and the line record with its length and last pair. Pairs past the length
 are never read. Each held line is checked against the frame's width as it is written, so it counts
 as ``LINE_SHORT``.

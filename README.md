@@ -102,11 +102,11 @@ on one machine.
 | slot fill at 2 bits per pixel, C model | at least 95%, no slice over budget | 82.3% with every tool and 88.4% with the first-release tools (missed), largest slice 99.4% of its budget, none over | `make measure-slot-fill` |
 | slot fill at 2 bits per pixel in 4:0:0, C model | at least 95%, no slice over budget | 74.8% with every tool and 82.3% with the first-release tools (missed), largest slice 99.0% of its budget, none over | `make measure-slot-fill-400` |
 | fallback CTUs in a slice of `rc_floor` | at most one, none for coder cycles or bins | none in the four slices at 256 and 640 wide, QP' 14 or 15 at CTU 3, kept CTUs up to 401 coder cycles, slices equal to the model | `make run-top-rc_floor` |
-| worst setup and hold slack at 480 MHz, before placement | 0 ps or more in every unit at the slow (setup) and fast (hold) corner, with port budgets that compose and the synchronized resets timed | missed. Under these constraints a combinational path from a unit's input to its output has no budget, and such paths fail in `bly_input` (-308.0 ps), `bly_frame_ctx` (-264.9 ps), `bly_reg_file` (-288.7 ps, hold -2.6 ps), `bly_slot_sched` (-235.9 ps) and `bly_slice_buffer` (-231.9 ps). `bly_reset_sync` (+436.2 ps, +13.7 ps), `bly_seq` (+287.6 ps, +7.6 ps) and the decide blocks `bly_decide_rate` (+206 ps), `bly_decide_predict` (+199 ps), `bly_decide_trellis` (+249 ps) and `bly_decide_residual` (+363 ps) meet it. A linked top of the control, scheduling, input, line store and coder units with the stages as port stubs fails only `paddr` to `pready` (-213.4 ps), meets the start-of-frame grant whole (+367.9 ps) and the reset recovery (+1,297.7 ps) and removal (+70.4 ps) | `make synth`, `make run-synth-<unit> run-sta-<unit>` |
+| worst setup and hold slack at 480 MHz, before placement | 0 ps or more in every unit at the slow (setup) and fast (hold) corner, with port budgets that compose and the synchronized resets timed | met in every unit timed on this version, and no unit has a path from an input port to an output port: `bly_reset_sync` (+429.2 ps, +13.3 ps), `bly_reg_file` (+247.5 ps, +7.6 ps), `bly_frame_ctx` (+391.8 ps, +7.6 ps), `bly_input` (+94.9 ps, +6.6 ps), `bly_slot_sched` (+431.0 ps, +6.6 ps), `bly_slice_buffer` (+251.2 ps, +13.7 ps). The transforms, timed between their registers with the lane trees and transpose stores linked: `bly_fwd_xform` (+269.9 ps, +29.0 ps), `bly_inv_xform` (+732.0 ps, +29.0 ps), `bly_decide_residual` (+269.9 ps, +25.5 ps). The search, decide and reconstruct stage units and the linked top were not timed on this version | `make run-synth-<unit> run-sta-<unit>`, `make synth` |
 | whole-design synthesis | completes in one run | not completed after seven attempts. The seventh completed the transform leaves and parts and was stopped in the level of the stage blocks after 3 hours 15 minutes | `make synth` |
-| mutants killed | 30, at most two waived | 32 rows on this version, not yet run on it (M38 left with its line). On the previous version 33 rows: 27 killed, M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived, none survived or failed to evaluate, every baseline taken from the same run's `make test`, in the four-core .ci/run of this version | `make mutants` |
-| formal proofs | all proved | on this version the proofs of the register file, reset synchronizer, frame contexts and both sequencer proofs pass, with the simulation runs of the same properties. The slot scheduler's two proofs were not run on it | `make formal` |
-| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup, hold, recovery or removal slack | under this version's constraints met by `bly_ec_coder` (setup +53.4 ps, hold +20.0 ps, recovery +872.3 ps, removal +98.3 ps) and by `bly_rate_ctrl` under the first composing budgets (+33.2 ps, +25.0 ps, +802.3 ps, +38.8 ps). `bly_slot_sched` misses setup by 392.5 ps on a feedthrough path. `bly_line_store` stopped in clock tree synthesis at the hold buffer limit. The control units changed in this version and were not laid out again | `make pnr PNR_UNITS=<unit>` |
+| mutants killed | 30, at most two waived | 31 rows on this version (M30 left with its line). not yet run on it when this line was written | `make mutants` |
+| formal proofs | all proved | all nine checks pass on this version: the proofs of the frame contexts (unbounded), register file, reset synchronizer, both sequencer proofs and the slot scheduler stream (k-induction), the slot scheduler slots bounded at depth 19, and two simulation seeds of the same properties | `make formal` |
+| layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by eight of the nine units on this version's RTL: `bly_reset_sync`, `bly_frame_ctx`, `bly_seq`, `bly_rate_ctrl`, `bly_slot_sched`, `bly_reg_file`, `bly_slice_buffer` and `bly_ec_coder` (worst setup +56.4 ps in `bly_slice_buffer`, worst hold +8.0 ps in `bly_frame_ctx`, figures per unit in the architecture document, Units laid out). `bly_line_store` misses hold at the fast corner by 15.6 ps (missed after two attempts) | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
 
 ## Known issues
@@ -140,38 +140,21 @@ failed.
   coder cycles (Rate control, section Fallback bound). The fit set of `dv/tools/bly_fit_floor.py`
   has 2 such CTUs of 22,986. A CTU close to the coder's 432 records can still miss the binarizer's
   deadline, which the model does not predict.
-- Timing at 480 MHz is not closed. With port budgets that compose (0.3 T in, 0.7 T out), every
-  combinational path from a unit's input to its output fails its unit run: the start-of-frame
-  request and grant through `bly_input` and `bly_frame_ctx`, the reset warning and gates into the
-  ready, grant and read data outputs of `bly_input`, `bly_frame_ctx` and `bly_reg_file`, APB
-  `paddr` to `pready` (also at the top, -213.4 ps), and the slot scheduler's round trip through the
-  slice buffer. Each needs a flop on one side of the boundary (`synth-bly_input`,
-  `synth-bly_frame_ctx`, `synth-bly_reg_file`, `synth-bly_slot_sched`, `synth-bly_slice_buffer`).
-  The search, decide and reconstruct stages are not timed whole on this RTL.
-- `make synth` has not completed on the whole design after seven attempts. The seventh, under the
-  composing port budgets, completed the transform leaves and parts, reconstruct's TU trellis
-  and 4x4 trellis among them, and was stopped in the level of the stage blocks after 3 hours 15
-  minutes to free the machine. In it the lane tree and the transpose store miss setup by 657.3 ps
-  and 556.5 ps, both on paths from an input to an output, which the composing port budgets no
-  longer allow (`sta-bly_xform_tree`, `sta-bly_xform_transpose`).
+- The search, decide and reconstruct stage units and the linked top are not timed on this RTL, so
+  a path between units inside them or across the top has no figure yet.
+- `make synth` has not completed on the whole design after seven attempts, and none was made on
+  this version. The seventh was stopped in the level of the stage blocks after 3 hours 15 minutes.
 - `make pnr PNR_UNITS=bly_input` did not finish after two attempts (`pnr-bly_input`). The first
   stopped in the power grid (PDN-0179) on the channels between the unit's 18 row-buffer macros.
   The second, with halos of 6 um for that unit, passed global route with a clock slack of +14.1 ps
   and was stopped after 1 hour 51 minutes of detailed route at 50% of its first iteration, with
   3,465 violations, on a machine shared with seven testbench builds.
-- `make pnr` under this version's constraints: `pnr-bly_slot_sched` misses setup by 392.5 ps on the
-  feedthrough above, and `pnr-bly_line_store` stopped in clock tree synthesis when the hold repair
-  of its macro write data ran out of buffers. `bly_reset_sync`, `bly_frame_ctx`, `bly_seq`,
-  `bly_reg_file` and `bly_slice_buffer` were not laid out again after this version's changes. The
-  gate-level check from X has not been run.
-- `row_start` and `short_frames` fail their own stimulus checks since OFFSET_MAX became
-  2 x P - SLOT_BEATS - D_READY: the slice buffer term no longer starts a row, and no start of frame
-  finds both contexts in use. Their slices still equal the model's.
-- The held chroma lines of the lead window have no test yet for a line joining the queue after the
-  marker, lines of a frame closed before they are written, several dropped lines, a line ending at
-  m + 4 and a start of frame that cannot claim its first half (Design review, I5-2 to I5-5). The
-  depth of waiting NO_SOF_LINE events and whether a closed frame's queued line is written into the
-  freed half are still open in the Interface specification.
+- `pnr-bly_line_store` misses hold at the fast corner by 15.6 ps at 212 endpoints on the write
+  data of its 256x256 line RAM macros, after two attempts. The hold repair met them to its 5 ps
+  margin after global routing, and the clock reaches the macros 22 ps after the launching flops
+  after detailed routing. The gate-level check from X has not been run.
+- The depth of waiting NO_SOF_LINE events and whether a closed frame's queued line is written into
+  the freed half are open in the Interface specification, so no test expects either.
 - `mutants`: M05 and M11 are waived in `dv/mutants/waivers.tsv`. A top-level mutant row rebuilds
   the top-level testbench through ccache, so top-level rows have their own limit of 2,700 s.
 - `signoff-coverage`: coverage has not been measured since the storage change.
