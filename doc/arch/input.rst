@@ -378,10 +378,12 @@ random initial state. The input and line store tests run at ``MAX_WIDTH`` 3840 a
        wrappers
 
 The tests do not cover the saturation of waiting events or the encoder disabled during traffic.
-Several chroma lines in the lead window are exercised by the top-level test ``chroma_lead_lines``
-only (two lines, four lines, and a second line that ends at the luma marker). No test covers lines
-that join the queue after that, queued lines of a frame closed before they are written, the drop
-of several window lines, a line that ends at edge ``m + 4``, or a luma start of frame that cannot
-claim the first half for its held lines.
+Several chroma lines in the lead window are exercised by the top-level tests ``chroma_lead_lines``
+(two lines, four lines, and a second line that ends at the luma marker), ``chroma_queue_join``
+(lines that join the queue after the marker), ``chroma_queue_closed`` (queued lines of a frame
+closed before they are written), ``chroma_window_drops`` (the drop of several window lines and a
+line that ends at edge ``m + 4``) and ``chroma_claim_overrun`` (a luma start of frame that cannot
+claim the first half for its held lines). No test expects a depth of waiting chroma
+``NO_SOF_LINE`` events, which the Interface specification leaves open.
 A column read that starts at row 16 returns, in its lanes 8 to 15, words past the entry, which the
 reader must ignore. In the last entry these words lie past the banks, so their value is undefined.
