@@ -76,9 +76,8 @@ make -k lint elab test
 `.ci/run` installs the apt and pip packages the checks need, checks that the simulators, Yosys,
 slang and the solvers of the machine are on the path, calls it and then runs `make mutants` over
 the whole table, and closes with a line `N passed, N failed`. Every check leaves a log and a
-result under `build/results/`. `.ci/run` has not been run on this version before it landed. On the
-previous version it took 74 minutes on four cores of a shared 8-core machine with an empty HOME,
-and its two-core time is not known.
+result under `build/results/`. On this version `.ci/run` passed in 46 minutes on an 8-core machine with an
+empty HOME, and its two-core time is not known.
 
 `make formal`, `make coverage`, `make synth` and `make pnr` stay outside CI until every tool runs
 at the top level. `make synth` synthesizes every unit of the top at MAX_WIDTH 3840 and times it at
@@ -91,7 +90,7 @@ on one machine.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every top-level test, the frames with decision mismatches run to their end, in the runs of the branches merged into this version | `make test` |
+| cycles per CTU in each stage | exactly 448 | 448 in all five stages, every CTU of every top-level test, the frames with decision mismatches run to their end, in the top-level tests of `.ci/run` on this version | `make test` |
 | slot start error against row start plus OFFSET | 0 cycles | 0 cycles over every slice of every top-level test, in the same runs | `make test` |
 | last input pixel to last slice beat at 3840x2160, 30 frames per second | at most 32 line times | 16.71 line times (112,275 cycles) at OFFSET_MIN, worst of three rows of 12-bit noise. 215,039 cycles, one cycle under 32 line times, at OFFSET_MAX, which the specification bounds by this target | `make run-top-latency_4k`, `make run-top-latency_offset_max` |
 | 4x4 reconstruction loop | at most 20 cycles per block | 20 cycles, 1,880 blocks with every luma mode and MTS pair | `make unit-recon_modes` |
@@ -104,7 +103,7 @@ on one machine.
 | fallback CTUs in a slice of `rc_floor` | at most one, none for coder cycles or bins | none in the four slices at 256 and 640 wide, QP' 14 or 15 at CTU 3, kept CTUs up to 401 coder cycles, slices equal to the model | `make run-top-rc_floor` |
 | worst setup and hold slack at 480 MHz, before placement | 0 ps or more in every unit at the slow (setup) and fast (hold) corner, with port budgets that compose and the synchronized resets timed | met in every unit timed on this version, and no unit has a path from an input port to an output port: `bly_reset_sync` (+429.2 ps, +13.3 ps), `bly_reg_file` (+247.5 ps, +7.6 ps), `bly_frame_ctx` (+391.8 ps, +7.6 ps), `bly_input` (+94.9 ps, +6.6 ps), `bly_slot_sched` (+431.0 ps, +6.6 ps), `bly_slice_buffer` (+251.2 ps, +13.7 ps). The transforms, timed between their registers with the lane trees and transpose stores linked: `bly_fwd_xform` (+269.9 ps, +29.0 ps), `bly_inv_xform` (+732.0 ps, +29.0 ps), `bly_decide_residual` (+269.9 ps, +25.5 ps). The search, decide and reconstruct stage units and the linked top were not timed on this version | `make run-synth-<unit> run-sta-<unit>`, `make synth` |
 | whole-design synthesis | completes in one run | not completed after seven attempts. The seventh completed the transform leaves and parts and was stopped in the level of the stage blocks after 3 hours 15 minutes | `make synth` |
-| mutants killed | 30, at most two waived | 31 rows on this version (M30 left with its line). not yet run on it when this line was written | `make mutants` |
+| mutants killed | 30, at most two waived | 31 rows on this version (M30 left with its line): 25 killed, M09, M10 and M24 proved equivalent by eqy and M14 by a Yosys equiv script, M05 and M11 waived, none survived or failed to evaluate, in `.ci/run` of this version | `make mutants` |
 | formal proofs | all proved | all nine checks pass on this version: the proofs of the frame contexts (unbounded), register file, reset synchronizer, both sequencer proofs and the slot scheduler stream (k-induction), the slot scheduler slots bounded at depth 19, and two simulation seeds of the same properties | `make formal` |
 | layout at 1280, slow and fast corners | every net routed, no router violation, no negative setup, hold, recovery or removal slack | met by eight of the nine units on this version's RTL: `bly_reset_sync`, `bly_frame_ctx`, `bly_seq`, `bly_rate_ctrl`, `bly_slot_sched`, `bly_reg_file`, `bly_slice_buffer` and `bly_ec_coder` (worst setup +56.4 ps in `bly_slice_buffer`, worst hold +8.0 ps in `bly_frame_ctx`, figures per unit in the architecture document, Units laid out). `bly_line_store` misses hold at the fast corner by 15.6 ps (missed after two attempts) | `make pnr PNR_UNITS=<unit>` |
 | line and branch coverage | 90% | not run since the storage change. Before it, lines 90.7% and branches 88.2% | `make coverage` |
