@@ -154,6 +154,9 @@ failed.
   after detailed routing. The gate-level check from X has not been run.
 - The depth of waiting NO_SOF_LINE events and whether a closed frame's queued line is written into
   the freed half are open in the Interface specification, so no test expects either.
+- Before its stimulus was retuned, `top-short_frames` also failed the IRQ_STATUS check with
+  "IRQ_STATUS 0x00004608, expected bits 0x00000108 set", a value that holds both bits. The check
+  passes now and was not changed, and the cause of that failure was not found.
 - `mutants`: M05 and M11 are waived in `dv/mutants/waivers.tsv`. A top-level mutant row rebuilds
   the top-level testbench through ccache, so top-level rows have their own limit of 2,700 s.
 - `signoff-coverage`: coverage has not been measured since the storage change.
