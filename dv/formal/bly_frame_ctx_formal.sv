@@ -1,6 +1,7 @@
 module bly_frame_ctx_formal
   import bly_pkg::*;
   import bly_ctrl_pkg::*;
+  import bly_formal_pkg::*;
 (
     input logic clk,
     input logic rst_n_in,
@@ -216,24 +217,7 @@ module bly_frame_ctx_formal
 
   always_ff @(posedge clk) time_q <= time_ns;
 
-  always_comb begin
-    latched              = '0;
-    latched.width        = reg_ctx_bank.width;
-    latched.height       = reg_ctx_bank.height;
-    latched.ctu_cols     = CTU_COL_W'(((PIXEL_W + 1)'(reg_ctx_bank.width) + 13'd15) >> 4);
-    latched.ctu_rows     = CTU_ROW_W'(((PIXEL_W + 1)'(reg_ctx_bank.height) + 13'd15) >> 4);
-    latched.depth        = reg_ctx_bank.depth;
-    latched.chroma_420   = reg_ctx_bank.chroma_420;
-    latched.bpp16        = reg_ctx_bank.bpp16;
-    latched.slot_offset  = reg_ctx_bank.slot_offset;
-    latched.mip_en       = reg_ctx_bank.mip_en;
-    latched.mts_en       = reg_ctx_bank.mts_en;
-    latched.dq_en        = reg_ctx_bank.dq_en;
-    latched.inter_row_en = reg_ctx_bank.inter_row_en;
-    latched.base_qp      = reg_ctx_bank.base_qp;
-    latched.frame_number = reg_ctx_frame_number;
-    latched.capture_time = time_q;
-  end
+  assign latched = expected_entry(reg_ctx_bank, reg_ctx_frame_number, time_q);
 
   // FRAME DONE COUNT
   // Every release is counted once, at its own edge or, for the second of two, one edge later.

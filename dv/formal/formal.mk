@@ -14,7 +14,7 @@ FORMAL_SIM_RTL := rtl/bly_pkg.sv rtl/ctrl/bly_ctrl_pkg.sv rtl/ctrl/bly_reset_syn
                   rtl/ctrl/bly_frame_ctx.sv rtl/input/bly_input_sof.sv rtl/sched/bly_seq_slot.sv \
                   rtl/sched/bly_seq.sv \
                   rtl/sched/bly_slot_sched.sv
-FORMAL_SIM_SV  := $(wildcard dv/formal/*_sva.sv) dv/formal/bly_formal_tb.sv
+FORMAL_SIM_SV  := dv/formal/bly_formal_pkg.sv $(wildcard dv/formal/*_sva.sv) dv/formal/bly_formal_tb.sv
 FORMAL_SIM_BIN := $(FORMAL_DIR)/sim/Vbly_formal_tb
 FORMAL_FLAGS   := --binary --timing --assert -j $(JOBS) --top-module bly_formal_tb \
                   -Mdir $(FORMAL_DIR)/sim -o Vbly_formal_tb -Wno-fatal -Wno-WIDTH \
