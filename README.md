@@ -157,6 +157,9 @@ failed.
 - Before its stimulus was retuned, `top-short_frames` also failed the IRQ_STATUS check with
   "IRQ_STATUS 0x00004608, expected bits 0x00000108 set", a value that holds both bits. The check
   passes now and was not changed, and the cause of that failure was not found.
+- The two simulation runs of `make formal` (sim-seed-1, sim-seed-2) do not catch an opened frame
+  context entry with its MTS flag forced to zero, which the frame context proof catches. Why their
+  random register writes miss it was not traced.
 - `mutants`: M05 and M11 are waived in `dv/mutants/waivers.tsv`. A top-level mutant row rebuilds
   the top-level testbench through ccache, so top-level rows have their own limit of 2,700 s.
 - `signoff-coverage`: coverage has not been measured since the storage change.
