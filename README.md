@@ -154,9 +154,6 @@ failed.
   after detailed routing. The gate-level check from X has not been run.
 - The depth of waiting NO_SOF_LINE events and whether a closed frame's queued line is written into
   the freed half are open in the Interface specification, so no test expects either.
-- Before its stimulus was retuned, `top-short_frames` also failed the IRQ_STATUS check with
-  "IRQ_STATUS 0x00004608, expected bits 0x00000108 set", a value that holds both bits. The check
-  passes now and was not changed, and the cause of that failure was not found.
 - The two simulation runs of `make formal` (sim-seed-1, sim-seed-2) do not catch an opened frame
   context entry with its MTS flag forced to zero, which the frame context proof catches. Why their
   random register writes miss it was not traced.
